@@ -1,0 +1,44 @@
+# Sparwood-VPU build and test
+
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+BUILD ?= build
+TOP ?= spw_vpu
+RTL_F := rtl/spw_vpu.f
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+JOBS ?= $(shell nproc)
+
+VLT_WAIVERS := rtl/lint/verilator.vlt
+
+# Flattened source list of the shipped build
+rtl_sources = $(shell awk -f dv/scripts/flatten_f.awk $(RTL_F))
+
+.PHONY: all lint elab test model synth pnr clean
+all: lint elab test
+
+lint:
+	@echo "lint: verilator -Wall on $(TOP)"
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(VLT_WAIVERS) -f $(RTL_F)
+	@echo "lint: slang on $(TOP)"
+	$(SLANG) --top $(TOP) -f $(RTL_F)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys read_slang on $(TOP)"
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# Unit and top-level tests register themselves through dv/mk/*.mk
+TESTS :=
+include $(wildcard dv/mk/*.mk)
+
+test: $(TESTS)
+	@echo "test: all test targets finished"
+
+model:
+	$(MAKE) -C dv/model run
+
+clean:
+	rm -rf $(BUILD)

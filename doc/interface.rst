@@ -1,0 +1,396 @@
+Sparwood-VPU interface
+======================
+
+Sparwood-VPU sits beside one scalar core and talks to it through an issue
+port, a report port, a flush pulse, a translation port, a drain handshake, a
+store count and an error interrupt. Memory traffic leaves through one AXI4
+manager port towards the coherent L2. This document gives what you see at
+those ports, then the boundaries between the units inside the block. The
+structs named here are defined in ``spw_if_pkg`` and the sizes in ``spw_pkg``.
+
+Every port is synchronous to ``clk_i``. ``rst_ni`` is active low and
+asynchronous, and its release is synchronized inside the block.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width or type
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 400 MHz target
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``issue_valid_i`` / ``issue_ready_o``
+     - in / out
+     - 1 / 1
+     - Issue handshake
+   * - ``issue_i``
+     - in
+     - ``issue_t``
+     - Instruction word, ``rs1``, ``rs2``, ``frs1`` (64 bits each) and the core's sequence tag (8 bits)
+   * - ``report_valid_o`` / ``report_ready_i``
+     - out / in
+     - 1 / 1
+     - Report handshake, the commit point of an instruction
+   * - ``report_o``
+     - out
+     - ``report_t``
+     - Tag, status, cause, tval, vstart and scalar result
+   * - ``flush_i``
+     - in
+     - 1
+     - The core's acknowledgment of a trap report
+   * - ``tlb_req_valid_o`` / ``tlb_req_ready_i``
+     - out / in
+     - 1 / 1
+     - Translation request handshake
+   * - ``tlb_req_o``
+     - out
+     - ``tlb_req_t``
+     - Virtual page number (52 bits) and whether the access is a store
+   * - ``tlb_resp_valid_i``
+     - in
+     - 1
+     - Translation response, in request order, never backpressured
+   * - ``tlb_resp_i``
+     - in
+     - ``tlb_resp_t``
+     - Physical page number (44 bits) and fault kind (none, page, access)
+   * - ``axi_req_o`` / ``axi_resp_i``
+     - out / in
+     - ``axi_req_t`` / ``axi_resp_t``
+     - AXI4 manager, 256-bit data, 56-bit address, 5-bit IDs
+   * - ``drain_req_i`` / ``drain_ack_o``
+     - in / out
+     - 1 / 1
+     - Drain handshake, level sensitive
+   * - ``store_count_o``
+     - out
+     - 6
+     - Vector store instructions accepted and not yet complete
+   * - ``err_irq_o``
+     - out
+     - 1
+     - AXI error interrupt, held until software clears the error record
+
+Issue and report
+----------------
+
+The core issues vector instructions in program order, at most one per cycle,
+and keeps issuing younger ones without waiting for older reports. An
+instruction is accepted in a cycle where ``issue_valid_i`` and
+``issue_ready_o`` are both high. ``issue_ready_o`` is low while 32
+instructions are in flight inside the block, where an instruction stays in
+flight until it has been reported and has completed.
+
+Every accepted instruction of the current stream gets exactly one report, and
+reports leave in program order. The report handshake is the commit point.
+
+.. list-table:: Report fields
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``tag``
+     - The sequence tag given at issue
+   * - ``status``
+     - ``RPT_DONE``, ``RPT_ILLEGAL`` or ``RPT_MEM_TRAP``
+   * - ``cause``
+     - Exception code (2 illegal instruction, 4 and 6 misaligned, 5 and 7 access fault, 13 and 15 page fault)
+   * - ``tval``
+     - The instruction word for an illegal instruction, the faulting virtual address for a memory trap
+   * - ``vstart``
+     - Element index of the trap, also written to the ``vstart`` CSR
+   * - ``result_valid``, ``result``
+     - Scalar result of ``vsetvl*``, ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m``, ``vfirst.m`` and CSR reads
+
+A non-memory instruction without a scalar result is reported once dispatch
+has checked it, within three cycles of issue when nothing older blocks it. A
+memory instruction is reported when the translation of all its active
+elements is done, or at its first faulting element.
+
+Trap, discard and flush
+-----------------------
+
+After it reports a trap (illegal instruction or memory trap), the block
+discards every younger instruction it holds and then accepts and discards
+every issued instruction, without reports, until ``flush_i`` is pulsed. The
+core pulses ``flush_i`` once for each trap report, in a cycle after that
+report's handshake and before it issues the first instruction of the new
+stream. A flush at any other time has no effect. A flush in the same cycle as
+a trap report's handshake has no effect either, so the core must wait one
+cycle.
+
+A memory instruction that traps at element ``k`` still completes its active
+elements below ``k``. Discarded instructions write no register and send no
+store. Their outstanding AXI reads are drained and their data dropped.
+
+Before it takes an interrupt, the core waits until every issued vector
+instruction has been reported.
+
+Ordering rules
+--------------
+
+1. An instruction receives write permission once every older instruction has
+   been reported without a trap. Only then may it write the register file or
+   send a store. Reads from memory need no permission.
+2. ``vsetvl*`` updates the speculative ``vl`` and ``vtype`` at once. The
+   committed copies follow the reports, and a discard restores the
+   speculative copies from them.
+3. A forwarded CSR write takes effect once every older instruction has been
+   reported without a trap, and younger instructions wait for it.
+4. Reads and writes of ``fflags``, ``fcsr``, ``vxsat`` and ``vcsr`` also wait
+   until every older instruction has completed, so an older instruction's
+   flags never land after a clear.
+5. A fault-only-first load holds younger instructions until it is reported,
+   so they see the trimmed ``vl``.
+6. FP flags and ``vxsat`` are ORed from active body elements only, at
+   writeback.
+
+Forwarded CSR instructions
+--------------------------
+
+The core forwards every CSR instruction that names a CSR in the table below,
+in the same stream as vector instructions. The block holds the vector state
+and a copy of ``frm``. The core ORs the vector share of ``fflags`` into what
+it returns for ``fflags`` and ``fcsr`` reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CSR
+     - Number
+     - Access
+   * - ``vstart``
+     - 0x008
+     - read-write
+   * - ``vxsat``
+     - 0x009
+     - read-write
+   * - ``vxrm``
+     - 0x00A
+     - read-write
+   * - ``vcsr``
+     - 0x00F
+     - read-write
+   * - ``fflags``, ``frm``, ``fcsr``
+     - 0x001, 0x002, 0x003
+     - read-write (vector share of ``fflags``)
+   * - ``vl``, ``vtype``, ``vlenb``
+     - 0xC20, 0xC21, 0xC22
+     - read-only, a write is an illegal instruction
+   * - ``spwerraddr``
+     - 0x7C0
+     - read-only, physical address of the first AXI error
+   * - ``spwerrinfo``
+     - 0x7C1
+     - read, and write 1 to bit 0 to clear the record
+
+The fields of ``spwerrinfo`` are in ``include/spw_csr.h``.
+
+Translation port
+----------------
+
+The block sends one page lookup per cycle at most. Responses return in
+request order, one per request, and cannot be refused. Misaligned element
+addresses are found before translation and take priority over translation
+faults of the same element.
+
+AXI4 use
+--------
+
+Reads are single 32-byte beats (``ARLEN`` 0, ``ARSIZE`` 5), one per aligned
+32-byte block touched. The read slot number is the ``ARID``, so up to 32 reads
+are outstanding. Unit-stride and whole-register stores use INCR bursts of up
+to eight beats that never cross a 4 KiB page. Other stores are single beats
+with byte strobes. Up to 16 writes are outstanding, each with its own
+``AWID``. ``BREADY`` and ``RREADY`` are always high once the block is out of
+reset.
+
+Memory accesses that meet on one address are ordered as follows.
+
+* A read that overlaps an older store waits for that store's write response.
+* A write that overlaps an older load waits for that load's read data.
+* Two overlapping writes are never outstanding together.
+* Reads of different instructions that do not overlap a store are issued in
+  any order, and returns are accepted in any order across IDs.
+
+An SLVERR or DECERR response sets the error record and ``err_irq_o``. An error
+read beat leaves its destination elements undisturbed, an error write is lost,
+and every other transaction completes normally. Only the first error is
+recorded. Later ones set the overflow bit.
+
+Drain and store count
+---------------------
+
+``drain_ack_o`` is high while ``drain_req_i`` is high, no memory instruction
+is pending inside the block and no AXI transaction is outstanding. New memory
+instructions issued while ``drain_req_i`` is high are accepted and clear
+``drain_ack_o`` until they finish, so the core stops issuing them first.
+``store_count_o`` counts the vector store instructions that have been
+accepted and have not yet received every write response, and drops for a
+discarded store when it is discarded.
+
+Reset
+-----
+
+Reset is one domain. No port accepts a transfer while reset is asserted or in
+the first cycle after its release. The block must be reset together with its
+AXI subordinate and the core's interface. All control state is reset, and
+register-file and buffer contents are not.
+
+Data layout
+-----------
+
+A register of 512 bits is two element groups (EGs) of 256 bits. Each lane
+holds 128 bits of every register as two 64-bit words, and word ``w`` of a
+register in every lane forms EG ``w``. Register word ``n = 2r + w`` sits in
+bank ``(n + n div 4 + n div 16) mod 4`` at row ``n div 4``.
+
+Elements are striped across lanes by their element width ``e``. In EG ``w``
+of a register group, with ``N = 256 / e`` elements per EG, element
+``i = w*N + 4k + L`` sits in lane ``L`` at bits ``[k*e +: e]`` of that lane's
+word. EG ``w`` therefore holds exactly bytes ``32w`` to ``32w+31`` of the
+architectural register contents. In the mask layout, mask bit ``i`` sits in
+lane ``i mod 4`` at bit ``i div 4`` of the lane's 128 bits.
+
+Each register carries a layout tag (8, 16, 32, 64 or mask), kept by dispatch.
+An instruction that reads a register in the lanes with an element width other
+than its tag, or that partly writes a register whose tag differs, is preceded
+by a reshuffle of that register, an internal instruction without a report.
+Every load reshuffles its destination when the tag differs, whatever ``vl``
+and the mask are. LSU store data, indices and masks, the permute unit and
+scalar moves convert from the tag on the fly.
+
+Internal boundaries
+-------------------
+
+Instruction identifiers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Dispatch gives every accepted instruction, and every reshuffle it inserts, a
+5-bit instruction identifier (iid) in program order. The sequencer window is
+indexed by iid. An iid is freed in order once its instruction has been
+reported (or is internal) and has completed.
+
+``permit`` has one bit per iid, high while that instruction holds write
+permission. ``discard`` pulses for one cycle with one bit for every iid being
+discarded. A discarded iid never held permission.
+
+Dispatch to sequencer and LSU
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``vinsn_t`` carries every legal instruction that uses the register file or
+memory, in program order, over a valid/ready handshake. Memory instructions
+also go to the LSU as ``mem_insn_t`` in the same cycle, and dispatch sends an
+instruction only when both can accept it. Each operand (``vopnd_t``) gives its
+base register, element width, mask layout flag and group size as a log2 of
+registers (fractional groups use one register). ``vl``, ``vstart`` and
+``evl`` are in elements of the destination (or of the memory access), and the
+first micro-op masks elements below ``vstart``.
+
+.. list-table:: vinsn_t flags
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``unit``
+     - Stream the instruction runs in
+   * - ``op``
+     - Operation code of that unit (``int_op_e``, ``fpu_op_e``, ``fma_op_e``, ``xlane_op_e``)
+   * - ``vd_is_src``
+     - The old destination is an operand (multiply-add accumulator, store data)
+   * - ``scalar_op``, ``scalar``
+     - The vs1 operand is a scalar, already NaN-box checked, replicated per element
+   * - ``wide_dst``, ``wide_vs2``, ``narrow``
+     - Widening destination, wide vs2 (``.w*`` forms), narrowing
+   * - ``ext_ratio``
+     - Source width ratio of ``vzext`` and ``vsext`` (1, 2 or 3 for vf2, vf4, vf8)
+   * - ``mask_dst``
+     - The result is a mask (compares, ``vmadc``, ``vmsbc``, mask logicals)
+   * - ``src_layout``, ``dst_layout``
+     - Reshuffle: the tag it converts from and to
+
+Lane micro-ops
+~~~~~~~~~~~~~~
+
+The sequencer sends ``uop_t`` to the FMA, FPU and integer ports of every lane
+at once. Each micro-op produces one destination word. ``eg`` is its EG index
+inside the destination group, from which each lane works out the element
+index of every slot and so the body (``vstart <= i < vl``) and, for masked
+micro-ops, the v0 bit. Only active body elements are written, through byte
+enables, so tail and inactive elements stay undisturbed.
+
+Widening micro-ops read the half ``src_part`` of their narrow source words.
+Narrowing micro-ops read ``vs2_word`` and ``vs2_word + 1``. Extensions read
+part ``src_part`` of ``2**ext_ratio`` parts. Mask-destination micro-ops place
+their bits in the lane's mask accumulator. ``mask_first`` marks the first
+micro-op of a mask word, which reads the old word through ``rd_vd``, and
+``mask_last`` the one after which the merged word is written. Only one
+mask-destination instruction is in the lanes at a time.
+
+Raw ports
+~~~~~~~~~
+
+The LSU and the permute unit read and write whole lane words through raw
+ports (``raw_rd_t``, ``raw_wr_t``). Reads return one word per lane, in request
+order, on the ``*_rd_data`` outputs. Writes carry their own byte enables,
+computed by the LSU or permute unit, including the v0 mask and the body.
+
+Lane reports and credits
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every lane port has a queue of 8 micro-ops behind the lane's input register
+slice. Every micro-op on a port produces, in each lane, exactly one
+``read_done`` pulse when all its register operands have been read (also when
+it has none), and exactly one ``write_done`` pulse when its destination word
+has been written to the bank or absorbed by the mask accumulator. Both come
+in micro-op order per port and reach the sequencer through the output slice.
+``fma_fflags``, ``fpu_fflags`` and ``int_vxsat`` are valid with the
+``write_done`` of their port and are ORed over active elements.
+
+An issuer holds 8 credits per port. It spends one per micro-op and gets one
+back when all four lanes have pulsed ``read_done`` (ports with operand reads)
+or ``write_done`` (the raw write ports). The lanes never backpressure.
+
+A collector reads the operands of its micro-ops in micro-op order, and each
+port writes its results in micro-op order, so read and write progress of an
+instruction advance in ascending word order.
+
+Sequencer, LSU and permute unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer grants each EG write of a load to the LSU (``ldw_grant_t``) in
+program order once its hazards clear and the load holds permission. The LSU
+accepts a grant when that EG's data is in its load buffer, and then writes
+it through the raw write port. EGs past a fault, masked EGs and error beats
+are written with the matching byte enables low, so every grant is answered.
+
+Register reads for the LSU (store data, indices, and the v0 mask of masked
+accesses) are requested by the sequencer (``lsu_rd_req_t``) once their
+producers have written the words, and the LSU forwards them to the lanes when
+it has room for the data. ``store_done`` tells the sequencer that a store has
+received every write response, which completes it.
+
+Cross-lane instructions go to the permute unit whole, once every word they
+read has been written, every older reader and writer of their destination has
+finished, and they hold permission. The permute unit writes its destination
+in ascending word order and pulses ``done`` with the number of words it wrote.
+Scalar results go straight to dispatch.
+
+Trap control
+~~~~~~~~~~~~
+
+The LSU reports each memory instruction's translation outcome
+(``mem_report_t``) to trap control, which keeps the vstart record and the
+fault-only-first trim and passes the report to dispatch. The LSU also sends
+AXI error events, its idle state and its store count.

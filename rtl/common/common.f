@@ -1,0 +1,2 @@
+rtl/common/spw_reset_sync.sv
+rtl/common/spw_fifo.sv
