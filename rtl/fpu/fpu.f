@@ -1,0 +1,2 @@
+-f rtl/fpu/fp_add.f
+-f rtl/fpu/fma.f
