@@ -1,28 +1,28 @@
 // Flop-based FIFO
 
 module spw_fifo #(
-  parameter type data_t = logic,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter type data_t = logic,
+    parameter int unsigned Depth = 4,
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  input  logic push_i,
-  input  data_t data_i,
-  output logic full_o,
+    input  logic  push_i,
+    input  data_t data_i,
+    output logic  full_o,
 
-  input  logic pop_i,
-  output data_t data_o,
-  output logic empty_o,
+    input  logic  pop_i,
+    output data_t data_o,
+    output logic  empty_o,
 
-  output logic [CountW-1:0] count_o
+    output logic [CountW-1:0] count_o
 );
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
 
-  data_t storage_q [Depth];
+  data_t storage_q[Depth];
   logic [PtrW-1:0] read_ptr_q;
   logic [PtrW-1:0] write_ptr_q;
   logic [CountW-1:0] count_q;
@@ -59,16 +59,16 @@ module spw_fifo #(
     end
   end
 
-  assign data_o = storage_q[read_ptr_q];
-  assign full_o = (count_q == CountW'(Depth));
+  assign data_o  = storage_q[read_ptr_q];
+  assign full_o  = (count_q == CountW'(Depth));
   assign empty_o = (count_q == '0);
   assign count_o = count_q;
 
 `ifndef SYNTHESIS
-  no_overflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push_i && !clear_i |-> !full_o || pop_i);
-  no_underflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pop_i && !clear_i |-> !empty_o);
+  no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i && !clear_i |-> !full_o || pop_i);
+  no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i && !clear_i |-> !empty_o);
 `endif
 
 endmodule

@@ -1,0 +1,1 @@
+rtl/permute/spw_permute_unit.sv
