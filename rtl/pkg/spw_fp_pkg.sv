@@ -4,14 +4,14 @@ package spw_fp_pkg;
 
   // Rounding modes, as in frm
   typedef enum logic [2:0] {
-    RM_RNE = 3'b000,
-    RM_RTZ = 3'b001,
-    RM_RDN = 3'b010,
-    RM_RUP = 3'b011,
-    RM_RMM = 3'b100,
+    RM_RNE   = 3'b000,
+    RM_RTZ   = 3'b001,
+    RM_RDN   = 3'b010,
+    RM_RUP   = 3'b011,
+    RM_RMM   = 3'b100,
     RM_RSVD5 = 3'b101,
     RM_RSVD6 = 3'b110,
-    RM_DYN = 3'b111
+    RM_DYN   = 3'b111
   } rm_e;
 
   // Accrued exception flags, in fflags bit order

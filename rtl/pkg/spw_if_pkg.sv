@@ -120,12 +120,12 @@ package spw_if_pkg;
   } axi_req_t;
 
   typedef struct packed {
-    logic aw_ready;
-    logic ar_ready;
-    logic w_ready;
-    logic b_valid;
+    logic   aw_ready;
+    logic   ar_ready;
+    logic   w_ready;
+    logic   b_valid;
     axi_b_t b;
-    logic r_valid;
+    logic   r_valid;
     axi_r_t r;
   } axi_resp_t;
 
@@ -134,11 +134,11 @@ package spw_if_pkg;
   // ---------------------------------------------------------------------------
 
   typedef enum logic [2:0] {
-    UNIT_NONE = 3'd0,
-    UNIT_FMA = 3'd1,
-    UNIT_FPU = 3'd2,
-    UNIT_INT = 3'd3,
-    UNIT_LOAD = 3'd4,
+    UNIT_NONE  = 3'd0,
+    UNIT_FMA   = 3'd1,
+    UNIT_FPU   = 3'd2,
+    UNIT_INT   = 3'd3,
+    UNIT_LOAD  = 3'd4,
     UNIT_STORE = 3'd5,
     UNIT_XLANE = 3'd6
   } unit_e;
@@ -258,15 +258,15 @@ package spw_if_pkg;
   } fpu_op_e;
 
   typedef enum logic [6:0] {
-    FMA_MACC = 7'd0,
+    FMA_MACC  = 7'd0,
     FMA_NMACC = 7'd1,
-    FMA_MSAC = 7'd2,
+    FMA_MSAC  = 7'd2,
     FMA_NMSAC = 7'd3,
-    FMA_MADD = 7'd4,
+    FMA_MADD  = 7'd4,
     FMA_NMADD = 7'd5,
-    FMA_MSUB = 7'd6,
+    FMA_MSUB  = 7'd6,
     FMA_NMSUB = 7'd7,
-    FMA_MUL = 7'd8
+    FMA_MUL   = 7'd8
   } fma_op_e;
 
   typedef enum logic [6:0] {
@@ -390,7 +390,7 @@ package spw_if_pkg;
   } complete_t;
 
   typedef struct packed {
-    iid_t iid;
+    iid_t  iid;
     xlen_t value;
   } scalar_result_t;
 
@@ -474,9 +474,9 @@ package spw_if_pkg;
   } ldw_grant_t;
 
   typedef enum logic [1:0] {
-    LSU_RD_DATA = 2'd0,
+    LSU_RD_DATA  = 2'd0,
     LSU_RD_INDEX = 2'd1,
-    LSU_RD_MASK = 2'd2
+    LSU_RD_MASK  = 2'd2
   } lsu_rd_kind_e;
 
   // Register read for the LSU (store data, indices, mask)

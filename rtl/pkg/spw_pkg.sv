@@ -22,21 +22,21 @@ package spw_pkg;
   } spw_cfg_t;
 
   localparam spw_cfg_t SpwDefaultCfg = '{
-    vlen: 512,
-    elen: 64,
-    num_lanes: 4,
-    num_vregs: 32,
-    window_depth: 32,
-    lane_queue_depth: 8,
-    read_slots: 32,
-    write_slots: 16,
-    tag_width: 8,
-    vaddr_width: 64,
-    paddr_width: 56,
-    page_bits: 12,
-    axi_data_width: 256,
-    axi_id_width: 5,
-    max_burst_beats: 8
+      vlen: 512,
+      elen: 64,
+      num_lanes: 4,
+      num_vregs: 32,
+      window_depth: 32,
+      lane_queue_depth: 8,
+      read_slots: 32,
+      write_slots: 16,
+      tag_width: 8,
+      vaddr_width: 64,
+      paddr_width: 56,
+      page_bits: 12,
+      axi_data_width: 256,
+      axi_id_width: 5,
+      max_burst_beats: 8
   };
 
   // Derived sizes
@@ -111,10 +111,10 @@ package spw_pkg;
 
   // vtype.vlmul encoding
   typedef enum logic [2:0] {
-    LMUL_1  = 3'b000,
-    LMUL_2  = 3'b001,
-    LMUL_4  = 3'b010,
-    LMUL_8  = 3'b011,
+    LMUL_1 = 3'b000,
+    LMUL_2 = 3'b001,
+    LMUL_4 = 3'b010,
+    LMUL_8 = 3'b011,
     LMUL_RSVD = 3'b100,
     LMUL_F8 = 3'b101,
     LMUL_F4 = 3'b110,
