@@ -9,7 +9,7 @@ set_clock_uncertainty 50 [get_clocks clk]
 # The asynchronous reset is synchronized inside and is not timed as data
 set_false_path -from [get_ports rst_ni]
 
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk_i rst_ni}]]
+set data_inputs [all_inputs -no_clocks]
 set_input_delay -max [expr {$clk_period * $io_max_pct}] -clock clk $data_inputs
 set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max [expr {$clk_period * $io_max_pct}] -clock clk [all_outputs]
