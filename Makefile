@@ -40,5 +40,21 @@ test: $(TESTS)
 model:
 	$(MAKE) -C dv/model run
 
+# Synthesis and layout outside CI, through the OpenROAD flow scripts
+SPW_ROOT := $(CURDIR)
+FLOW_DESIGN ?= spw_vpu
+flow_args = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SPW_ROOT)/syn/config.mk \
+	SPW_ROOT=$(SPW_ROOT) DESIGN_NAME=$(FLOW_DESIGN) \
+	WORK_HOME=$(SPW_ROOT)/$(BUILD)/flow/$(FLOW_DESIGN) NUM_CORES=$(JOBS)
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	$(MAKE) $(flow_args) synth
+	$(MAKE) $(flow_args) floorplan
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	$(MAKE) $(flow_args) FLOW_DESIGN=spw_lane finish
+
 clean:
 	rm -rf $(BUILD)
