@@ -16,7 +16,7 @@ VLT_WAIVERS := rtl/lint/verilator.vlt
 # Flattened source list of the shipped build
 rtl_sources = $(shell awk -f dv/scripts/flatten_f.awk $(RTL_F))
 
-.PHONY: all lint elab test model synth pnr clean
+.PHONY: all lint elab test model synth pnr flow-finish clean
 all: lint elab test
 
 lint:
@@ -54,7 +54,10 @@ synth:
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	$(MAKE) $(flow_args) FLOW_DESIGN=spw_lane finish
+	$(MAKE) FLOW_DESIGN=spw_lane flow-finish
+
+flow-finish:
+	$(MAKE) $(flow_args) finish
 
 clean:
 	rm -rf $(BUILD)
