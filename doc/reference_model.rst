@@ -1,0 +1,304 @@
+Reference model
+===============
+
+The reference model is a SystemVerilog package, ``spw_ref_pkg``, that
+executes one vector instruction at a time on architectural state. It is
+written from the RISC-V V specification 1.0, Zvfh and IEEE 754-2019, never
+from the RTL, and it is the source of expected values for every checker that
+compares the block's registers, memory, reports and error record. It has the
+configuration of the block: VLEN 512, ELEN 64, Zvfh.
+
+You compile it with the file list ``dv/ref/ref.f``, which pulls in the shared
+packages of ``rtl/pkg`` and then the three model packages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Package
+     - Contents
+   * - ``spw_ref_fp_pkg``
+     - IEEE 754 arithmetic for f16, f32 and f64 on wide integers
+   * - ``spw_ref_dec_pkg``
+     - Decode, every legality rule and ``vset{i}vl{i}`` (class ``ref_dec``)
+   * - ``spw_ref_pkg``
+     - The memory callback class, the report struct, ``legal``,
+       ``vsetvl_exec`` and the model class ``ref_model``
+
+Using the model
+---------------
+
+You supply memory and translation by extending ``ref_mem_cb``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Method
+     - Returns
+   * - ``translate(vaddr, is_store, paddr)``
+     - 0 for success with ``paddr`` set, 1 for a page fault, 2 for an access
+       fault. Pages are 4 KiB
+   * - ``read_byte(paddr, value)``
+     - 1 when the byte gets an AXI error (SLVERR or DECERR)
+   * - ``write_byte(paddr, value)``
+     - 1 when the byte gets an AXI error, in which case the callback must not
+       store it
+
+Then you create ``ref_model`` with your callback, and call ``step`` for every
+instruction the core issues, in program order, with the operands the core
+gave at issue (``rs1``, ``rs2``, ``frs1`` and the tag). ``step`` returns a
+``ref_report_t`` that you compare with the block's report for that tag. The
+instructions that the block discards after a trap report, up to the flush,
+must not be stepped. The model state is public, so you compare registers and
+CSRs directly.
+
+.. list-table:: ref_model state
+   :header-rows: 1
+
+   * - Member
+     - Meaning
+   * - ``vreg[r][j]``
+     - Byte ``j`` of architectural register ``v<r>``, in the memory layout of
+       the specification (not the lane layout)
+   * - ``vtype``, ``vl``, ``vstart``
+     - Vector configuration
+   * - ``vxrm``, ``vxsat``, ``frm``, ``fflags``
+     - Fixed-point and FP CSRs (``fflags`` is the vector share)
+   * - ``err_addr``, ``err_info``
+     - The error record, as read through ``spwerraddr`` and ``spwerrinfo``
+   * - ``mem``
+     - The callback object
+
+``reset()`` gives the state after reset: ``vtype`` with only ``vill`` set,
+``vl`` and ``vstart`` zero, ``vxrm``, ``vxsat``, ``frm`` and ``fflags`` zero,
+and the error record clear. Register bytes keep their values, so you must
+copy the block's initial register contents into ``vreg`` (or write every
+register) before you compare them. ``err_pending()`` returns the valid bit of
+the record, which is the expected level of ``err_irq_o``.
+
+The package functions ``legal(insn, vtype, vl, vstart, frm)`` and
+``vsetvl_exec(...)`` are the same checks that ``step`` uses, for testbenches
+that only need the decision or the new ``vtype`` and ``vl``.
+
+.. list-table:: ref_report_t
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``status``
+     - 0 done, 1 illegal instruction, 2 memory trap (as ``report_status_e``)
+   * - ``cause``
+     - 2 for illegal, 4 or 6 misaligned, 13 or 15 page fault, 5 or 7 access
+       fault
+   * - ``tval``
+     - The instruction word for illegal, the faulting virtual address for a
+       memory trap, otherwise 0
+   * - ``vstart``
+     - The trapping element (segment) index for a memory trap, otherwise 0
+   * - ``result_valid``, ``result``
+     - Scalar result of ``vset{i}vl{i}`` (new ``vl``), ``vmv.x.s``,
+       ``vfmv.f.s``, ``vcpop.m``, ``vfirst.m`` and every CSR instruction (the
+       old CSR value)
+
+Execution rules
+---------------
+
+Every legal instruction that completes sets ``vstart`` to 0, including
+``vset{i}vl{i}``. An illegal instruction changes nothing. Forwarded CSR
+instructions leave ``vstart`` alone unless they write it.
+
+Only body elements (``vstart <= i < vl``) that are active are written. Tail
+and inactive elements, including tail mask bits, are always left undisturbed,
+which the agnostic policies allow. ``vmerge``, ``vfmerge``, ``vadc``,
+``vsbc``, ``vmadc`` and ``vmsbc`` use v0 as an operand and write every body
+element. The classes that use another effective length are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Effective length
+   * - Whole-register loads and stores
+     - NFIELDS * VLEN / EEW
+   * - ``vmv<nr>r.v``
+     - NREG * VLEN / SEW (SEW 8 when ``vill`` is set)
+   * - ``vlm.v``, ``vsm.v``
+     - ceil(vl / 8) bytes
+
+``vmv.x.s`` and ``vfmv.f.s`` return element 0 whatever ``vl`` and ``vstart``
+are. ``vfmv.f.s`` fills the bits above SEW with ones. At ``vl`` = 0,
+``vcpop.m`` returns 0 and ``vfirst.m`` returns -1 (all ones).
+
+FP scalars of ``.vf`` forms, ``vfmv.v.f``, ``vfmv.s.f``, ``vfmerge`` and
+``vfslide1*`` that are not properly NaN-boxed become the canonical NaN.
+Flags are ORed over active elements into ``fflags``. Saturating fixed-point
+operations set ``vxsat``.
+
+Memory accesses
+---------------
+
+Elements are accessed in index order, and for segment accesses every field
+of a segment is checked before any of them is accessed. For each active
+element the model checks alignment first (an address not a multiple of the
+element size traps with cause 4 or 6), then translates (one call per field),
+then moves the bytes. At the first trapping element ``k`` the model stops,
+sets ``vstart`` to ``k`` and reports the trap. Elements below ``k`` are
+complete, and no field of segment ``k`` is touched. Masked-off elements are
+never accessed and never trap.
+
+A fault-only-first load traps only at element 0. A fault at a later element
+sets ``vl`` to that element's index and the load completes without a trap.
+
+A byte that gets an AXI error leaves its whole element undisturbed (loads) or
+is lost (stores), and the load or store completes normally. The first error
+sets the record: ``err_addr`` is the physical address rounded down to the
+32-byte AXI beat, and ``err_info`` holds the fields below. Further errors set
+the overflow bit. Bytes of one beat within one instruction count as one
+error.
+
+.. list-table:: spwerrinfo
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - valid
+   * - 1
+     - overflow
+   * - 2
+     - is_write
+   * - 4:3
+     - response, always SLVERR (``2'b10``) in the model
+   * - 15:8
+     - tag of the instruction
+
+The block sees AXI transactions, not bytes, so two cases can differ from the
+model. A write burst of up to eight beats gets one response, so the block
+records its burst address and one error where the model records the first
+failing beat and may set the overflow bit. A read beat that is touched only by
+inactive elements can fail in the block while the model never reads it. A
+checker should compare ``err_addr`` and the overflow bit only for loads and
+single-beat stores.
+
+The record is cleared by a ``csrrw``, ``csrrs``, ``csrrwi`` or ``csrrsi`` to
+``spwerrinfo`` whose source operand has bit 0 set. ``csrrc`` and ``csrrci``
+never clear it.
+
+Legality
+--------
+
+``legal`` returns 0 for exactly these cases:
+
+* any encoding that the V specification or Zvfh does not define, including
+  ``mew`` = 1, reserved ``lumop`` and ``sumop`` values, unit-stride stores
+  with ``sumop`` 10000, non-zero ``vs2`` or ``vs1`` fields where the
+  specification requires v0, and masked forms that must be unmasked
+  (``vmv.x.s``, ``vmv.s.x``, the FP scalar moves, mask logicals,
+  ``vcompress``, ``vmv<nr>r.v``, whole-register and mask accesses)
+* any instruction that depends on ``vtype`` while ``vill`` is set
+  (everything except ``vset{i}vl{i}``, whole-register loads, stores and
+  moves, and CSR instructions)
+* an operand EMUL above 8 or below 1/8, or a register group not aligned to
+  its EMUL, including widening at LMUL 8, narrowing sources, extension
+  sources, indexed-access indices and ``vrgatherei16`` indices
+* segment accesses with NFIELDS * EMUL above 8 or with registers past v31,
+  and whole-register accesses whose NFIELDS is not 1, 2, 4 or 8 or whose
+  ``vd`` is not aligned to it
+* source and destination overlap against the rules of section 5.2 of the V
+  specification: legal when the EEWs are equal, when a narrower destination
+  (mask destinations count as EEW 1) starts at the source base, and when a
+  wider destination overlaps a source of EMUL at least 1 only in its highest
+  registers
+* the explicit no-overlap rules of ``vslideup``, ``vslide1up``,
+  ``vfslide1up``, ``vrgather``, ``vrgatherei16``, ``vcompress`` (also with
+  ``vs1``), ``viota``, ``vmsbf``, ``vmsif``, ``vmsof`` and indexed segment
+  loads
+* a masked instruction whose non-mask, non-reduction destination includes
+  v0, ``vadc``, ``vsbc``, ``vmerge`` and ``vfmerge`` writing v0, masked
+  loads into v0, and masked ``vmsbf``, ``vmsif`` or ``vmsof`` writing v0
+* a non-zero ``vstart`` for reductions, ``vcompress``, ``vcpop.m``,
+  ``vfirst.m``, ``vmsbf``, ``vmsif``, ``vmsof`` and ``viota``
+* an FP operand width without a format: FP instructions at SEW 8 except
+  ``vfwcvt.f.x[u].v`` and ``vfncvt[.rtz].x[u].f.w``, widening FP at SEW 64,
+  ``vfwcvt.f.f.v`` and FP-producing narrowing converts at SEW 8
+* an ``frm`` of 5, 6 or 7 for instructions whose result can depend on the
+  rounding mode: FP add, subtract, multiply, divide, square root, every FMA,
+  ``vfrec7``, FP and integer conversions that round (not the ``rtz`` and
+  ``rod`` forms, and not the exact widening ``vfwcvt.f.f.v`` and
+  ``vfwcvt.f.x[u].v``) and the FP sum reductions
+* a CSR number outside the forwarded set, and any write to ``vl``,
+  ``vtype``, ``vlenb`` or ``spwerraddr``
+
+The reserved use of an invalid ``frm`` by FP instructions that do not round is
+allowed by the model. ``vstart`` values past the largest element index are
+not checked either, so such an instruction writes nothing. ``vlm.v`` and
+``vsm.v`` need a valid ``vtype`` because they read ``vl``.
+
+``vset{i}vl{i}`` sets ``vl`` to min(AVL, VLMAX). With ``rs1`` = x0 and
+``rd`` != x0 the AVL is VLMAX, and with both x0 it is the old ``vl``. Any
+unsupported ``vtype`` (reserved bits, SEW above 64, LMUL encoding 100, or a
+fractional LMUL below SEW/ELEN) sets ``vtype`` to ``vill`` alone and ``vl`` to
+0. ``vstart`` is writable in its low 9 bits.
+
+FP arithmetic
+-------------
+
+``spw_ref_fp_pkg`` holds each operand as an exact integer significand and an
+exponent, computes sums, products and quotients exactly (with a sticky bit
+where bits are shifted out far below the rounding point) and rounds once. It
+implements all five rounding modes and round-to-odd, detects tininess after
+rounding, returns the canonical NaN for every NaN result and sets the five
+flags as RISC-V does. Minimum and maximum are minimumNumber and maximumNumber
+with -0 below +0. ``vmfeq`` and ``vmfne`` are quiet and the orderings are
+signaling. ``vfrec7`` and ``vfrsqrt7`` follow the algorithm and tables of
+sections 13.9 and 13.10 of the V specification.
+
+Reductions
+----------
+
+Integer reductions give the same result in any order. ``vfredosum`` and
+``vfwredosum`` add active elements one at a time in element order, starting
+from ``vs1[0]``. ``vfredusum`` and ``vfwredusum`` use the same element order
+for now, because the block's reduction tree is not yet defined in the
+interface document. Their results and flags will differ from the block
+whenever the order matters, and the model must follow the tree once it is
+defined. ``vfredmin`` and ``vfredmax`` do not depend on the order.
+
+Tests
+-----
+
+``make test-ref_fp`` builds ``ref_tb`` in ``build/ref`` and runs three parts.
+The first compares results and flags bit for bit with softfloat vectors,
+3,000 per file across all five rounding modes:
+
+* 51 files from ``dv/tests/gen_fp_vectors.py``, one for each operation,
+  format, widening form and ``.w`` form
+* 44 files from ``dv/unit/ref_fp/gen_ref_fp_extra.py`` for divide, square
+  root, FP widening and narrowing (also round-to-odd), FP to integer at 8 to
+  64 bits and integer to FP
+
+The second part runs 100 vectors per operation and SEW from
+``dv/unit/ref_fp/gen_ref_int_vectors.py`` through ``step`` for 69 integer,
+widening, narrowing and fixed-point operations (25,700 vectors with random
+``vxrm`` and carry). Their expected values come from the formulas of the
+specification evaluated on unbounded integers in Python. The third part checks
+``legal`` and ``vsetvl_exec`` against cases worked by hand from the
+specification, each tagged with its section, runs short programs through
+``step`` (loads, traps, resume, fault-only-first, AXI errors, CSRs, NaN
+boxing) and checks the worked examples of the specification (``viota``,
+``vmsbf``, ``vfrec7``, ``vfrsqrt7`` and others). Last, it runs 20,000 random
+instruction words on random state with faulting pages and an error beat, and
+checks that every illegal instruction changes nothing, that every completed
+instruction leaves ``vstart`` at 0, that every trap has a memory cause and
+sets ``vstart``, and that ``vl`` never exceeds VLMAX.
+
+Not yet covered by tests
+------------------------
+
+* Integer vectors cover element 0 at ``vl`` = 1 only, unmasked, in the
+  ``.vv`` form (``.vx`` for ``vrsub``, ``vmsgt[u]`` and ``vwmaccus``).
+  Masking, ``vstart``, tails and LMUL above 1 are covered by the worked
+  examples and the random invariants only.
+* The permute, mask, reduction and memory operations are checked by a few
+  examples only. Disagreements with the block found by the top-level
+  checker are settled against the specification.
+* ``vfrec7`` and ``vfrsqrt7`` have not been swept against Spike.
