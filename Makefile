@@ -61,3 +61,13 @@ flow-finish:
 
 clean:
 	rm -rf $(BUILD)
+
+# Formal proofs at small sizes through SymbiYosys
+FORMAL_JOBS := $(patsubst dv/formal/%.sby,formal-%,$(wildcard dv/formal/*.sby))
+.PHONY: formal $(FORMAL_JOBS)
+formal: $(FORMAL_JOBS)
+	@echo "formal: every proof passed"
+
+$(FORMAL_JOBS): formal-%:
+	@echo "formal: proving $*"
+	sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby

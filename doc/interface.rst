@@ -394,3 +394,21 @@ The LSU reports each memory instruction's translation outcome
 (``mem_report_t``) to trap control, which keeps the vstart record and the
 fault-only-first trim and passes the report to dispatch. The LSU also sends
 AXI error events, its idle state and its store count.
+
+Reduction order
+~~~~~~~~~~~~~~~
+
+Integer reductions are exact, so their order is free. Unordered FP
+reductions (``vfredusum``, ``vfwredusum``, ``vfredmin``, ``vfredmax``) use
+this fixed order, which the reference model follows bit for bit.
+
+1. Each lane ``L`` folds its active body elements ``i`` (``i mod 4 = L``) in
+   ascending ``i``. The first active element starts the partial result, so a
+   lane without active elements has none.
+2. The partial results are combined as ``(P0 op P1) op (P2 op P3)``, where a
+   missing partial result passes the other operand through.
+3. The scalar ``vs1[0]`` is the left operand of the last step,
+   ``vs1[0] op T``, or the result when no element is active.
+
+Every step rounds once. ``vfredosum`` and ``vfwredosum`` add the active
+elements one at a time in element order, starting from ``vs1[0]``.

@@ -1,0 +1,183 @@
+// Scoreboard proof harness at two registers and two lanes
+
+module spw_scoreboard_formal
+  import spw_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input logic alloc_valid_i,
+  input logic [1:0] alloc_id_i,
+  input logic [3:0] alloc_access_i,
+  input logic [3:0] alloc_write_i,
+  input logic [3:0] alloc_read_i,
+  input logic [1:0] write_clear_valid_i,
+  input logic [1:0][1:0] write_clear_id_i,
+  input logic [1:0][3:0] write_clear_words_i,
+  input logic [1:0] read_clear_valid_i,
+  input logic [1:0][1:0] read_clear_id_i,
+  input logic [1:0][3:0] read_clear_words_i,
+  input logic [3:0] drop_i,
+  input logic [3:0] query_i
+);
+
+  localparam spw_cfg_t SmallCfg = '{
+    vlen: 256,
+    elen: 64,
+    num_lanes: 2,
+    num_vregs: 2,
+    window_depth: 4,
+    lane_queue_depth: 8,
+    read_slots: 32,
+    write_slots: 16,
+    tag_width: 8,
+    vaddr_width: 64,
+    paddr_width: 56,
+    page_bits: 12,
+    axi_data_width: 256,
+    axi_id_width: 5,
+    max_burst_beats: 8
+  };
+  localparam int unsigned Entries = 4;
+  localparam int unsigned Words = 4;
+
+  logic [3:0] query_write;
+  logic [3:0] query_read;
+
+  spw_scoreboard #(
+    .Cfg (SmallCfg),
+    .NumClear (2),
+    .NumQuery (1)
+  ) u_scoreboard (
+    .clk_i (clk_i),
+    .rst_ni (rst_ni),
+    .alloc_valid_i (alloc_valid_i),
+    .alloc_id_i (alloc_id_i),
+    .alloc_access_i (alloc_access_i),
+    .alloc_write_i (alloc_write_i),
+    .alloc_read_i (alloc_read_i),
+    .write_clear_valid_i (write_clear_valid_i),
+    .write_clear_id_i (write_clear_id_i),
+    .write_clear_words_i (write_clear_words_i),
+    .read_clear_valid_i (read_clear_valid_i),
+    .read_clear_id_i (read_clear_id_i),
+    .read_clear_words_i (read_clear_words_i),
+    .drop_i (drop_i),
+    .query_i (query_i),
+    .query_write_o (query_write),
+    .query_read_o (query_read)
+  );
+
+  // Start in reset
+  logic init_done_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    init_done_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!init_done_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // Shadow window: liveness, age order and pending words
+  logic [Entries-1:0] live_q;
+  logic [Entries-1:0][Entries-1:0] older_q;
+  logic [Entries-1:0][Words-1:0] access_q;
+  logic [Entries-1:0][Words-1:0] write_q;
+  logic [Entries-1:0][Words-1:0] wpend_q;
+  logic [Entries-1:0][Words-1:0] rpend_q;
+  logic [Entries-1:0][Words-1:0] wpend_now;
+  logic [Entries-1:0][Words-1:0] rpend_now;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      wpend_now[e] = wpend_q[e];
+      rpend_now[e] = rpend_q[e];
+      for (int c = 0; c < 2; c++) begin
+        if (write_clear_valid_i[c] && write_clear_id_i[c] == 2'(e)) begin
+          wpend_now[e] &= ~write_clear_words_i[c];
+        end
+        if (read_clear_valid_i[c] && read_clear_id_i[c] == 2'(e)) begin
+          rpend_now[e] &= ~read_clear_words_i[c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+      older_q <= '0;
+      access_q <= '0;
+      write_q <= '0;
+      wpend_q <= '0;
+      rpend_q <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        wpend_q[e] <= drop_i[e] ? '0 : wpend_now[e];
+        rpend_q[e] <= drop_i[e] ? '0 : rpend_now[e];
+        if (drop_i[e]) begin
+          live_q[e] <= 1'b0;
+        end
+      end
+      if (alloc_valid_i) begin
+        live_q[alloc_id_i] <= 1'b1;
+        access_q[alloc_id_i] <= alloc_access_i;
+        write_q[alloc_id_i] <= alloc_write_i;
+        wpend_q[alloc_id_i] <= alloc_write_i;
+        rpend_q[alloc_id_i] <= alloc_read_i;
+        for (int e = 0; e < Entries; e++) begin
+          older_q[e][alloc_id_i] <= live_q[e] && !drop_i[e];
+          older_q[alloc_id_i][e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Environment of the sequencer
+  logic [1:0] query_id;
+
+  always_comb begin
+    query_id = '0;
+    for (int e = 0; e < Entries; e++) begin
+      if (query_i[e]) begin
+        query_id = 2'(e);
+      end
+    end
+    if (rst_ni) begin
+      assume (!alloc_valid_i || !live_q[alloc_id_i] || drop_i[alloc_id_i]);
+      assume ((alloc_write_i | alloc_read_i) == alloc_access_i);
+      assume ((drop_i & ~live_q) == '0);
+      assume ((query_i & (query_i - 4'd1)) == '0);
+      assume ((query_i & ~live_q) == '0);
+      assume ((query_i & drop_i) == '0);
+      assume (!(alloc_valid_i && query_i[alloc_id_i]));
+      for (int c = 0; c < 2; c++) begin
+        assume (!write_clear_valid_i[c] || live_q[write_clear_id_i[c]]);
+        assume (!read_clear_valid_i[c] || live_q[read_clear_id_i[c]]);
+      end
+    end
+  end
+
+  // Every pending older write or read of a word the entry touches shows up, and nothing else does
+  always_comb begin
+    logic [Words-1:0] older_writes;
+    logic [Words-1:0] older_reads;
+    older_writes = '0;
+    older_reads = '0;
+    if (rst_ni && init_done_q && (query_i != '0)) begin
+      for (int e = 0; e < Entries; e++) begin
+        if (older_q[e][query_id] && live_q[e] && !drop_i[e]) begin
+          assert (((access_q[query_id] & wpend_now[e]) & ~query_write) == '0);
+          assert (((write_q[query_id] & rpend_now[e]) & ~query_read) == '0);
+          older_writes |= wpend_now[e];
+          older_reads |= rpend_now[e];
+        end
+      end
+      assert ((query_write & ~older_writes) == '0);
+      assert ((query_read & ~older_reads) == '0);
+    end
+  end
+
+endmodule
