@@ -1,0 +1,475 @@
+Dispatch and CSRs
+=================
+
+``spw_dispatch`` takes the core's instruction stream, checks every instruction
+against the legality rules of the RISC-V Vector specification 1.0 and Zvfh,
+executes ``vsetvl*`` and the forwarded CSR instructions itself, and sends the
+legal vector instructions to the sequencer and the LSU. It gives every
+instruction an instruction identifier (iid), reports every instruction to the
+core in program order, grants write permission and discards the instructions
+behind a trap. It also keeps the layout tag of every vector register and
+places a reshuffle ahead of an instruction that needs a register in another
+layout.
+
+The unit is a two-stage pipeline in front of a 32-entry report queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``spw_decode_stage``
+     - Decode stage: ``spw_decode`` (encoding to operand shapes),
+       ``spw_legality`` (groups, overlaps, vtype and vstart rules),
+       ``spw_vset_exec`` (``vsetvl*``), scalar operands and layout needs
+   * - ``spw_csr_file``
+     - Speculative and committed ``vtype``, ``vl`` and ``vstart``, the
+       forwarded CSRs and the flag accrual
+   * - ``spw_layout_tags``
+     - Speculative and committed layout tags, reshuffle selection
+   * - ``spw_report_queue``
+     - iid allocation, report order, permission, discard and freeing
+   * - ``spw_dispatch``
+     - The two pipeline registers and the send logic
+
+Ports
+-----
+
+The port types are defined in ``spw_if_pkg``. Their meaning at the block
+boundary is given in the interface document, and the table lists what this
+unit does with them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``issue_valid_i``, ``issue_ready_o``, ``issue_i``
+     - in, out, in
+     - 1, 1, ``issue_t``
+     - One instruction per cycle. Ready is low in reset, in the first cycle
+       after reset and while 32 iids are in flight. It is high while the old
+       stream is dropped after a trap.
+   * - ``report_valid_o``, ``report_ready_i``, ``report_o``
+     - out, in, out
+     - 1, 1, ``report_t``
+     - One report per accepted instruction, in program order
+   * - ``flush_i``
+     - in
+     - 1
+     - Ends the drop of the old stream after a trap report
+   * - ``insn_valid_o``, ``insn_ready_i``, ``insn_o``
+     - out, in, out
+     - 1, 1, ``vinsn_t``
+     - Instructions and reshuffles to the sequencer
+   * - ``mem_valid_o``, ``mem_ready_i``, ``mem_o``
+     - out, in, out
+     - 1, 1, ``mem_insn_t``
+     - Memory instructions to the LSU, in the same cycle as ``insn_o``
+   * - ``mem_report_valid_i``, ``mem_report_i``
+     - in
+     - 1, ``mem_report_t``
+     - Translation outcome of a memory instruction
+   * - ``complete_valid_i``, ``complete_i``
+     - in
+     - 1, ``complete_t``
+     - Completion from the sequencer, in any order, with the flags to accrue
+   * - ``scalar_valid_i``, ``scalar_i``
+     - in
+     - 1, ``scalar_result_t``
+     - Scalar result of ``vmv.x.s`` and ``vfmv.f.s``, taken unchanged into the
+       report
+   * - ``permit_o``
+     - out
+     - ``iid_mask_t``
+     - Write permission per iid
+   * - ``discard_o``
+     - out
+     - ``iid_mask_t``
+     - One-cycle pulse naming the iids younger than a trap
+   * - ``err_record_i``, ``err_clear_o``
+     - in, out
+     - ``err_record_t``, 1
+     - AXI error record for ``spwerraddr`` and ``spwerrinfo``, and its clear
+
+Instruction flow
+----------------
+
+An accepted instruction enters the decode stage in the next cycle. There it
+is decoded and checked against the speculative ``vtype``, ``vl`` and
+``vstart``, the current ``frm`` is captured with ``vxrm``, and a ``.vf``
+scalar is NaN-box checked at SEW. A ``vsetvl*`` updates the speculative
+``vtype`` and ``vl`` when it leaves the stage, so the next instruction is
+checked against them. Every instruction that leaves the stage as a legal
+vector instruction sets the speculative ``vstart`` to 0.
+
+In the tag stage the instruction first sends the reshuffles it needs, one per
+cycle, and then itself. Each of them takes the next iid and a report-queue
+entry. An instruction that does not enter the sequencer (an illegal one, a
+``vsetvl*`` or a CSR access) takes its entry without a handshake and is
+complete at once. A memory instruction is sent to the sequencer and the LSU
+in the same cycle, and only when both are ready.
+
+A non-memory instruction without a scalar result is reported three cycles
+after its issue handshake when nothing older blocks it. A memory instruction
+is reported when its ``mem_report`` arrives, and ``vmv.x.s`` and
+``vfmv.f.s`` when their scalar arrives. Dispatch waits for the scalar of
+every ``vmv.x.s`` and ``vfmv.f.s`` whatever ``vl`` and ``vstart`` are, so the
+permute unit must return element 0 in every case.
+
+Reports, permission and discard
+-------------------------------
+
+The report queue keeps three pointers into its 32 entries. Entries are
+allocated in program order, reported in program order, and freed in order
+once reported and complete. A reshuffle counts as reported when it reaches
+the report pointer and is skipped there in one cycle without a report. An
+entry holds permission (``permit_o``) from the cycle in which every older
+entry has been reported without a trap until it is freed.
+
+.. list-table:: Report contents
+   :header-rows: 1
+
+   * - Instruction
+     - ``status``
+     - ``cause``, ``tval``, ``vstart``
+     - ``result``
+   * - Legal, not memory
+     - ``RPT_DONE``
+     - 0
+     - ``vsetvl*``: new ``vl``. CSR access: old CSR value. Scalar moves:
+       ``scalar_i.value``
+   * - Illegal
+     - ``RPT_ILLEGAL``
+     - 2, instruction word, unchanged ``vstart``
+     - none
+   * - Memory, clean
+     - ``RPT_DONE``
+     - 0
+     - none
+   * - Memory, trapped
+     - ``RPT_MEM_TRAP``
+     - from ``mem_report_i``
+     - none
+
+The report handshake is the commit point. After the handshake of a trap
+report, ``discard_o`` pulses in the next cycle for every entry younger than
+the trap, and their iids are given back at once. The decode and tag stages
+are emptied, and every instruction issued from then on is accepted and
+dropped until ``flush_i`` is seen in a later cycle. A flush in the handshake
+cycle itself, or while no trap report is pending, has no effect. While the
+old stream is dropped, the speculative ``vtype``, ``vl``, ``vstart`` and
+layout tags are copied from their committed versions in every cycle.
+
+A completion that arrives in the cycle of the discard pulse for a discarded
+iid is ignored, as are scalar results and memory reports for entries that
+do not wait for them. A discarded iid can be sent again three cycles after
+the discard pulse at the earliest, so the sequencer and the LSU must not
+report anything for it after the pulse, and the sequencer must hold
+``insn_ready_i`` low while it still drains the old entry.
+
+vsetvl, vsetvli and vsetivli
+----------------------------
+
+The new ``vtype`` is checked in every bit. Reserved ``vlmul``, ``vsew`` of 4
+or more, fractional LMUL below SEW/ELEN, nonzero bits 8 to 62 and a set
+``vill`` bit in the ``vsetvl`` operand all give ``vill`` with ``vl`` = 0. The
+new ``vl`` follows the AVL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - AVL
+   * - ``vsetivli``
+     - the 5-bit immediate
+   * - ``rs1`` not ``x0``
+     - the value of ``rs1``
+   * - ``rs1`` = ``x0``, ``rd`` not ``x0``
+     - all ones, so ``vl`` = VLMAX
+   * - ``rs1`` = ``x0``, ``rd`` = ``x0``
+     - the current ``vl``
+
+``vl`` is AVL when AVL is at most VLMAX, and VLMAX otherwise. The form with
+``insn[31:30]`` = 10 and a nonzero ``insn[29:25]`` is illegal. Every
+``vsetvl*`` sets ``vstart`` to 0. The committed ``vtype`` and ``vl`` follow
+when it is reported. After reset ``vtype`` holds ``vill`` and ``vl`` is 0, so
+vector instructions are illegal until the first ``vsetvl*``.
+
+Forwarded CSRs
+--------------
+
+A SYSTEM instruction waits in the decode stage until every older instruction
+has been reported, and an access to ``fflags``, ``fcsr``, ``vxsat`` or
+``vcsr`` until every older instruction has completed. A legal CSR access then
+reads the CSR and applies its write in the same cycle, and younger
+instructions follow it. Illegal SYSTEM instructions wait in the same way,
+because that keeps the full decode off the ``issue_ready_o`` path. A CSR access
+behind a trap is dropped with the rest of the old stream and never takes
+effect. ``csrrs`` and ``csrrc`` with ``x0``, and their immediate forms with
+0, do not write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CSR
+     - Number
+     - Access
+     - Contents
+   * - ``fflags``
+     - 0x001
+     - read-write
+     - Vector share of the flags, ORed from every completion
+   * - ``frm``
+     - 0x002
+     - read-write
+     - Copy of the rounding mode, captured by every instruction at decode
+   * - ``fcsr``
+     - 0x003
+     - read-write
+     - ``frm`` in bits 7:5, ``fflags`` in bits 4:0
+   * - ``vstart``
+     - 0x008
+     - read-write
+     - Bits 8:0
+   * - ``vxsat``
+     - 0x009
+     - read-write
+     - Bit 0, ORed from every completion
+   * - ``vxrm``
+     - 0x00A
+     - read-write
+     - Bits 1:0
+   * - ``vcsr``
+     - 0x00F
+     - read-write
+     - ``vxrm`` in bits 2:1, ``vxsat`` in bit 0
+   * - ``spwerraddr``
+     - 0x7C0
+     - read-only
+     - Physical address of the first AXI error
+   * - ``spwerrinfo``
+     - 0x7C1
+     - read, write 1 to bit 0
+     - Error record fields below. A write whose new value has bit 0 set
+       pulses ``err_clear_o``.
+   * - ``vl``, ``vtype``, ``vlenb``
+     - 0xC20, 0xC21, 0xC22
+     - read-only
+     - ``vlenb`` reads 64
+
+.. list-table:: spwerrinfo fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - ``valid``
+   * - 1
+     - ``overflow``
+   * - 2
+     - ``is_write``
+   * - 4:3
+     - ``resp`` (2 SLVERR, 3 DECERR)
+   * - 15:8
+     - ``tag`` of the instruction that caused the error
+
+A write to a read-only CSR, an unknown CSR number and a SYSTEM instruction
+with ``funct3`` of 0 or 4 are illegal. The same numbers and fields are in
+``include/spw_csr.h``.
+
+The committed ``vstart`` becomes 0 when a legal vector instruction or a
+``vsetvl*`` is reported, takes the element of a memory trap, and keeps its
+value for an illegal instruction. A memory report with ``trim`` set changes
+``vl`` to ``new_vl`` when that instruction is reported. This is the hook for
+fault-only-first loads, which will also have to hold younger instructions
+until they are reported once they are executed.
+
+Legality rules
+--------------
+
+Every rule raises an illegal-instruction report. The check covers every
+instruction of the Vector 1.0 listing, also those whose unit does not exist
+yet.
+
+* Encodings that the listing leaves empty, wrong ``vm`` for instructions
+  with a fixed ``vm``, a nonzero ``vs2`` where the listing requires ``v0``,
+  ``mew`` = 1, load and store widths other than 8, 16, 32 and 64, reserved
+  ``lumop`` and ``sumop`` values, and whole-register counts other than 1, 2,
+  4 and 8.
+* ``vill`` for every instruction that depends on ``vtype``. Whole-register
+  loads, stores and moves do not, and a move under ``vill`` takes SEW = 8.
+* EEW above 64, EMUL above 8 or below 1/8, more than 8 registers in a
+  segment group, and a group that runs past ``v31``.
+* FP operands at a SEW without an FP type: single-width FP needs SEW of 16,
+  32 or 64, widening FP and ``vfncvt.f.f``, ``vfncvt.f.x[u]`` and
+  ``vfwcvt.f.f`` need 16 or 32, and ``vfwcvt.f.x[u]`` and ``vfncvt.x[u].f``
+  also allow 8.
+* Group bases not aligned to their EMUL.
+* Destination and source overlap, with the overlaps of section 5.2 of the
+  specification allowed: equal EEW, a narrower destination at the base of the
+  source group, and a wider destination whose highest registers hold a source
+  of EMUL at least 1. Masks count as EEW 1. Slides up, gathers, compress,
+  ``viota``, ``vmsbf``, ``vmsif``, ``vmsof`` and indexed segment loads allow
+  no overlap at all, and reductions allow any.
+* A masked instruction writing ``v0``, except compares, ``vmadc``,
+  ``vmsbc`` and reductions. ``vadc``, ``vsbc`` and ``vmerge`` count as masked.
+* A nonzero ``vstart`` for reductions, ``vcpop.m``, ``vfirst.m``,
+  ``vmsbf.m``, ``vmsif.m``, ``vmsof.m``, ``viota.m`` and ``vcompress``.
+* ``frm`` of 5, 6 or 7 for an FP instruction that rounds: add, subtract,
+  multiply, divide, square root, the multiply-adds, ``vfrec7``, the sum
+  reductions and the conversions other than the ``rtz`` and ``rod`` forms and
+  the exact widening ones. ``vfmin``, ``vfmax``, compares, ``vfclass``,
+  sign injection, merges, moves and ``vfrsqrt7`` do not check ``frm``.
+
+Immediates are sign-extended, except for shifts, ``vnsrl``, ``vnsra``,
+``vnclip[u]``, ``vssrl``, ``vssra``, ``vrgather.vi`` and the slides, which
+take the zero-extended immediate.
+
+Classes not yet executed
+------------------------
+
+These classes pass the full legality check and are then reported illegal,
+because their unit does not execute them yet:
+
+* strided, indexed, segment and fault-only-first loads and stores
+* integer multiply, multiply-add and divide, including the widening forms
+* fixed-point instructions (saturating, averaging, ``vsmul``, scaling shifts,
+  ``vnclip``)
+* FP conversions, ``vfdiv``, ``vfrdiv``, ``vfsqrt``, ``vfrec7`` and
+  ``vfrsqrt7``
+* integer and FP reductions, including the widening ones
+* slides, ``vrgather``, ``vrgatherei16`` and ``vcompress``
+* ``viota``, ``vcpop.m``, ``vfirst.m``, ``vmsbf``, ``vmsif`` and ``vmsof``
+
+Sequencer and LSU fields
+------------------------
+
+``insn_o`` carries the decoded operands with the element width and group
+size of each. Masks set ``mask_layout``, and a fractional group has
+``emul_log2`` = 0. ``vfmerge.vfm`` and ``vfmv.v.f`` go to the integer unit as
+``INT_MERGE`` and ``INT_MV`` with the checked scalar. ``vl`` and ``vstart``
+are the speculative values at decode, and ``evl`` depends on the class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - ``evl``
+   * - Most instructions
+     - ``vl``
+   * - Whole-register load and store
+     - NFIELDS * 512 / EEW
+   * - ``vmv<nr>r.v``
+     - NREG * 512 / SEW
+   * - ``vlm.v``, ``vsm.v``
+     - ceil(``vl`` / 8)
+   * - Reshuffle
+     - 512 / EEW of the target layout, 512 for the mask layout
+
+``mem_o`` has the data ``eew`` and ``emul_log2`` of the access, ``nf``,
+``vm``, ``rs1`` as ``base`` and ``rs2`` as ``stride``. Its layouts are the
+tags at send time: ``data_layout`` is the destination layout for a load and
+the tag of the data register for a store, ``index_layout`` the tag of ``vs2``
+and ``mask_layout`` the tag of ``v0``.
+
+Layout tags
+-----------
+
+Every architectural register has a tag (``LAYOUT_E8`` to ``LAYOUT_E64`` or
+``LAYOUT_MASK``), all ``LAYOUT_E8`` after reset. The speculative tags change
+when an instruction or reshuffle is sent, and the committed tags when that
+entry receives permission. Before an instruction, the tag stage sends a
+reshuffle (``XLN_RESHUFFLE``, ``vd`` = ``vs2`` = the register,
+``src_layout`` the old tag, ``dst_layout`` the needed one) for each register,
+lowest number first, that needs one.
+
+* A register that the FMA, FPU or integer unit reads at another width than
+  its tag, with ``v0`` needing the mask layout when the instruction is
+  masked (also for ``vadc``, ``vsbc`` and ``vmerge``).
+* A destination register that is only partly written and has another tag.
+  A register is fully written when the instruction is unmasked, its group is
+  not fractional, ``vstart`` is at or below the register's first element and
+  ``evl`` covers its last element. Mask destinations, ``vmv.s.x`` and
+  ``vfmv.s.f`` always count as partly written.
+* Every destination register of a load whose tag differs, whatever ``vl``
+  and the mask are.
+* Store data and ``vmv<nr>r.v`` sources whose registers carry different
+  tags. They are brought to the access EEW (SEW for the move), and
+  otherwise the LSU and the permute unit convert from the common tag.
+
+After the send, the destination registers take the instruction's layout.
+``vmv<nr>r.v`` copies the source tag, except that a move resumed with a
+nonzero ``vstart`` first brings both groups to SEW. Whole-register loads use
+their encoded EEW, and ``vlm.v`` the mask layout.
+
+Known weaknesses
+----------------
+
+* A register needed in two layouts by one instruction gets one reshuffle, to
+  the layout of the first source in the order ``vs2``, ``vs1``, accumulator,
+  ``v0`` as a mask, destination. A partly written destination that overlaps
+  a source of another EEW (``vwadd.vv v8, v9, v10`` at ``vl`` below VLMAX
+  with ``v9`` tagged 16, for example) is therefore reshuffled for the source,
+  and the tail bytes of the destination can be left in the old arrangement.
+  The same holds for a ``.wv`` instruction whose two sources overlap, and for
+  a masked instruction that also reads ``v0`` as data. No case hangs.
+* Loads reshuffle a differently tagged destination even when they overwrite
+  it completely, which costs one reshuffle per register.
+* Timing at 400 MHz is estimated only. Yosys and ABC mapped the unit alone
+  to the ASAP7 RVT slow-corner cells (about 32,000 cells), and the longest
+  path between flops is 28 cells, in the tag stage from the tag compare
+  through the reshuffle pick to ``insn_o``. The netlist was neither buffered
+  nor placed, so no slack figure is given.
+
+Verification
+------------
+
+``make test-dispatch`` builds a Verilator testbench of ``spw_dispatch``
+alone. It drives the issue port as the core does, takes reports with random
+backpressure, flushes after every trap report, and models the sequencer, the
+LSU and the permute unit with random ready, random result delays and
+completions out of order. Expected values come from the testbench's own
+tables and from the reference model, never from the design.
+
+The directed part covers reset with an instruction waiting, the first cycle
+after reset, a reset in mid-traffic, the
+``vsetvl*`` forms and unsupported ``vtype`` values, the three-cycle report,
+operand and scalar fields, each decode item of the robustness list
+(reserved encodings, illegal EEW and EMUL, illegal overlaps, ``vill``,
+``vl`` = 0, ``vstart`` at or past ``vl``, improperly NaN-boxed scalars, reserved
+rounding modes), the legal widening overlap in the highest register,
+design-review cases DR-05, DR-07 and DR-08, memory traps with discard and
+the ``vstart`` record, the trim hook, 32 iids in flight, every CSR, layout
+tags and reshuffles including the restore after a discard, and pipelined
+traffic with backpressure everywhere.
+
+The sweep runs 100,000 random encodings of the OP-V, LOAD-FP and STORE-FP
+opcodes (random ``funct6``, ``vm``, width, ``mew``, ``nf`` and registers)
+under random ``vtype`` values, reserved ones included, with ``vstart`` of 0
+and nonzero and occasional reserved ``frm``. Before each one it executes a
+``vsetvl``, ``vsetvli`` or ``vsetivli`` and compares its ``vl`` with
+``spw_ref_pkg::vsetvl_exec``. It
+compares the report verdict with ``spw_ref_pkg::legal`` for every illegal
+verdict and every class executed now, counts the others as skipped, and
+compares the decode stage's own verdict with the model for every encoding.
+
+.. list-table:: Results of ``make test-dispatch`` (seed 7)
+   :header-rows: 1
+
+   * - Part
+     - Outcome
+   * - Directed tests
+     - every check passed
+   * - ``vsetvl*`` results against the model
+     - 100,000 compared, no mismatch
+   * - Report verdicts against the model
+     - about 85,000 compared, about 15,000 skipped as not yet executed, no
+       mismatch
+   * - Decode-stage verdicts against the model
+     - 100,000 compared, no mismatch
+
+The simulation runs in about 10 seconds. Add ``+trace`` to the simulation
+command to print every send, allocation, completion, discard and report.

@@ -1,0 +1,718 @@
+// Directed dispatch tests
+
+  // Common encodings
+  function automatic logic [31:0] vadd_vv(input int vd, input int vs2, input int vs1,
+                                          input bit vm = 1);
+    return opv(6'b000000, vm, 5'(vs2), 5'(vs1), IVV, 5'(vd));
+  endfunction
+
+  function automatic logic [31:0] vle(input int eew, input int vd, input bit vm = 1);
+    logic [2:0] width;
+    width = (eew == 8) ? 3'b000 : (eew == 16) ? 3'b101 : (eew == 32) ? 3'b110 : 3'b111;
+    return vmem(1'b0, 3'd0, 1'b0, 2'b00, vm, 5'd0, 5'd10, width, 5'(vd));
+  endfunction
+
+  // Reset behaviour of the issue port, with an instruction waiting through reset
+  task automatic test_reset();
+    $display("dispatch: reset and the first cycle after it");
+    rst_n = 1'b0;
+    issue_queue.delete();
+    clear_reports();
+    issue(vsetivli(5'd1, 5'd7, 10'(vtypei(32, 0))));
+    wait_cycles(3);
+    check(!issue_ready && issue_valid, "issue_ready low in reset with an instruction waiting");
+    @(negedge clk);
+    rst_n = 1'b1;
+    #0.1;
+    check(!issue_ready, "issue_ready low in the first cycle after reset");
+    @(posedge clk);
+    #0.1;
+    check(issue_queue.size() == 1, "nothing accepted in the first cycle after reset");
+    wait_reports(1, "vsetivli waiting through reset");
+    check(reports.size() == 1 && reports[0].result == 7, "the waiting vsetivli runs after reset");
+  endtask
+
+  // Reset in the middle of traffic
+  task automatic test_reset_traffic();
+    report_t result;
+    int vl;
+    int first;
+    $display("dispatch: reset in mid-traffic");
+    setvl(16, 32, 0, vl);
+    report_ready_pct = 50;
+    insn_ready_pct = 50;
+    max_delay = 10;
+    for (int i = 0; i < 20; i++) begin
+      issue(vadd_vv(2 * $urandom_range(15), 2 * $urandom_range(15), 2 * $urandom_range(15)));
+      issue(vle(32, 8 * $urandom_range(3)));
+    end
+    wait_cycles(15);
+    @(negedge clk);
+    rst_n = 1'b0;
+    issue_queue.delete();
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    clear_reports();
+    report_ready_pct = 100;
+    insn_ready_pct = 100;
+    max_delay = 4;
+    wait_cycles(10);
+    check(reports.size() == 0, "no report of the old instructions after reset");
+    check(dut.u_report_queue.alloc_ptr_q == 0 && dut.u_report_queue.free_ptr_q == 0,
+          "window empty after reset");
+    expect_verdict(vadd_vv(1, 2, 3), 0, "vadd after reset sees vill");
+    setvl(16, 32, 0, vl);
+    first = sent_log.size();
+    run1(vadd_vv(4, 5, 6), result);
+    check(result.status == RPT_DONE && sent_log.size() == first + 3,
+          "tags are e8 again after reset");
+    drain("after the reset in traffic");
+  endtask
+
+  // vsetvl* results
+  task automatic test_vset();
+    report_t result;
+    xlen_t value;
+    int vl;
+    $display("dispatch: vsetvl, vsetvli, vsetivli");
+    setvl(5, 32, 0, vl);
+    check(vl == 5, $sformatf("vsetvli e32 m1 avl 5 gives 5, got %0d", vl));
+    setvl(100, 32, 0, vl);
+    check(vl == 16, $sformatf("vsetvli e32 m1 avl 100 gives 16, got %0d", vl));
+    setvl(1000, 8, 3, vl);
+    check(vl == 512, $sformatf("vsetvli e8 m8 avl 1000 gives 512, got %0d", vl));
+    setvl(7, 32, 7, vl);
+    check(vl == 7, $sformatf("vsetvli e32 mf2 avl 7 gives 7, got %0d", vl));
+    setvl(9, 32, 7, vl);
+    check(vl == 8, $sformatf("vsetvli e32 mf2 avl 9 gives 8, got %0d", vl));
+    run1(vsetvli(5'd1, 5'd0, vtypei(16, 1)), result);
+    check(result.result == 64, "rs1=x0, rd!=x0 gives VLMAX");
+    run1(vsetvli(5'd0, 5'd0, vtypei(32, 2)), result);
+    check(result.result == 64, "rs1=x0, rd=x0 keeps vl");
+    run1(vsetivli(5'd1, 5'd31, 10'(vtypei(64, 0))), result);
+    check(result.result == 8, "vsetivli uimm 31 at e64 m1 gives 8");
+    run1(vsetvl(5'd1, 5'd2, 5'd3), result, 64'd3, {56'd0, 8'b1101_0011});
+    check(result.status == RPT_DONE && result.result == 3, "vsetvl with ta, ma, e32 m8");
+
+    // Unsupported vtype values
+    run1(vsetvli(5'd1, 5'd2, {3'b000, 2'b00, 3'b100, 3'b000}), result, 64'd4);
+    check(result.result == 0, "reserved vsew sets vill and vl 0");
+    csr_read(CSR_VTYPE, value);
+    check(value == 64'h8000_0000_0000_0000, "vtype reads vill alone");
+    run1(vsetvli(5'd1, 5'd2, {3'b000, 2'b00, 3'b000, 3'b100}), result, 64'd4);
+    check(result.result == 0, "reserved vlmul sets vill");
+    run1(vsetvli(5'd1, 5'd2, {3'b000, 2'b00, 3'b001, 3'b101}), result, 64'd4);
+    check(result.result == 0, "e16 at mf8 sets vill");
+    run1(vsetvli(5'd1, 5'd2, {3'b001, 2'b00, 3'b000, 3'b000}), result, 64'd4);
+    check(result.result == 0, "reserved vtype bit 8 sets vill");
+    run1(vsetvl(5'd1, 5'd2, 5'd3), result, 64'd4, 64'h8000_0000_0000_0000);
+    check(result.result == 0, "vsetvl with vill set in rs2 sets vill");
+    expect_verdict(vadd_vv(1, 2, 3), 0, "vadd under vill");
+    expect_verdict(vmem(1'b0, 3'd0, 1'b0, 2'b00, 1'b1, 5'b01000, 5'd10, 3'b000, 5'd8), 1,
+                   "vl1re8 under vill");
+    expect_verdict(opv(6'b100111, 1'b1, 5'd2, 5'd1, IVI, 5'd4), 1, "vmv2r under vill");
+    expect_verdict({7'b1000010, 5'd3, 5'd2, 3'b111, 5'd1, OP_V}, 0, "reserved vsetvl form");
+    setvl(16, 32, 0, vl);
+    csr_read(CSR_VTYPE, value);
+    check(value == 64'h10, $sformatf("vtype reads e32 m1, got %h", value));
+  endtask
+
+  // Plain issue, the report delay and the sequencer fields
+  task automatic test_basic();
+    report_t result;
+    int vl;
+    int index;
+    $display("dispatch: vadd fields and report delay");
+    setvl(10, 16, 0, vl);
+    run1(vadd_vv(4, 8, 12), result);
+    check(result.status == RPT_DONE && !result.result_valid, "vadd.vv done");
+    run1(vadd_vv(4, 8, 12), result);
+    check(report_cycle[0] - issue_cycle[issue_cycle.size() - 1] <= 3,
+          $sformatf("vadd reported within 3 cycles of issue, took %0d",
+                    report_cycle[0] - issue_cycle[issue_cycle.size() - 1]));
+    index = find_sent(UNIT_INT, INT_ADD);
+    check(index >= 0, "vadd reaches the sequencer");
+    if (index >= 0) begin
+      vinsn_t sent;
+      sent = sent_log[index].insn;
+      check(sent.vd.valid && sent.vd.base == 4 && sent.vs2.base == 8 && sent.vs1.base == 12
+            && sent.vs1.valid && !sent.scalar_op, "vadd operands");
+      check(sent.sew == EW16 && sent.vl == 10 && sent.evl == 10 && sent.vstart == 0
+            && sent.vm, "vadd sew, vl, evl, vstart");
+    end
+
+    run1(opv(6'b000000, 1'b1, 5'd8, 5'b10000, IVI, 5'd4), result);
+    index = find_sent(UNIT_INT, INT_ADD);
+    check(index >= 0 && sent_log[index].insn.scalar == 64'hffff_ffff_ffff_fff0
+          && sent_log[index].insn.scalar_op, "vadd.vi sign-extends simm5");
+    run1(opv(6'b100101, 1'b1, 5'd8, 5'b10000, IVI, 5'd4), result);
+    index = find_sent(UNIT_INT, INT_SLL);
+    check(index >= 0 && sent_log[index].insn.scalar == 64'd16, "vsll.vi zero-extends uimm5");
+    run1(opv(6'b110001, 1'b1, 5'd8, 5'd10, MVV, 5'd4), result);
+    index = find_sent(UNIT_INT, INT_WADD);
+    check(index >= 0 && sent_log[index].insn.wide_dst && sent_log[index].insn.vd.eew == EW32
+          && sent_log[index].insn.vd.emul_log2 == 1, "vwadd.vv is widening");
+    run1(opv(6'b010010, 1'b1, 5'd8, 5'b00111, MVV, 5'd4), result);
+    index = find_sent(UNIT_INT, INT_SEXT);
+    check(index >= 0 && sent_log[index].insn.ext_ratio == 1 && sent_log[index].insn.vs2.eew == EW8,
+          "vsext.vf2 ratio and source width");
+    run1(opv(6'b101100, 1'b1, 5'd8, 5'd1, FVF, 5'd4), result, '0, '0, 64'hffff_ffff_ffff_3c00);
+    index = find_sent(UNIT_FMA, FMA_MACC);
+    check(index >= 0 && sent_log[index].insn.vd_is_src && sent_log[index].insn.scalar == 64'h3c00,
+          "vfmacc.vf accumulates and takes the boxed scalar");
+  endtask
+
+  // Decode items of the robustness list
+  task automatic test_robustness();
+    report_t result;
+    int vl;
+    int index;
+    $display("dispatch: reserved encodings, EEW and EMUL, overlaps, vl and vstart");
+    setvl(16, 32, 0, vl);
+
+    // Reserved encodings
+    expect_verdict(opv(6'b000001, 1'b1, 5'd1, 5'd2, IVV, 5'd3), 0, "OPIVV funct6 000001");
+    expect_verdict(opv(6'b000001, 1'b1, 5'd1, 5'd2, FVF, 5'd3), 0, "vfredusum.vf");
+    expect_verdict(opv(6'b010000, 1'b1, 5'd1, 5'd2, IVV, 5'd3), 0, "vadc with vm=1");
+    expect_verdict(opv(6'b010111, 1'b1, 5'd1, 5'd2, IVV, 5'd3), 0, "vmv.v.v with vs2 != 0");
+    expect_verdict(opv(6'b011001, 1'b0, 5'd1, 5'd2, MVV, 5'd3), 0, "masked vmand");
+    expect_verdict(vmem(1'b0, 3'd0, 1'b0, 2'b00, 1'b1, 5'd0, 5'd10, 3'b010, 5'd8), 0,
+                   "load width 010");
+    expect_verdict(vmem(1'b0, 3'd0, 1'b1, 2'b00, 1'b1, 5'd0, 5'd10, 3'b000, 5'd8), 0, "mew=1");
+    expect_verdict(vmem(1'b0, 3'd2, 1'b0, 2'b00, 1'b1, 5'b01000, 5'd10, 3'b000, 5'd8), 0,
+                   "whole-register load of 3 registers");
+    expect_verdict(vmem(1'b0, 3'd0, 1'b0, 2'b00, 1'b1, 5'b00001, 5'd10, 3'b000, 5'd8), 0,
+                   "reserved lumop");
+    expect_verdict(vmem(1'b1, 3'd0, 1'b0, 2'b00, 1'b1, 5'b10000, 5'd10, 3'b000, 5'd8), 0,
+                   "fault-only-first store");
+    expect_verdict(vmem(1'b1, 3'd0, 1'b0, 2'b00, 1'b1, 5'b01000, 5'd10, 3'b110, 5'd8), 0,
+                   "whole-register store with EEW 32");
+    expect_verdict(opv(6'b100111, 1'b1, 5'd2, 5'd2, IVI, 5'd4), 0, "vmv3r");
+    expect_verdict(opv(6'b100111, 1'b1, 5'd3, 5'd1, IVI, 5'd4), 0, "vmv2r misaligned");
+
+    // EEW and EMUL
+    setvl(8, 64, 0, vl);
+    expect_verdict(opv(6'b110000, 1'b1, 5'd2, 5'd4, MVV, 5'd8), 0, "vwaddu at SEW 64");
+    expect_verdict(opv(6'b000000, 1'b1, 5'd2, 5'd4, FVV, 5'd8), 1, "vfadd at SEW 64");
+    expect_verdict(opv(6'b110000, 1'b1, 5'd2, 5'd4, FVV, 5'd8), 0, "vfwadd at SEW 64");
+    expect_verdict(vle(8, 8), 1, "vle8 at e64 m1, EMUL 1/8");
+    setvl(8, 8, 3, vl);
+    expect_verdict(vle(64, 8), 0, "vle64 at e8 m8, EMUL 64");
+    expect_verdict(opv(6'b110000, 1'b1, 5'd8, 5'd16, MVV, 5'd0), 0, "vwaddu at m8");
+    expect_verdict(opv(6'b000000, 1'b1, 5'd8, 5'd16, FVV, 5'd0), 0, "vfadd at SEW 8");
+    setvl(8, 16, 0, vl);
+    expect_verdict(opv(6'b110000, 1'b1, 5'd2, 5'd4, FVV, 5'd8), 1, "vfwadd from SEW 16");
+    expect_verdict(opv(6'b010010, 1'b1, 5'd2, 5'b00100, MVV, 5'd8), 0, "vzext.vf4 at SEW 16");
+    setvl(8, 16, 6, vl);
+    expect_verdict(opv(6'b010010, 1'b1, 5'd2, 5'b00110, MVV, 5'd8), 1,
+                   "vzext.vf2 at e16 mf4, source EMUL 1/8");
+
+    // Alignment and overlaps at m1 and m2
+    setvl(8, 16, 0, vl);
+    expect_verdict(opv(6'b110000, 1'b1, 5'd9, 5'd10, MVV, 5'd8), 1,
+                   "vwaddu.vv v8, v9, v10: overlap in the highest register");
+    expect_verdict(opv(6'b110000, 1'b1, 5'd8, 5'd10, MVV, 5'd8), 0,
+                   "vwaddu.vv v8, v8, v10: overlap in the lowest register");
+    expect_verdict(opv(6'b110000, 1'b1, 5'd9, 5'd10, MVV, 5'd9), 0, "vwaddu to an odd group");
+    expect_verdict(opv(6'b101100, 1'b1, 5'd0, 5'd3, IVI, 5'd0), 1, "vnsrl.wi v0, v0, 3");
+    expect_verdict(opv(6'b101100, 1'b1, 5'd0, 5'd3, IVI, 5'd1), 0, "vnsrl.wi v1, v0, 3");
+    expect_verdict(opv(6'b010010, 1'b1, 5'd8, 5'b00110, MVV, 5'd8), 0,
+                   "vzext.vf2 at m1, source EMUL 1/2 overlapping");
+    expect_verdict(vadd_vv(0, 2, 3, 0), 0, "masked vadd writing v0");
+    expect_verdict(opv(6'b011000, 1'b0, 5'd2, 5'd3, IVV, 5'd0), 1, "masked vmseq writing v0");
+    expect_verdict(opv(6'b010000, 1'b0, 5'd2, 5'd3, IVV, 5'd0), 0, "vadc writing v0");
+    expect_verdict(opv(6'b001100, 1'b1, 5'd2, 5'd3, IVV, 5'd2), 0, "vrgather vd = vs2");
+    setvl(8, 16, 1, vl);
+    expect_verdict(vadd_vv(1, 2, 4), 0, "vadd to v1 at m2");
+    expect_verdict(opv(6'b011000, 1'b1, 5'd8, 5'd10, IVV, 5'd9), 0,
+                   "vmseq v9 inside the source group v8-v9");
+    expect_verdict(opv(6'b011000, 1'b1, 5'd8, 5'd10, IVV, 5'd8), 1,
+                   "vmseq v8 on the lowest source register");
+    expect_verdict(vmem(1'b0, 3'd3, 1'b0, 2'b00, 1'b1, 5'd0, 5'd10, 3'b101, 5'd26), 0,
+                   "segment load past v31");
+
+    // vl=0 and vstart at or past vl
+    run1(vsetivli(5'd1, 5'd0, 10'(vtypei(32, 0))), result);
+    check(result.result == 0, "vsetivli avl 0");
+    expect_verdict(vadd_vv(1, 2, 3), 1, "vadd at vl 0");
+    setvl(8, 32, 0, vl);
+    csr_write(CSR_VSTART, 20);
+    run1(vadd_vv(4, 5, 6), result);
+    index = find_sent(UNIT_INT, INT_ADD);
+    check(result.status == RPT_DONE && index >= 0 && sent_log[index].insn.vstart == 20,
+          "vadd with vstart 20 past vl 8 is sent with its vstart");
+    run1(vadd_vv(4, 5, 6), result);
+    index = find_sent(UNIT_INT, INT_ADD);
+    check(index >= 0 && sent_log[index].insn.vstart == 0, "vstart is 0 after an instruction");
+
+    // vstart must be zero for reductions
+    csr_write(CSR_VSTART, 3);
+    run1(opv(6'b000000, 1'b1, 5'd8, 5'd4, MVV, 5'd2), result);
+    check(result.status == RPT_ILLEGAL && !probe_legal, "vredsum with vstart 3 is illegal");
+    csr_write(CSR_VSTART, 0);
+    run1(opv(6'b000000, 1'b1, 5'd8, 5'd4, MVV, 5'd2), result);
+    check(result.status == RPT_ILLEGAL && probe_legal && !probe_supported,
+          "vredsum with vstart 0 passes the check, then waits for its unit");
+
+    // NaN-boxing of .vf scalars
+    setvl(8, 16, 0, vl);
+    run1(opv(6'b000000, 1'b1, 5'd8, 5'd1, FVF, 5'd4), result, '0, '0, 64'hffff_ffff_ffff_3c00);
+    index = find_sent(UNIT_FPU, FPU_ADD);
+    check(index >= 0 && sent_log[index].insn.scalar == 64'h3c00, "boxed f16 scalar kept");
+    run1(opv(6'b000000, 1'b1, 5'd8, 5'd1, FVF, 5'd4), result, '0, '0, 64'h0000_0000_0000_3c00);
+    index = find_sent(UNIT_FPU, FPU_ADD);
+    check(index >= 0 && sent_log[index].insn.scalar == 64'h7e00,
+          "improperly boxed f16 scalar becomes the canonical NaN");
+    setvl(8, 32, 0, vl);
+    run1(opv(6'b000000, 1'b1, 5'd8, 5'd1, FVF, 5'd4), result, '0, '0, 64'h7fff_ffff_3f80_0000);
+    index = find_sent(UNIT_FPU, FPU_ADD);
+    check(index >= 0 && sent_log[index].insn.scalar == 64'h7fc0_0000,
+          "improperly boxed f32 scalar becomes the canonical NaN");
+    run1(opv(6'b010111, 1'b1, 5'd0, 5'd1, FVF, 5'd4), result, '0, '0, 64'hffff_ffff_3f80_0000);
+    index = find_sent(UNIT_INT, INT_MV);
+    check(index >= 0 && sent_log[index].insn.scalar == 64'h3f80_0000
+          && sent_log[index].insn.scalar_op, "vfmv.v.f goes to the integer unit as a move");
+    run1(opv(6'b010111, 1'b0, 5'd2, 5'd1, FVF, 5'd4), result, '0, '0, 64'h0);
+    index = find_sent(UNIT_INT, INT_MERGE);
+    check(index >= 0 && sent_log[index].insn.scalar == 64'h7fc0_0000,
+          "vfmerge.vfm unboxes its scalar");
+
+    // Reserved rounding modes
+    csr_write(CSR_FRM, 5);
+    expect_verdict(opv(6'b000000, 1'b1, 5'd8, 5'd2, FVV, 5'd4), 0, "vfadd with frm 5");
+    expect_verdict(opv(6'b000100, 1'b1, 5'd8, 5'd2, FVV, 5'd4), 1, "vfmin with frm 5");
+    csr_write(CSR_FRM, 7);
+    expect_verdict(opv(6'b100100, 1'b1, 5'd8, 5'd2, FVV, 5'd4), 0, "vfmul with frm 7");
+    csr_write(CSR_FRM, 3);
+    run1(opv(6'b100100, 1'b1, 5'd8, 5'd2, FVV, 5'd4), result);
+    index = find_sent(UNIT_FMA, FMA_MUL);
+    check(index >= 0 && sent_log[index].insn.frm == RM_RUP, "frm captured per instruction");
+    csr_write(CSR_FRM, 0);
+  endtask
+
+  // Flags of an older instruction land before a clear
+  task automatic test_dr05();
+    int vl;
+    $display("dispatch: DR-05 fflags clear after a late older completion");
+    setvl(8, 32, 0, vl);
+    clear_reports();
+    next_complete_delay = 40;
+    next_fflags = 5'b10000;
+    issue(opv(6'b000000, 1'b1, 5'd8, 5'd2, FVV, 5'd4));
+    issue(csr(3'b101, CSR_FFLAGS, 5'd0, 5'd0));
+    issue(csr(3'b010, CSR_FFLAGS, 5'd0, 5'd1));
+    wait_reports(3, "vfadd, csrwi fflags, csrr fflags");
+    if (reports.size() >= 3) begin
+      check(reports[2].result == 0, $sformatf("fflags reads 0 after the clear, got %h",
+                                              reports[2].result));
+      check(report_cycle[1] >= issue_cycle[issue_cycle.size() - 3] + 40,
+            "the clear waits for the older completion");
+    end
+    clear_reports();
+    next_complete_delay = 30;
+    next_fflags = 5'b01000;
+    issue(opv(6'b000000, 1'b1, 5'd8, 5'd2, FVV, 5'd4));
+    issue(csr(3'b010, CSR_FFLAGS, 5'd0, 5'd1));
+    wait_reports(2, "vfadd, csrr fflags");
+    if (reports.size() >= 2) begin
+      check(reports[1].result == 64'h08, $sformatf("fflags reads DZ, got %h", reports[1].result));
+    end
+    csr_write(CSR_FFLAGS, 0);
+  endtask
+
+  // Flush beside a report and a CSR write behind a trap
+  task automatic test_dr07();
+    report_t result;
+    xlen_t value;
+    int vl;
+    $display("dispatch: DR-07 flush beside a trap report, CSR write behind a trap");
+    setvl(8, 32, 0, vl);
+
+    // A flush in the handshake cycle leaves the old stream dropped
+    flush_same_cycle = 1'b1;
+    clear_reports();
+    issue(opv(6'b000001, 1'b1, 5'd1, 5'd2, IVV, 5'd3));
+    wait_reports(1, "illegal with a flush beside");
+    flush_same_cycle = 1'b0;
+    wait_cycles(3);
+    issue(vadd_vv(4, 5, 6));
+    wait_cycles(30);
+    check(reports.size() == 1, "instruction after an ignored flush is dropped");
+    check(dut.u_report_queue.drop_q, "still dropping until a later flush");
+    pulse_flush();
+    wait_cycles(2);
+    run1(vadd_vv(4, 5, 6), result);
+    check(result.status == RPT_DONE, "new stream runs after the flush");
+
+    // A flush with no trap pending has no effect
+    pulse_flush();
+    run1(vadd_vv(4, 5, 6), result);
+    check(result.status == RPT_DONE, "stray flush has no effect");
+
+    // A CSR write behind a trap never takes effect
+    csr_write(CSR_VXRM, 1);
+    clear_reports();
+    issue(opv(6'b000001, 1'b1, 5'd1, 5'd2, IVV, 5'd3));
+    issue(csr(3'b101, CSR_VXRM, 5'd3, 5'd0));
+    wait_reports(1, "illegal then csrwi vxrm");
+    wait_cycles(20);
+    check(reports.size() == 1, "the CSR write behind the trap gets no report");
+    csr_read(CSR_VXRM, value);
+    check(value == 1, $sformatf("vxrm keeps 1, got %0d", value));
+    csr_write(CSR_VXRM, 2);
+    csr_read(CSR_VXRM, value);
+    check(value == 2, "vxrm takes a later write");
+  endtask
+
+  // Effective lengths and scalar moves at vl=0
+  task automatic test_dr08();
+    report_t result;
+    int vl;
+    int index;
+    $display("dispatch: DR-08 vmv.x.s at vl 0 and vstart against evl");
+    run1(vsetivli(5'd1, 5'd0, 10'(vtypei(32, 0))), result);
+    run1(opv(6'b010000, 1'b1, 5'd3, 5'd0, MVV, 5'd1), result);
+    index = find_sent(UNIT_XLANE, XLN_MV_X_S);
+    check(index >= 0 && sent_log[index].insn.vl == 0, "vmv.x.s at vl 0 reaches the permute unit");
+    check(result.status == RPT_DONE && result.result_valid
+          && result.result == (64'hf00d_0000_0000_0000 | xlen_t'(sent_log[index].insn.iid)),
+          "vmv.x.s reports the scalar result");
+    run1(opv(6'b010000, 1'b1, 5'd3, 5'd0, FVV, 5'd1), result);
+    index = find_sent(UNIT_XLANE, XLN_FMV_F_S);
+    check(index >= 0 && result.status == RPT_DONE && result.result_valid
+          && result.result == (64'hf00d_0000_0000_0000 | xlen_t'(sent_log[index].insn.iid)),
+          "vfmv.f.s at vl 0 reports the scalar result");
+    run1(opv(6'b010000, 1'b1, 5'd0, 5'd5, MVX, 5'd3), result, 64'h55);
+    index = find_sent(UNIT_XLANE, XLN_MV_S_X);
+    check(result.status == RPT_DONE && index >= 0 && sent_log[index].insn.scalar == 64'h55,
+          "vmv.s.x at vl 0 is sent");
+
+    run1(vsetivli(5'd1, 5'd4, 10'(vtypei(8, 0))), result);
+    csr_write(CSR_VSTART, 300);
+    run1(vmem(1'b0, 3'd7, 1'b0, 2'b00, 1'b1, 5'b01000, 5'd10, 3'b000, 5'd8), result);
+    index = sent_log.size() - 1;
+    check(result.status == RPT_DONE && sent_log[index].has_mem
+          && sent_log[index].mem.mode == MEM_WHOLE && sent_log[index].mem.evl == 512
+          && sent_log[index].mem.vstart == 300 && sent_log[index].mem.nf == 7,
+          "vl8re8 with vstart 300 at vl 4 keeps evl 512");
+    setvl(17, 16, 0, vl);
+    run1(opv(6'b100111, 1'b1, 5'd2, 5'd1, IVI, 5'd4), result);
+    index = find_sent(UNIT_XLANE, XLN_MV_NR);
+    check(index >= 0 && sent_log[index].insn.evl == 64, "vmv2r.v at e16 has evl 64");
+    run1(vmem(1'b0, 3'd0, 1'b0, 2'b00, 1'b1, 5'b01011, 5'd10, 3'b000, 5'd8), result);
+    index = sent_log.size() - 1;
+    check(sent_log[index].has_mem && sent_log[index].mem.mode == MEM_MASK
+          && sent_log[index].mem.evl == 3, "vlm.v at vl 17 has evl 3");
+  endtask
+
+  // Memory trap, discard of younger instructions and the vstart record
+  task automatic test_mem_trap();
+    report_t result;
+    xlen_t value;
+    int vl;
+    int index;
+    $display("dispatch: memory trap, discard and vstart");
+    setvl(16, 32, 0, vl);
+    clear_reports();
+    discard_seen = '0;
+    next_mem_fault = 1'b1;
+    next_mem_report = '0;
+    next_mem_report.trap = 1'b1;
+    next_mem_report.cause = CAUSE_LOAD_PAGE_FAULT;
+    next_mem_report.tval = 64'h1234;
+    next_mem_report.vstart = 5;
+    max_delay = 12;
+    issue(vle(32, 4));
+    issue(vadd_vv(8, 9, 10));
+    issue(vadd_vv(11, 12, 13));
+    wait_reports(1, "faulting vle32");
+    wait_cycles(20);
+    max_delay = 4;
+    check(reports.size() == 1, "younger instructions get no report");
+    check(reports[0].status == RPT_MEM_TRAP && reports[0].cause == CAUSE_LOAD_PAGE_FAULT
+          && reports[0].tval == 64'h1234 && reports[0].vstart == 5, "trap report fields");
+    check(discard_seen != '0, "discard pulsed for the younger instructions");
+    csr_read(CSR_VSTART, value);
+    check(value == 5, $sformatf("vstart holds the trap element, got %0d", value));
+    run1(vadd_vv(8, 9, 10), result);
+    index = find_sent(UNIT_INT, INT_ADD);
+    check(index >= 0 && sent_log[index].insn.vstart == 5, "the resumed instruction starts at 5");
+    csr_read(CSR_VSTART, value);
+    check(value == 0, "vstart is 0 after the resumed instruction");
+
+    // Trim hook
+    next_mem_fault = 1'b1;
+    next_mem_report = '0;
+    next_mem_report.trim = 1'b1;
+    next_mem_report.new_vl = 3;
+    run1(vle(32, 4), result);
+    check(result.status == RPT_DONE, "trimmed load is done");
+    csr_read(CSR_VL, value);
+    check(value == 3, $sformatf("vl trimmed to 3, got %0d", value));
+  endtask
+
+  // Window limit, in-order reports and permission
+  task automatic test_window();
+    report_t result;
+    int vl;
+    int accepted;
+    bit in_order;
+    $display("dispatch: 32 iids in flight, in-order reports, permission");
+    setvl(16, 32, 0, vl);
+    run1(vadd_vv(8, 9, 10), result);
+    drain("before the window test");
+
+    // Only the oldest unreported instruction holds permission
+    clear_reports();
+    report_ready_pct = 0;
+    for (int i = 0; i < 5; i++) begin
+      issue(vadd_vv(8, 9, 10));
+    end
+    wait_cycles(20);
+    check($countones(permit) == 1 && permit[dut.u_report_queue.report_ptr_q[4:0]],
+          $sformatf("permission for the oldest unreported only, got %b", permit));
+    report_ready_pct = 100;
+    wait_reports(5, "held reports");
+    drain("after the permission check");
+    clear_reports();
+    hold_complete = 1'b1;
+    for (int i = 0; i < 40; i++) begin
+      issue(vadd_vv(8, 9, 10));
+    end
+    wait_cycles(200);
+    accepted = 40 - issue_queue.size();
+    check(reports.size() == 32, $sformatf("32 reports with completions held, got %0d",
+                                          reports.size()));
+    check(accepted <= 34, $sformatf("issue stops near 32 in flight, accepted %0d", accepted));
+    check(!issue_ready, "issue_ready low with 32 iids in flight");
+    check(permit == '1, "every reported instruction holds permission");
+    hold_complete = 1'b0;
+    wait_reports(40, "window drains");
+    in_order = 1;
+    for (int i = 1; i < reports.size(); i++) begin
+      if (reports[i].tag != reports[i - 1].tag + 1'b1) begin
+        in_order = 0;
+      end
+    end
+    check(in_order, "reports leave in program order");
+    drain("after the window test");
+  endtask
+
+  // Layout tags and inserted reshuffles
+  task automatic test_reshuffle();
+    report_t result;
+    int vl;
+    int first;
+    $display("dispatch: layout tags and reshuffles");
+    reset_dut();
+    wait_cycles(2);
+    setvl(64, 32, 0, vl);
+    first = sent_log.size();
+    run1(vadd_vv(4, 1, 2), result);
+    check(sent_log.size() == first + 3, "two reshuffles before vadd at e32");
+    if (sent_log.size() == first + 3) begin
+      check(sent_log[first].insn.op == XLN_RESHUFFLE && sent_log[first].insn.vd.base == 1
+            && sent_log[first].insn.src_layout == LAYOUT_E8
+            && sent_log[first].insn.dst_layout == LAYOUT_E32, "reshuffle of v1 from e8 to e32");
+      check(sent_log[first + 1].insn.op == XLN_RESHUFFLE && sent_log[first + 1].insn.vd.base == 2,
+            "reshuffle of v2");
+      check(sent_log[first + 1].insn.iid == sent_log[first].insn.iid + 1'b1
+            && sent_log[first + 2].insn.iid == sent_log[first].insn.iid + 2'd2,
+            "reshuffles take iids in program order");
+    end
+    first = sent_log.size();
+    run1(vadd_vv(4, 4, 1), result);
+    check(sent_log.size() == first + 1, "no reshuffle once tags match");
+
+    // Partial write of a register with another tag
+    setvl(5, 16, 0, vl);
+    first = sent_log.size();
+    run1(vadd_vv(5, 6, 6), result);
+    check(sent_log.size() == first + 3 && sent_log[first].insn.vd.base == 5
+          && sent_log[first + 1].insn.vd.base == 6, "partly written v5 and read v6 reshuffled");
+
+    // Mask destination and v0 as mask
+    first = sent_log.size();
+    run1(opv(6'b011000, 1'b1, 5'd1, 5'd2, IVV, 5'd0), result);
+    check(sent_log.size() == first + 4 && sent_log[first].insn.vd.base == 0
+          && sent_log[first].insn.dst_layout == LAYOUT_MASK,
+          "vmseq reshuffles v0 to mask and its sources to e16");
+    first = sent_log.size();
+    run1(vadd_vv(3, 1, 2, 0), result);
+    check(sent_log.size() == first + 2 && sent_log[first].insn.vd.base == 3,
+          "masked vadd reshuffles only its partly written destination");
+
+    // Loads always reshuffle a differently tagged destination
+    setvl(16, 32, 0, vl);
+    first = sent_log.size();
+    run1(vle(32, 1), result);
+    check(sent_log.size() == first + 2 && sent_log[first].insn.op == XLN_RESHUFFLE
+          && sent_log[first].insn.vd.base == 1, "vle32 reshuffles its e16 destination");
+    check(sent_log[sent_log.size() - 1].mem.data_layout == LAYOUT_E32, "load data layout");
+
+    // Stores convert on the fly from the tag
+    first = sent_log.size();
+    run1(vmem(1'b1, 3'd0, 1'b0, 2'b00, 1'b1, 5'd0, 5'd10, 3'b000, 5'd1), result);
+    check(sent_log.size() == first + 1 && sent_log[first].mem.data_layout == LAYOUT_E32,
+          "vse8 of an e32 register needs no reshuffle");
+
+    // Whole-register moves copy the tag
+    first = sent_log.size();
+    run1(opv(6'b100111, 1'b1, 5'd0, 5'd0, IVI, 5'd9), result);
+    check(sent_log.size() == first + 1 && sent_log[first].insn.dst_layout == LAYOUT_MASK,
+          "vmv1r copies the mask tag of v0");
+
+    // The unsolved overlap case must not hang
+    setvl(5, 16, 0, vl);
+    run1(opv(6'b110001, 1'b1, 5'd9, 5'd10, MVV, 5'd8), result);
+    check(result.status == RPT_DONE, "vwadd.vv v8, v9, v10 at vl < VLMAX completes");
+
+    // A discard restores the speculative tags
+    setvl(16, 32, 0, vl);
+    drain("before the tag restore");
+    clear_reports();
+    next_mem_fault = 1'b1;
+    next_mem_report = '0;
+    next_mem_report.trap = 1'b1;
+    next_mem_report.cause = CAUSE_LOAD_ACCESS;
+    max_delay = 12;
+    issue(vle(32, 20));
+    issue(vadd_vv(24, 22, 22));
+    wait_reports(1, "faulting load before vadd");
+    wait_cycles(20);
+    max_delay = 4;
+    first = sent_log.size();
+    run1(vadd_vv(24, 22, 22), result);
+    check(sent_log.size() == first + 2 && sent_log[first].insn.op == XLN_RESHUFFLE
+          && sent_log[first].insn.vd.base == 22, "reshuffle of v22 sent again after a discard");
+    drain("after the tag tests");
+  endtask
+
+  // Forwarded CSRs
+  task automatic test_csr();
+    report_t result;
+    xlen_t value;
+    int vl;
+    $display("dispatch: forwarded CSRs");
+    setvl(12, 16, 1, vl);
+    csr_read(CSR_VLENB, value);
+    check(value == 64, "vlenb is 64");
+    csr_read(CSR_VL, value);
+    check(value == 12, "vl reads 12");
+    csr_read(CSR_VTYPE, value);
+    check(value == 64'h09, "vtype reads e16 m2");
+    expect_verdict(csr(3'b001, CSR_VL, 5'd1, 5'd0), 0, "write to vl");
+    expect_verdict(csr(3'b001, CSR_VTYPE, 5'd1, 5'd0), 0, "write to vtype");
+    expect_verdict(csr(3'b110, CSR_VLENB, 5'd1, 5'd0), 0, "csrrsi to vlenb");
+    expect_verdict(csr(3'b001, CSR_ERRADDR, 5'd1, 5'd0), 0, "write to spwerraddr");
+    expect_verdict(csr(3'b010, 12'h7c2, 5'd0, 5'd1), 0, "unknown CSR");
+    expect_verdict(csr(3'b000, 12'h000, 5'd0, 5'd0), 0, "ecall");
+    expect_verdict(csr(3'b010, CSR_VL, 5'd0, 5'd1), 1, "csrrs vl with x0 reads");
+
+    // Error record
+    err_record = '0;
+    err_record.valid = 1'b1;
+    err_record.is_write = 1'b1;
+    err_record.resp = 2'b11;
+    err_record.tag = 8'h5a;
+    err_record.addr = 56'h12_3456_7890;
+    csr_read(CSR_ERRADDR, value);
+    check(value == 64'h12_3456_7890, "spwerraddr");
+    csr_read(CSR_ERRINFO, value);
+    check(value == 64'h5a1d, $sformatf("spwerrinfo fields, got %h", value));
+    err_clear_count = 0;
+    run1(csr(3'b101, CSR_ERRINFO, 5'd1, 5'd0), result);
+    wait_cycles(2);
+    check(err_clear_count == 1, "writing 1 to spwerrinfo bit 0 pulses err_clear_o once");
+    err_record = '0;
+
+    // vstart keeps only the bits of the largest element index
+    csr_write(CSR_VSTART, 64'h3ff);
+    csr_read(CSR_VSTART, value);
+    check(value == 64'h1ff, $sformatf("vstart keeps 9 bits, got %h", value));
+    csr_write(CSR_VSTART, 0);
+
+    // Read-modify-write of the split CSRs
+    csr_write(CSR_FCSR, 64'hff);
+    csr_read(CSR_FRM, value);
+    check(value == 7, "fcsr write sets frm");
+    csr_read(CSR_FFLAGS, value);
+    check(value == 5'h1f, "fcsr write sets fflags");
+    run1(csr(3'b111, CSR_FFLAGS, 5'b00101, 5'd1), result);
+    check(result.result == 5'h1f, "csrrci returns the old value");
+    csr_read(CSR_FCSR, value);
+    check(value == 64'hfa, $sformatf("fcsr after csrrci, got %h", value));
+    csr_write(CSR_FCSR, 0);
+    csr_write(CSR_VCSR, 64'h7);
+    csr_read(CSR_VXRM, value);
+    check(value == 3, "vcsr write sets vxrm");
+    csr_read(CSR_VXSAT, value);
+    check(value == 1, "vcsr write sets vxsat");
+    run1(csr(3'b011, CSR_VXSAT, 5'd1, 5'd1), result, 64'h1);
+    csr_read(CSR_VCSR, value);
+    check(value == 6, $sformatf("vcsr after clearing vxsat, got %h", value));
+
+    // fflags accrue from completions
+    csr_write(CSR_FFLAGS, 0);
+    next_fflags = 5'b00001;
+    run1(opv(6'b000000, 1'b1, 5'd8, 5'd2, FVV, 5'd4), result);
+    csr_read(CSR_FFLAGS, value);
+    check(value == 1, "fflags accrue NX from a completion");
+    csr_write(CSR_FFLAGS, 0);
+  endtask
+
+  // Random traffic with backpressure everywhere
+  task automatic test_traffic();
+    int vl;
+    int count;
+    bit in_order;
+    $display("dispatch: pipelined traffic with backpressure");
+    setvl(30, 16, 1, vl);
+    drain("before traffic");
+    clear_reports();
+    report_ready_pct = 60;
+    insn_ready_pct = 70;
+    mem_ready_pct = 70;
+    max_delay = 10;
+    count = 300;
+    for (int i = 0; i < count; i++) begin
+      case ($urandom_range(5))
+        0: issue(vadd_vv(2 * $urandom_range(15), 2 * $urandom_range(15), 2 * $urandom_range(15)));
+        1: issue(vle(8 << $urandom_range(3), 8 * $urandom_range(3)));
+        2: issue(opv(6'b011000, 1'b1, 5'd2, 5'd4, IVV, 5'(2 * $urandom_range(15))));
+        3: issue(opv(6'b010000, 1'b1, 5'd2, 5'd0, MVV, 5'd1));
+        4: issue(opv(6'b101100, 1'b1, 5'd4, 5'd6, FVV, 5'd8));
+        default: issue(vmem(1'b1, 3'd0, 1'b0, 2'b00, 1'b1, 5'd0, 5'd10, 3'b110, 5'd12));
+      endcase
+    end
+    wait_reports(count, "pipelined traffic");
+    in_order = 1;
+    for (int i = 1; i < reports.size(); i++) begin
+      if (reports[i].tag != reports[i - 1].tag + 1'b1 || reports[i].status != RPT_DONE) begin
+        in_order = 0;
+      end
+    end
+    check(in_order, "every report done and in program order under backpressure");
+    report_ready_pct = 100;
+    insn_ready_pct = 100;
+    mem_ready_pct = 100;
+    max_delay = 4;
+    drain("after traffic");
+  endtask
+
+  task automatic run_directed();
+    test_reset();
+    test_reset_traffic();
+    test_vset();
+    test_basic();
+    test_robustness();
+    test_dr05();
+    test_dr07();
+    test_dr08();
+    test_mem_trap();
+    test_window();
+    test_reshuffle();
+    test_csr();
+    test_traffic();
+  endtask

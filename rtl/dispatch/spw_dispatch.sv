@@ -1,0 +1,356 @@
+// Dispatch and CSRs
+
+module spw_dispatch
+  import spw_pkg::*;
+  import spw_if_pkg::*;
+  import spw_fp_pkg::*;
+  import spw_isa_pkg::*;
+  import spw_dispatch_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Core issue and report
+    input logic issue_valid_i,
+    output logic issue_ready_o,
+    input issue_t issue_i,
+    output logic report_valid_o,
+    input logic report_ready_i,
+    output report_t report_o,
+    input logic flush_i,
+
+    // Sequencer and LSU
+    output logic insn_valid_o,
+    input logic insn_ready_i,
+    output vinsn_t insn_o,
+    output logic mem_valid_o,
+    input logic mem_ready_i,
+    output mem_insn_t mem_o,
+
+    // Results
+    input logic mem_report_valid_i,
+    input mem_report_t mem_report_i,
+    input logic complete_valid_i,
+    input complete_t complete_i,
+    input logic scalar_valid_i,
+    input scalar_result_t scalar_i,
+
+    // Window control
+    output iid_mask_t permit_o,
+    output iid_mask_t discard_o,
+
+    // Error record
+    input err_record_t err_record_i,
+    output logic err_clear_o
+);
+
+  // Reset release
+  logic out_of_reset_q;
+
+  // Decode stage
+  logic dec_valid_q;
+  issue_t dec_q;
+  dec_insn_t decoded;
+  logic dec_legal;
+  logic dec_supported;
+  logic dec_is_system;
+  logic dec_move;
+  logic csr_go;
+  logic issue_fire;
+
+  // Tag stage
+  logic exe_valid_q;
+  dec_insn_t exe_q;
+  logic exe_free;
+  logic exe_fire;
+  logic exe_seq;
+  logic send_reshuffle;
+  logic send_insn;
+
+  // Speculative and CSR state
+  vtype_t spec_vtype;
+  vl_t spec_vl;
+  vl_t spec_vstart;
+  rm_e frm;
+  logic [1:0] vxrm;
+  csr_access_t csr_access;
+  logic csr_legal;
+  logic csr_waits_complete;
+  xlen_t csr_rdata;
+
+  // Report queue
+  logic alloc_valid;
+  rq_entry_t alloc_entry;
+  logic alloc_ready;
+  iid_t alloc_iid;
+  logic accrue_valid;
+  logic drop;
+  logic all_reported;
+  logic all_complete;
+  logic queue_full;
+  logic commit_valid;
+  rq_commit_t commit;
+  logic tag_commit_valid;
+  vreg_t tag_commit_base;
+  logic [3:0] tag_commit_regs;
+  layout_e tag_commit_layout;
+
+  // Layout tags
+  logic reshuffle_valid;
+  vreg_t reshuffle_reg;
+  layout_e reshuffle_from;
+  layout_e reshuffle_to;
+  layout_table_t spec_tags;
+  layout_e dst_layout;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // Accept one instruction per cycle, and drop the old stream after a trap
+  assign issue_ready_o = out_of_reset_q && (drop || ((!dec_valid_q || dec_move) && !queue_full));
+  assign issue_fire = issue_valid_i && issue_ready_o;
+
+  spw_decode_stage u_decode_stage (
+      .issue_i(dec_q),
+      .vtype_i(spec_vtype),
+      .vl_i(spec_vl),
+      .vstart_i(spec_vstart),
+      .frm_i(frm),
+      .vxrm_i(vxrm),
+      .csr_o(csr_access),
+      .csr_legal_i(csr_legal),
+      .csr_rdata_i(csr_rdata),
+      .legal_o(dec_legal),
+      .supported_o(dec_supported),
+      .decoded_o(decoded)
+  );
+
+  // Hold a CSR access until every older instruction is reported, or completed for flags.
+  // Illegal SYSTEM instructions wait as well, which keeps the full decode off the issue_ready_o path.
+  assign dec_is_system = (dec_q.insn[6:0] == OPC_SYSTEM);
+  assign csr_go = !exe_valid_q && all_reported && (!csr_waits_complete || all_complete);
+  assign dec_move = dec_valid_q && !drop && exe_free && (!dec_is_system || csr_go);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_valid_q <= 1'b0;
+    end else if (drop) begin
+      dec_valid_q <= 1'b0;
+    end else if (issue_fire) begin
+      dec_valid_q <= 1'b1;
+    end else if (dec_move) begin
+      dec_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_fire && !drop) begin
+      dec_q <= issue_i;
+    end
+  end
+
+  spw_csr_file u_csr_file (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .spec_vtype_o(spec_vtype),
+      .spec_vl_o(spec_vl),
+      .spec_vstart_o(spec_vstart),
+      .frm_o(frm),
+      .vxrm_o(vxrm),
+      .decode_update_i(dec_move && (decoded.kind == KIND_SEQ || decoded.kind == KIND_VSET)),
+      .decode_vset_i(decoded.kind == KIND_VSET),
+      .decode_vtype_i(decoded.new_vtype),
+      .decode_vl_i(vl_t'(decoded.result)),
+      .csr_i(csr_access),
+      .csr_legal_o(csr_legal),
+      .csr_waits_complete_o(csr_waits_complete),
+      .csr_rdata_o(csr_rdata),
+      .csr_exec_i(dec_move && decoded.kind == KIND_CSR),
+      .commit_valid_i(commit_valid),
+      .commit_vset_i(commit.vset),
+      .commit_vtype_i(commit.vtype),
+      .commit_vl_i(commit.vl),
+      .commit_vstart_valid_i(commit.vstart_valid),
+      .commit_vstart_i(commit.vstart),
+      .commit_trim_i(commit.trim),
+      .commit_new_vl_i(commit.new_vl),
+      .restore_i(drop),
+      .accrue_valid_i(accrue_valid),
+      .accrue_fflags_i(complete_i.fflags),
+      .accrue_vxsat_i(complete_i.vxsat),
+      .err_record_i(err_record_i),
+      .err_clear_o(err_clear_o)
+  );
+
+  // Tag stage
+  assign exe_seq  = exe_valid_q && (exe_q.kind == KIND_SEQ);
+  assign exe_free = !exe_valid_q || exe_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exe_valid_q <= 1'b0;
+    end else if (drop) begin
+      exe_valid_q <= 1'b0;
+    end else if (dec_move) begin
+      exe_valid_q <= 1'b1;
+    end else if (exe_fire) begin
+      exe_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dec_move) begin
+      exe_q <= decoded;
+    end
+  end
+
+  spw_layout_tags u_layout_tags (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_valid_i(exe_seq),
+      .req_i(exe_q.layout),
+      .reshuffle_valid_o(reshuffle_valid),
+      .reshuffle_reg_o(reshuffle_reg),
+      .reshuffle_from_o(reshuffle_from),
+      .reshuffle_to_o(reshuffle_to),
+      .spec_tags_o(spec_tags),
+      .dst_layout_o(dst_layout),
+      .reshuffle_sent_i(send_reshuffle),
+      .insn_sent_i(send_insn),
+      .commit_valid_i(tag_commit_valid),
+      .commit_base_i(tag_commit_base),
+      .commit_regs_i(tag_commit_regs),
+      .commit_layout_i(tag_commit_layout),
+      .restore_i(drop)
+  );
+
+  // Send reshuffles first, then the instruction to the sequencer and LSU together
+  always_comb begin
+    insn_o = exe_q.vinsn;
+    insn_o.iid = alloc_iid;
+    insn_o.src_layout = spec_tags[exe_q.vinsn.vs2.base];
+    insn_o.dst_layout = dst_layout;
+    if (reshuffle_valid) begin
+      insn_o = '0;
+      insn_o.iid = alloc_iid;
+      insn_o.unit = UNIT_XLANE;
+      insn_o.op = XLN_RESHUFFLE;
+      insn_o.vd.valid = 1'b1;
+      insn_o.vd.base = reshuffle_reg;
+      insn_o.vd.eew = ew_e'(reshuffle_to[1:0]);
+      insn_o.vd.mask_layout = (reshuffle_to == LAYOUT_MASK);
+      insn_o.vs2.valid = 1'b1;
+      insn_o.vs2.base = reshuffle_reg;
+      insn_o.vs2.eew = ew_e'(reshuffle_from[1:0]);
+      insn_o.vs2.mask_layout = (reshuffle_from == LAYOUT_MASK);
+      insn_o.vm = 1'b1;
+      insn_o.sew = ew_e'(reshuffle_to[1:0]);
+      insn_o.vl = (reshuffle_to == LAYOUT_MASK) ? vl_t'(VLEN) : vl_t'(VLENB) >> reshuffle_to[1:0];
+      insn_o.evl = insn_o.vl;
+      insn_o.src_layout = reshuffle_from;
+      insn_o.dst_layout = reshuffle_to;
+    end
+
+    mem_o = exe_q.mem;
+    mem_o.iid = alloc_iid;
+    mem_o.data_layout = exe_q.mem.is_store ? spec_tags[exe_q.mem.vd] : dst_layout;
+    mem_o.index_layout = spec_tags[exe_q.mem.vs2];
+    mem_o.mask_layout = spec_tags[0];
+  end
+
+  assign insn_valid_o = exe_seq && alloc_ready && (reshuffle_valid || !exe_q.is_mem || mem_ready_i);
+  assign mem_valid_o = exe_seq && alloc_ready && !reshuffle_valid && exe_q.is_mem && insn_ready_i;
+  assign send_reshuffle = insn_valid_o && insn_ready_i && reshuffle_valid;
+  assign send_insn = insn_valid_o && insn_ready_i && !reshuffle_valid;
+  assign exe_fire = exe_valid_q && alloc_ready && (!exe_seq || send_insn);
+
+  // Report-queue entry of the instruction or reshuffle being placed
+  always_comb begin
+    alloc_entry = '0;
+    alloc_entry.tag = exe_q.tag;
+    if (send_reshuffle) begin
+      alloc_entry.internal   = 1'b1;
+      alloc_entry.dst_valid  = 1'b1;
+      alloc_entry.dst_base   = reshuffle_reg;
+      alloc_entry.dst_regs   = 4'd1;
+      alloc_entry.dst_layout = reshuffle_to;
+    end else begin
+      alloc_entry.status = (exe_q.kind == KIND_ILLEGAL) ? RPT_ILLEGAL : RPT_DONE;
+      alloc_entry.wait_mem = exe_seq && exe_q.is_mem;
+      alloc_entry.wait_scalar = exe_seq && exe_q.wait_scalar;
+      alloc_entry.complete = !exe_seq;
+      alloc_entry.is_vset = (exe_q.kind == KIND_VSET);
+      alloc_entry.vtype = exe_q.new_vtype;
+      alloc_entry.clears_vstart = exe_seq || (exe_q.kind == KIND_VSET);
+      alloc_entry.dst_valid = exe_seq && (exe_q.layout.dst != '0);
+      alloc_entry.dst_base = exe_q.layout.dst_base;
+      alloc_entry.dst_regs = exe_q.layout.dst_regs;
+      alloc_entry.dst_layout = dst_layout;
+      unique case (exe_q.kind)
+        KIND_ILLEGAL: begin
+          alloc_entry.value  = xlen_t'(exe_q.insn);
+          alloc_entry.vstart = exe_q.vinsn.vstart;
+        end
+        KIND_VSET, KIND_CSR: begin
+          alloc_entry.value = exe_q.result;
+          alloc_entry.result_valid = exe_q.result_valid;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign alloc_valid = send_reshuffle || exe_fire;
+
+  spw_report_queue u_report_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .alloc_valid_i(alloc_valid),
+      .alloc_i(alloc_entry),
+      .alloc_ready_o(alloc_ready),
+      .alloc_iid_o(alloc_iid),
+      .report_valid_o(report_valid_o),
+      .report_ready_i(report_ready_i),
+      .report_o(report_o),
+      .flush_i(flush_i),
+      .mem_report_valid_i(mem_report_valid_i),
+      .mem_report_i(mem_report_i),
+      .scalar_valid_i(scalar_valid_i),
+      .scalar_i(scalar_i),
+      .complete_valid_i(complete_valid_i),
+      .complete_i(complete_i),
+      .accrue_valid_o(accrue_valid),
+      .permit_o(permit_o),
+      .discard_o(discard_o),
+      .drop_o(drop),
+      .all_reported_o(all_reported),
+      .all_complete_o(all_complete),
+      .full_o(queue_full),
+      .commit_valid_o(commit_valid),
+      .commit_o(commit),
+      .tag_commit_valid_o(tag_commit_valid),
+      .tag_commit_base_o(tag_commit_base),
+      .tag_commit_regs_o(tag_commit_regs),
+      .tag_commit_layout_o(tag_commit_layout)
+  );
+
+`ifndef SYNTHESIS
+  no_issue_in_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !out_of_reset_q |-> !issue_ready_o);
+  mem_with_insn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_valid_o && mem_ready_i |-> insn_valid_o && insn_ready_i);
+  seq_is_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dec_valid_q && decoded.kind != KIND_ILLEGAL |-> dec_legal && dec_supported);
+  csr_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dec_move && decoded.kind == KIND_CSR |-> all_reported && !exe_valid_q);
+`endif
+
+endmodule

@@ -1,0 +1,173 @@
+// Dispatch internal types
+
+package spw_dispatch_pkg;
+
+  import spw_pkg::*;
+  import spw_if_pkg::*;
+
+  // How an instruction leaves dispatch
+  typedef enum logic [1:0] {
+    KIND_SEQ = 2'd0,
+    KIND_VSET = 2'd1,
+    KIND_CSR = 2'd2,
+    KIND_ILLEGAL = 2'd3
+  } insn_kind_e;
+
+  // Shape of a vector operand before vtype is applied
+  typedef enum logic [3:0] {
+    SHAPE_NONE  = 4'd0,
+    SHAPE_SEW   = 4'd1,
+    SHAPE_WIDE  = 4'd2,
+    SHAPE_MASK  = 4'd3,
+    SHAPE_ELEM0 = 4'd4,
+    SHAPE_EXT   = 4'd5,
+    SHAPE_EI16  = 4'd6,
+    SHAPE_MEM   = 4'd7,
+    SHAPE_INDEX = 4'd8,
+    SHAPE_WHOLE = 4'd9
+  } opnd_shape_e;
+
+  // Constraint on the vm bit
+  typedef enum logic [1:0] {
+    VM_ANY  = 2'd0,
+    VM_ZERO = 2'd1,
+    VM_ONE  = 2'd2
+  } vm_rule_e;
+
+  // Scalar operand source
+  typedef enum logic [2:0] {
+    SCALAR_NONE = 3'd0,
+    SCALAR_X = 3'd1,
+    SCALAR_F = 3'd2,
+    SCALAR_SIMM = 3'd3,
+    SCALAR_UIMM = 3'd4
+  } scalar_src_e;
+
+  // Encoding-level description of one instruction
+  typedef struct packed {
+    logic known;
+    logic supported;
+    logic is_mem;
+    logic is_store;
+    mem_mode_e mem_mode;
+    logic [2:0] nf;
+    logic [1:0] mem_eew;
+    unit_e unit;
+    uop_code_t op;
+    opnd_shape_e vd_shape;
+    opnd_shape_e vs2_shape;
+    opnd_shape_e vs1_shape;
+    logic [1:0] ext_log;
+    logic vd_is_src;
+    vm_rule_e vm_rule;
+    logic vs2_zero;
+    logic v0_exempt;
+    logic no_overlap;
+    logic overlap_free;
+    logic vstart_zero;
+    logic [3:0] sew_ok;
+    logic uses_rm;
+    logic fp_scalar;
+    scalar_src_e scalar_src;
+    logic needs_vtype;
+    logic wait_scalar;
+    logic whole_move;
+  } insn_shape_t;
+
+  // Operand after vtype is applied
+  typedef struct packed {
+    logic valid;
+    vreg_t base;
+    ew_e eew;
+    logic mask;
+    logic signed [3:0] emul_log2;
+    logic [3:0] regs;
+  } opnd_t;
+
+  // Register set and wanted layout per register
+  typedef logic [NUM_VREGS-1:0] vreg_mask_t;
+  typedef layout_e [NUM_VREGS-1:0] layout_table_t;
+
+  // Layout bookkeeping of one instruction, prepared before the tag stage
+  typedef struct packed {
+    vreg_mask_t want;
+    layout_table_t want_layout;
+    vreg_mask_t uniform;
+    vreg_t uniform_base;
+    layout_e uniform_layout;
+    vreg_mask_t dst;
+    vreg_t dst_base;
+    logic [3:0] dst_regs;
+    layout_e dst_layout;
+    logic dst_copy;
+  } layout_req_t;
+
+  // CSR access prepared in decode
+  typedef struct packed {
+    logic [11:0] addr;
+    logic [2:0] funct3;
+    logic writes;
+    xlen_t operand;
+  } csr_access_t;
+
+  // Decoded instruction between the decode and tag stages
+  typedef struct packed {
+    insn_kind_e kind;
+    tag_t tag;
+    logic [31:0] insn;
+    logic is_mem;
+    logic wait_scalar;
+    logic result_valid;
+    xlen_t result;
+    vtype_t new_vtype;
+    vinsn_t vinsn;
+    mem_insn_t mem;
+    layout_req_t layout;
+  } dec_insn_t;
+
+  // Report-queue entry written at allocation
+  typedef struct packed {
+    tag_t tag;
+    logic internal;
+    report_status_e status;
+    xlen_t value;
+    logic result_valid;
+    vl_t vstart;
+    logic wait_mem;
+    logic wait_scalar;
+    logic complete;
+    logic is_vset;
+    vtype_t vtype;
+    logic clears_vstart;
+    logic dst_valid;
+    vreg_t dst_base;
+    logic [3:0] dst_regs;
+    layout_e dst_layout;
+  } rq_entry_t;
+
+  // State changes that follow a report handshake
+  typedef struct packed {
+    logic vset;
+    vtype_t vtype;
+    vl_t vl;
+    logic vstart_valid;
+    vl_t vstart;
+    logic trim;
+    vl_t new_vl;
+  } rq_commit_t;
+
+  // Layout of an element width code
+  function automatic layout_e ew_layout(input ew_e ew);
+    return layout_e'({1'b0, ew});
+  endfunction
+
+  // Registers of a group as a mask
+  function automatic vreg_mask_t group_mask(input vreg_t base, input logic [3:0] regs);
+    vreg_mask_t mask;
+    for (int unsigned reg_index = 0; reg_index < NUM_VREGS; reg_index++) begin
+      mask[reg_index] = (reg_index >= 32'(base)) && (reg_index < 32'(base) + 32'(regs));
+    end
+    return mask;
+  endfunction
+
+endpackage
