@@ -109,7 +109,7 @@ reports leave in program order. The report handshake is the commit point.
    * - ``tval``
      - The instruction word for an illegal instruction, the faulting virtual address for a memory trap
    * - ``vstart``
-     - Element index of the trap, also written to the ``vstart`` CSR
+     - Element index of a memory trap, also written to the ``vstart`` CSR, and zero in every other report
    * - ``result_valid``, ``result``
      - Scalar result of ``vsetvl*``, ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m``, ``vfirst.m`` and CSR reads
 

@@ -1,0 +1,8 @@
+rtl/lane/spw_lane_pkg.sv
+rtl/lane/spw_lane_arbiter.sv
+rtl/lane/spw_lane_vrf.sv
+rtl/lane/spw_operand_collector.sv
+rtl/lane/spw_lane_fu_port.sv
+rtl/lane/spw_lane_writeback.sv
+rtl/lane/spw_int_unit.sv
+rtl/lane/spw_lane.sv
