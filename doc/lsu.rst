@@ -1,0 +1,390 @@
+Load-store unit and trap control
+================================
+
+``spw_lsu`` moves vector data between the lanes and the AXI4 port, and
+``spw_trap_ctrl`` passes its translation reports to dispatch, keeps the AXI
+error record and answers the drain handshake. Memory instructions enter the
+LSU from dispatch as soon as they enter the sequencer window. A translation
+walker looks up their pages in program order, and the translated pages feed
+two independent pipelines, one for loads and one for stores. Loads read memory
+without waiting for permission and hold their data in a load buffer until the
+sequencer grants each element-group write. Stores read their register data
+through the sequencer and write only while they hold permission.
+
+The LSU is built from these modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``spw_lsu``
+     - Instruction queue, mask words, error merge, status outputs
+   * - ``spw_lsu_xlate``
+     - Page walker, translation port, misalignment check, reports
+   * - ``spw_lsu_load``
+     - Load page records, read slots, ``AR`` and ``R``, load buffer, lane writes
+   * - ``spw_lsu_lane_rd``
+     - Register reads for store data and masks, lane read credits
+   * - ``spw_lsu_store``
+     - Store page records, store data buffer, bursts, ``AW``, ``W`` and ``B``, store completion
+   * - ``spw_axi_id_tracker``
+     - Outstanding AXI IDs, written against ``spw_cfg_t`` so that formal can run it small
+   * - ``spw_lsu_rdbuf``
+     - Element-group buffer stored as four 64-bit arrays
+   * - ``spw_lsu_credit``
+     - Credits of one raw lane port
+   * - ``spw_trap_ctrl``
+     - Report register, fault-only-first trim, error record, drain and store count
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Size
+     - Allocated
+     - Freed
+   * - Instruction queue
+     - 16 instructions
+     - On the ``mem_valid_i`` handshake
+     - In order, once finished or discarded and no slot, record or read refers to it
+   * - Read slots (``ARID``)
+     - 32 single-beat reads
+     - In program order, one per 32-byte block
+     - In order, once the beat is back and every element group that needs it is written
+   * - Load page records
+     - 8
+     - One per translated page of a load
+     - Once every read of the page has returned
+   * - Store page records
+     - 8
+     - One per translated page of a store
+     - Once every burst of the page has its write response
+   * - Store data buffer
+     - 16 element groups
+     - On the ``rd_valid_i`` handshake of a store data read
+     - In order, once every beat that uses the group has left on ``W``
+   * - Write slots (``AWID``)
+     - 16 bursts
+     - Lowest free ID
+     - On the write response
+   * - Raw port credits
+     - 8 per port
+     - One per lane access
+     - When all four lanes have pulsed ``read_done`` or ``write_done``
+
+The load buffer holds one 256-bit beat per read slot, and the store data
+buffer one element group per entry. Both are split into four arrays of 64-bit
+words, so no array exceeds 2,048 bits.
+
+Translation and reports
+-----------------------
+
+The walker takes queued instructions strictly in program order. For each one
+it first checks the special cases in this priority: nothing to do
+(``vstart >= evl``), a misaligned element address, an access mode that is not
+built yet. Otherwise it sends one lookup per page from the page of the first
+active byte to the page of the last byte, one per cycle, and records each
+lookup in an item queue. Responses are buffered because the TLB cannot be
+stalled, and every item is resolved in order once its response is there.
+
+A clean page becomes a page record for the load or store pipeline. A faulting
+page ends the instruction with a trap at its first active element. The report
+carries the cause (4 or 6 misaligned, 5 or 7 access, 13 or 15 page fault), the
+faulting element as ``vstart`` and its virtual address as ``tval``. The pages
+below the fault are kept, so the elements below the fault complete. Misaligned
+accesses trap at their first active element, ahead of any translation fault.
+Modes that are not built yet (strided, indexed and segment accesses) trap with
+an access fault at ``vstart`` so that they can never corrupt state silently.
+
+Masked-off elements never fault. When a masked instruction meets a faulting
+page or a misaligned base, the walker waits for its two v0 words and searches
+the page's element range for the first active element. If there is none, the
+page becomes a skip record, which takes read slots or beats without any AXI
+traffic, and the instruction goes on. An unmasked or fault-free instruction
+never waits for its mask in translation.
+
+Every report of a fault-only-first load carries ``trim``. ``spw_trap_ctrl``
+turns a trap past element 0 into a clean report with ``new_vl`` set to the
+faulting element, and drops ``trim`` everywhere else. The LSU itself treats the
+trimmed load like a trapped one, so the elements below the fault complete.
+
+Reports leave in program order, one per instruction, about four cycles after
+the last TLB response. The walker stalls when the item queue is full or when
+no page record is free for the lookup, which bounds how far translation runs
+ahead of data.
+
+Load pipeline
+-------------
+
+Each load page record is cut into 32-byte blocks, and each block takes the
+next read slot of a 32-entry ring. Slots are allocated in program order, so an
+older load never waits for a younger one's slot. Reads leave in slot order
+with ``ARLEN`` 0, ``ARSIZE`` 5 and the slot number as ``ARID``. ``RREADY`` is
+always high, and each returning beat is written into the load buffer at its
+``RID``, in any order.
+
+The sequencer grants each element group of a load in order once the load holds
+permission and the group's hazards are clear. The LSU accepts a grant only
+when a raw write credit is free and every block the group needs is back (one
+block, or two when the base is not 32-byte aligned). Grants for element groups
+with no active bytes, for groups past a fault and for instructions the LSU no
+longer holds are accepted at once with all byte enables low. Two cycles later
+the group goes to the lanes through ``spw_unstripe`` with these byte enables:
+
+* bytes in the body ``vstart`` to ``evl``, and below the fault,
+* of active elements, from v0,
+* from a block whose beat returned OKAY.
+
+For mask-layout writes (``vlm.v``) a lane byte holds bits of four
+architectural bytes. A lane byte is written when any of its bits is enabled,
+and its disabled bits are set to 1 as tail-agnostic values.
+
+Store pipeline
+--------------
+
+Store data reads (``LSU_RD_DATA``) are accepted when a raw read credit is free
+and the store data buffer has room. The LSU forwards each read to the lanes,
+collects the four lane words in per-lane queues, converts them to memory order
+with ``spw_stripe`` from the register's layout tag, and fills the buffer. Mask
+reads (``LSU_RD_MASK``) for v0 words 0 and 1 need no buffer space and fill the
+instruction's mask. Index reads are accepted and dropped until indexed
+accesses are built.
+
+Bursts are cut at every 256-byte boundary, so they hold at most eight beats
+and never cross a 4 KiB page. A burst is sent when the store holds permission,
+all its data and its mask are in the buffer, a write slot is free and no
+ordering rule below holds it back. ``W`` beats follow the ``AW`` order, and
+each beat is assembled from two buffered groups when the base is not aligned.
+``BREADY`` is always high. The store pulses ``store_done_valid_o`` once it has
+been reported, holds permission, has no burst outstanding and has sent every
+beat below its fault. A store with nothing to write completes the same way.
+
+Ordering rules
+--------------
+
+The rules below are checked on physical addresses at block granularity when a
+request leaves. Translation runs in program order, so the page records of
+every older instruction exist before a younger one's requests are formed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet on one block
+     - Outcome
+   * - Read of a load, older store not yet answered
+     - The read waits until the store's page record retires, which is after every burst of that page has its write response
+   * - Write of a store, older load not yet answered
+     - The burst waits until the load's page record retires, which is after all its read data is back
+   * - Two writes
+     - A burst waits while any outstanding burst overlaps it
+   * - Two reads, either order
+     - The younger read waits until the older one's data is back, so two loads of one address never observe another agent's write in reverse order
+   * - Younger store, older load to another block
+     - Free order
+   * - Reads of different loads to different blocks
+     - Free order, and returns are taken in any order across IDs
+
+A load waits only for older stores and a store only for older loads, so
+neither pipeline ever waits on a younger instruction. Ordered indexed accesses
+must later also issue their element accesses in element order, which the
+single in-order read queue already gives.
+
+Discard, traps and reset
+------------------------
+
+When dispatch discards an instruction, the LSU marks its queue entry.
+Discarded loads stop allocating slots, their unsent reads are dropped, and
+their outstanding reads drain and are thrown away before the slot is reused.
+Discarded stores never send, because they never held permission. The entry is
+freed once nothing refers to it, so a reused ``iid`` always gets a new entry.
+Reports of instructions that are discarded after they left the LSU reach
+dispatch, which drops them.
+
+Reset is asynchronous, clears all control state and leaves buffer contents
+alone. ``mem_ready_o``, ``rd_ready_o``, ``ldw_ready_o``, ``RREADY`` and
+``BREADY`` stay low in reset and in the first cycle after it.
+
+AXI errors
+----------
+
+Every SLVERR or DECERR beat or response produces one ``err_valid_o`` event
+with the direction, the response, the instruction's tag and the block's
+physical address. An error read beat leaves its elements undisturbed, because
+its bytes get low enables. An error write is lost. Every other transaction
+completes normally. Events pass through a four-entry queue, so a read error
+and a write error in the same cycle are both reported. An event that finds the
+queue full is dropped and sets the overflow bit of the next event.
+
+Trap and drain control
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Behaviour
+   * - ``report_valid_o``, ``report_o``
+     - The LSU report one cycle later, with the fault-only-first trim applied. The payload keeps the last report, including the ``vstart`` of the last trap
+   * - ``err_record_o``
+     - The first error since the last clear, with ``overflow`` set by any later one. A clear and a new error in the same cycle leave the new error recorded
+   * - ``err_irq_o``
+     - High while the record is valid, until ``err_clear_i``
+   * - ``drain_ack_o``
+     - ``drain_req_i`` and LSU idle, registered. The LSU is idle when its queue is empty and no AXI transaction or lane access is outstanding
+   * - ``store_count_o``
+     - Store instructions held and neither discarded nor done, registered
+
+Ordering model
+--------------
+
+The ordering protocol was model-checked with Murphi before the LSU ordering
+logic was written. You run it with ``make model``, which builds
+``dv/model/lsu_order.m`` with rumur and runs it, then switches each check off
+in turn and expects a counterexample. It explores 1,429,308 states in about
+ten seconds.
+
+The model holds two instructions, each a load or a store of two 32-byte
+blocks, overlapping in one or both blocks. Each block is its own page, at most
+one lookup faults, and a faulting program is discarded, flushed and resumed
+from the faulting element. It has two read slots in a ring, one write slot, an
+in-order TLB, AXI channels that answer in any order across IDs, and another
+agent that writes the shared block once. A response for an ID that is not
+outstanding, a translation response without a request and a report that
+dispatch does not expect are errors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Property
+   * - Ownership
+     - No read slot is allocated twice, no ``ARID`` is reused while in flight, at most one write is outstanding
+   * - Data
+     - A load returns the value of the youngest older store to its block, never a younger or discarded store's value
+   * - Order
+     - No store leaves before every older instruction is reported, two loads of one block never see writes in reverse order, discarded stores never write
+   * - Deadlock
+     - No reachable state is stuck before the end of the program
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check switched off
+     - Counterexample
+     - Directed test
+   * - Read waits for an older read of the same block
+     - Two loads of one block, the other agent's write falls between them, the memory answers the younger read first
+     - ``model_same_block_loads``
+   * - Read waits for an older overlapping store
+     - A store and a younger load of the same block, the load reads before the store's write
+     - ``model_store_then_load``
+   * - Write waits for an older overlapping load
+     - A load and a younger store of the same block, the write lands before the load's read
+     - ``model_load_then_store``
+   * - Discarded reads drain before the slot is reused
+     - A younger load is discarded with a read in flight, its slot is reused, the stale data arrives for an idle ID
+     - ``model_discard_drains_reads``
+
+Writing the model settled these choices, which the RTL follows.
+
+* Translation runs in program order across loads and stores, which gives the
+  rule that a load reads only after every older store is translated, and the
+  converse, without any extra check.
+* The LSU keeps reporting younger instructions after a trap. Dispatch must
+  drop reports of instructions it is about to discard, which it does.
+* Permission comes from the reports of older instructions only, so a store
+  that traps at element k still writes its elements below k.
+* A discarded load's slots stay allocated until its reads return.
+
+The model leaves out data widths, masks, partial blocks, bursts, error
+responses and more than two instructions. The LSU has no pipeline stage that
+reads ordering state and writes it back later, because every check is made in
+the cycle the request leaves, so no second model of the pipeline was needed.
+
+Verification
+------------
+
+``make test-lsu`` builds ``dv/unit/lsu/spw_lsu_tb.sv`` with Verilator. It
+connects the LSU and ``spw_trap_ctrl`` to the AXI memory and TLB models of the
+verification environment and models dispatch, the sequencer and the lanes
+itself. The sequencer model grants element groups and sends register reads
+with the real hazard rules, so loads and stores chain on shared registers. The
+expected state comes from an independent reference that executes each
+instruction in program order when its report arrives, with its own layout
+model and its own view of faults, masks and error blocks. Memory and every
+register are compared at the end of each test, and every report is checked
+against the reference outcome. The bus monitor checks that every AXI request
+gets exactly one response, that outstanding counts stay within 32 and 16 and
+return to zero, and that two reads of one block are never outstanding
+together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``unit_stride_basic``
+     - Loads and stores at every EEW, aligned and unaligned bases
+   * - ``store_layouts``
+     - Stores of every EEW from registers of every layout tag
+   * - ``model_*``
+     - The four model counterexamples, with random latency and reordering
+   * - ``traps_and_faults``
+     - Page and access faults on later pages, store-only faults, misaligned loads and stores, fault-only-first trims, ``vstart >= evl`` and ``vl`` = 0, resumption with ``vstart``
+   * - ``masked_fault_skip``
+     - A faulting page that holds only inactive elements, and misaligned masked accesses whose elements are all inactive
+   * - ``axi_errors``
+     - SLVERR and DECERR on reads and writes, the error record, overflow and clear
+   * - ``drain_handshake``
+     - Drain acknowledge only when idle, store count
+   * - ``random_gentle``, ``random_stress_a``, ``random_stress_b``
+     - About 300 random instructions each, with backpressure on every channel, cross-ID reordering, errors, faults and discards
+   * - ``reset_mid_traffic``
+     - Reset during traffic, no ready in reset or in the first cycle after it
+   * - ``copy_rate``
+     - LMUL=8 ``vle32.v`` and ``vse32.v`` copy at a fixed 30-cycle latency
+
+All 15 tests pass. The copy moves 32,768 bytes in 1,118 cycles, which is
+91.6% of 32 bytes per cycle against the target of 80%. The AXI ID tracker is
+proved with SymbiYosys at four read IDs (``make formal-axi_id_tracker``).
+
+The random tests take a seed offset (``+seed_offset=N``) for longer sweeps
+outside CI. A sweep of 25 offsets found one hang, on masked misaligned
+accesses without active elements, which is fixed and now covered by
+``masked_fault_skip``. Every offset of the sweep passes.
+
+Each of the four ordering checks was also removed from a copy of the RTL, one
+at a time, and the ``model_*`` tests were run against it. Every removal made
+its own directed test fail, through a data mismatch, the bus monitor or an
+LSU assertion.
+
+Later access modes
+------------------
+
+Strided and indexed accesses fit the same structure. The walker produces one
+page record per element instead of one per page, with a block range of one
+block and a byte range inside it, and indices arrive through the index reads
+that are already accepted. Stores of these modes use single-beat bursts with
+byte strobes. Segment accesses assemble fields in a segment buffer between the
+load buffer and the lane writes, and between the store data buffer and the
+bursts. A fault inside a segment reports that segment's index.
+
+Known limitations
+-----------------
+
+* Strided, indexed and segment accesses are not built and trap with an access
+  fault at ``vstart``.
+* A masked access that meets a faulting page waits for its v0 words. If the
+  sequencer's register read port is then held by a younger store's data read
+  while the store data buffer is full of younger stores' data, the LSU cannot
+  proceed. The sequencer must send the mask reads of a masked access before
+  the data reads of any younger store to avoid this.
+* A resumed ``vlm.v`` whose ``vstart`` is not a multiple of four bytes, or a
+  ``vlm.v`` with an error beat that starts or ends inside a lane byte, sets
+  the prestart or error bits of that lane byte to 1.
+* The fault search over 512 mask bits and the 64-bit ``tval`` add each take
+  one pipeline stage, but no timing run has been made on the LSU yet.

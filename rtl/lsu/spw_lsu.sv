@@ -1,0 +1,538 @@
+// Load-store unit
+
+module spw_lsu
+  import spw_pkg::*;
+  import spw_if_pkg::*;
+  import spw_lsu_pkg::*;
+#(
+    parameter spw_cfg_t Cfg = SpwDefaultCfg,
+    parameter type axi_req_t = spw_if_pkg::axi_req_t,
+    parameter type axi_resp_t = spw_if_pkg::axi_resp_t,
+    parameter type tlb_req_t = spw_if_pkg::tlb_req_t,
+    parameter type tlb_resp_t = spw_if_pkg::tlb_resp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic mem_valid_i,
+    output logic mem_ready_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // Stride, index and segment fields belong to access modes that trap as unsupported
+    input mem_insn_t mem_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic report_valid_o,
+    output mem_report_t report_o,
+    input iid_mask_t permit_i,
+    input iid_mask_t discard_i,
+
+    output logic tlb_req_valid_o,
+    input logic tlb_req_ready_i,
+    output tlb_req_t tlb_req_o,
+    input logic tlb_resp_valid_i,
+    input tlb_resp_t tlb_resp_i,
+
+    output axi_req_t  axi_req_o,
+    input  axi_resp_t axi_resp_i,
+
+    input logic ldw_valid_i,
+    output logic ldw_ready_o,
+    input ldw_grant_t ldw_i,
+    input logic rd_valid_i,
+    output logic rd_ready_o,
+    input lsu_rd_req_t rd_i,
+    output logic lane_rd_valid_o,
+    output raw_rd_t lane_rd_o,
+    input logic [NUM_LANES-1:0] lane_rd_data_valid_i,
+    input lane_word_t [NUM_LANES-1:0] lane_rd_data_i,
+    output logic lane_wr_valid_o,
+    output raw_wr_t [NUM_LANES-1:0] lane_wr_o,
+    input lane_report_t [NUM_LANES-1:0] lane_report_i,
+
+    output logic store_done_valid_o,
+    output iid_t store_done_iid_o,
+    output logic err_valid_o,
+    output err_record_t err_o,
+    output logic idle_o,
+    output logic [5:0] store_count_o
+);
+
+  localparam int unsigned CountW = $clog2(QUEUE_DEPTH + 1);
+
+  // Accept nothing in reset or in the first cycle after it
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Instruction queue
+  // ---------------------------------------------------------------------------
+
+  lsu_entry_t [QUEUE_DEPTH-1:0] ent_q;
+  qmask_t valid_q;
+  qmask_t discarded_q;
+  qidx_t head_q;
+  qidx_t tail_q;
+  logic [CountW-1:0] count_q;
+  qmask_t alloc;
+  qmask_t finished;
+  qmask_t live;
+  qmask_t xlate_busy;
+  qmask_t load_busy;
+  qmask_t store_busy;
+  qmask_t lane_rd_busy;
+  qmask_t load_done;
+  qmask_t store_done;
+  xlate_state_t [QUEUE_DEPTH-1:0] xstate;
+  logic accept;
+  logic release_head;
+  lsu_entry_t new_ent;
+
+  assign mem_ready_o = started_q && (32'(count_q) < QUEUE_DEPTH);
+  assign accept = mem_valid_i && mem_ready_o;
+  assign alloc = accept ? (qmask_t'(1) << tail_q) : '0;
+  assign finished = load_done | store_done;
+  assign live = valid_q & ~discarded_q & ~finished;
+
+  // Byte and block range of the access, relative to the base address
+  always_comb begin
+    logic [REL_BYTE_W-1:0] lo;
+    logic [REL_BYTE_W-1:0] hi;
+    new_ent.iid = mem_i.iid;
+    new_ent.tag = mem_i.tag;
+    new_ent.is_store = mem_i.is_store;
+    new_ent.fof = (mem_i.mode == MEM_FOF);
+    new_ent.masked = !mem_i.vm && (mem_i.mode != MEM_WHOLE) && (mem_i.mode != MEM_MASK);
+    new_ent.unsupported = !((mem_i.mode == MEM_UNIT) || (mem_i.mode == MEM_FOF)
+                            || (mem_i.mode == MEM_WHOLE) || (mem_i.mode == MEM_MASK))
+        || (((mem_i.mode == MEM_UNIT) || (mem_i.mode == MEM_FOF)) && (mem_i.nf != '0));
+    new_ent.empty = (mem_i.vstart >= mem_i.evl);
+    new_ent.eew = (mem_i.mode == MEM_MASK) ? EW8 : mem_i.eew;
+    new_ent.data_layout = mem_i.data_layout;
+    new_ent.mask_layout = mem_i.mask_layout;
+    new_ent.base = mem_i.base;
+    new_ent.vstart = mem_i.vstart;
+    new_ent.evl = mem_i.evl;
+    lo = REL_BYTE_W'(mem_i.vstart) << new_ent.eew;
+    hi = REL_BYTE_W'(mem_i.evl) << new_ent.eew;
+    new_ent.byte_lo = lo;
+    new_ent.byte_hi = hi;
+    new_ent.rblk_lo = rel_block(mem_i.base[BLOCK_OFF_W-1:0], lo);
+    new_ent.rblk_hi = rel_block_end(mem_i.base[BLOCK_OFF_W-1:0], hi);
+    new_ent.eg_lo = eg_idx_t'(lo >> BLOCK_OFF_W);
+  end
+
+  // Free the oldest entry once nothing refers to it
+  assign release_head = valid_q[head_q] && (discarded_q[head_q] || finished[head_q])
+      && !xlate_busy[head_q] && !load_busy[head_q] && !store_busy[head_q]
+      && !lane_rd_busy[head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      discarded_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      count_q <= '0;
+    end else begin
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (valid_q[q] && !finished[q] && discard_i[ent_q[q].iid]) begin
+          discarded_q[q] <= 1'b1;
+        end
+      end
+      if (release_head) begin
+        valid_q[head_q] <= 1'b0;
+        head_q <= head_q + 1'b1;
+      end
+      if (accept) begin
+        valid_q[tail_q] <= 1'b1;
+        discarded_q[tail_q] <= 1'b0;
+        tail_q <= tail_q + 1'b1;
+      end
+      count_q <= count_q + CountW'(accept) - CountW'(release_head);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      ent_q[tail_q] <= new_ent;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Mask words of masked accesses
+  // ---------------------------------------------------------------------------
+
+  // Each mask word has its own array, so neither exceeds 4,096 bits
+  logic [QUEUE_DEPTH-1:0][EG_W-1:0] mask_low_q;
+  logic [QUEUE_DEPTH-1:0][EG_W-1:0] mask_high_q;
+  vmask_t [QUEUE_DEPTH-1:0] mask_q;
+  logic [QUEUE_DEPTH-1:0][1:0] mask_have_q;
+  qmask_t mask_ready;
+  logic mask_fill;
+  qidx_t mask_fill_qidx;
+  logic mask_fill_word;
+  logic [EG_W-1:0] mask_fill_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_have_q <= '0;
+    end else begin
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (alloc[q]) begin
+          mask_have_q[q] <= '0;
+        end else if (mask_fill && (mask_fill_qidx == qidx_t'(q))) begin
+          mask_have_q[q][mask_fill_word] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mask_fill && !mask_fill_word) begin
+      mask_low_q[mask_fill_qidx] <= mask_fill_data;
+    end
+    if (mask_fill && mask_fill_word) begin
+      mask_high_q[mask_fill_qidx] <= mask_fill_data;
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      mask_q[q] = {mask_high_q[q], mask_low_q[q]};
+      mask_ready[q] = &mask_have_q[q];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pipelines
+  // ---------------------------------------------------------------------------
+
+  logic load_rec_push;
+  logic store_rec_push;
+  page_rec_t rec;
+  logic load_rec_free;
+  logic store_rec_free;
+  logic [LOAD_RECS-1:0] load_rec_valid;
+  page_rec_t [LOAD_RECS-1:0] load_recs;
+  logic [STORE_RECS-1:0] store_rec_valid;
+  page_rec_t [STORE_RECS-1:0] store_recs;
+
+  spw_lsu_xlate #(
+      .tlb_req_t (tlb_req_t),
+      .tlb_resp_t(tlb_resp_t)
+  ) u_xlate (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .ent_valid_i(valid_q),
+      .ent_discarded_i(discarded_q),
+      .ent_i(ent_q),
+      .alloc_i(alloc),
+      .mask_i(mask_q),
+      .mask_ready_i(mask_ready),
+      .state_o(xstate),
+      .busy_o(xlate_busy),
+      .tlb_req_valid_o(tlb_req_valid_o),
+      .tlb_req_ready_i(tlb_req_ready_i),
+      .tlb_req_o(tlb_req_o),
+      .tlb_resp_valid_i(tlb_resp_valid_i),
+      .tlb_resp_i(tlb_resp_i),
+      .load_rec_push_o(load_rec_push),
+      .store_rec_push_o(store_rec_push),
+      .rec_o(rec),
+      .load_rec_free_i(load_rec_free),
+      .store_rec_free_i(store_rec_free),
+      .report_valid_o(report_valid_o),
+      .report_o(report_o)
+  );
+
+  logic [NUM_LANES-1:0] lsu_write_done;
+  logic [NUM_LANES-1:0] lsu_read_done;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_done
+    assign lsu_write_done[lane] = lane_report_i[lane].write_done[PORT_LSU_WR];
+    assign lsu_read_done[lane]  = lane_report_i[lane].read_done[PORT_LSU_RD];
+  end
+
+  logic ar_valid;
+  axi_ax_t ar;
+  logic load_ldw_ready;
+
+  assign ldw_ready_o = load_ldw_ready && started_q;
+  logic load_err_valid;
+  err_record_t load_err;
+  logic load_idle;
+
+  spw_lsu_load #(
+      .Cfg(Cfg)
+  ) u_load (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .head_i(head_q),
+      .ent_valid_i(valid_q),
+      .ent_discarded_i(discarded_q),
+      .ent_i(ent_q),
+      .alloc_i(alloc),
+      .xstate_i(xstate),
+      .mask_i(mask_q),
+      .mask_ready_i(mask_ready),
+      .done_o(load_done),
+      .busy_o(load_busy),
+      .rec_push_i(load_rec_push),
+      .rec_i(rec),
+      .rec_free_o(load_rec_free),
+      .rec_valid_o(load_rec_valid),
+      .rec_o(load_recs),
+      .store_rec_valid_i(store_rec_valid),
+      .store_rec_i(store_recs),
+      .ar_valid_o(ar_valid),
+      .ar_o(ar),
+      .ar_ready_i(axi_resp_i.ar_ready),
+      .r_valid_i(axi_resp_i.r_valid && started_q),
+      .r_i(axi_resp_i.r),
+      .ldw_valid_i(ldw_valid_i && started_q),
+      .ldw_ready_o(load_ldw_ready),
+      .ldw_i(ldw_i),
+      .lane_wr_valid_o(lane_wr_valid_o),
+      .lane_wr_o(lane_wr_o),
+      .write_done_i(lsu_write_done),
+      .err_valid_o(load_err_valid),
+      .err_o(load_err),
+      .idle_o(load_idle)
+  );
+
+  logic seg_room;
+  seg_idx_t seg_tail;
+  logic seg_alloc;
+  qidx_t seg_alloc_qidx;
+  eg_idx_t seg_alloc_eg;
+  logic seg_fill;
+  seg_idx_t seg_fill_idx;
+  logic [EG_W-1:0] seg_fill_data;
+  logic lane_rd_idle;
+
+  spw_lsu_lane_rd u_lane_rd (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .enable_i(started_q),
+      .ent_live_i(live),
+      .ent_i(ent_q),
+      .busy_o(lane_rd_busy),
+      .rd_valid_i(rd_valid_i),
+      .rd_ready_o(rd_ready_o),
+      .rd_i(rd_i),
+      .lane_rd_valid_o(lane_rd_valid_o),
+      .lane_rd_o(lane_rd_o),
+      .lane_rd_data_valid_i(lane_rd_data_valid_i),
+      .lane_rd_data_i(lane_rd_data_i),
+      .read_done_i(lsu_read_done),
+      .seg_room_i(seg_room),
+      .seg_tail_i(seg_tail),
+      .seg_alloc_o(seg_alloc),
+      .seg_alloc_qidx_o(seg_alloc_qidx),
+      .seg_alloc_eg_o(seg_alloc_eg),
+      .seg_fill_o(seg_fill),
+      .seg_fill_idx_o(seg_fill_idx),
+      .seg_fill_data_o(seg_fill_data),
+      .mask_fill_o(mask_fill),
+      .mask_fill_qidx_o(mask_fill_qidx),
+      .mask_fill_word_o(mask_fill_word),
+      .mask_fill_data_o(mask_fill_data),
+      .idle_o(lane_rd_idle)
+  );
+
+  logic aw_valid;
+  axi_ax_t aw;
+  logic w_valid;
+  axi_w_t w;
+  logic store_err_valid;
+  err_record_t store_err;
+  logic store_idle;
+
+  spw_lsu_store #(
+      .Cfg(Cfg)
+  ) u_store (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .head_i(head_q),
+      .ent_valid_i(valid_q),
+      .ent_discarded_i(discarded_q),
+      .ent_i(ent_q),
+      .alloc_i(alloc),
+      .xstate_i(xstate),
+      .mask_i(mask_q),
+      .mask_ready_i(mask_ready),
+      .permit_i(permit_i),
+      .done_o(store_done),
+      .busy_o(store_busy),
+      .rec_push_i(store_rec_push),
+      .rec_i(rec),
+      .rec_free_o(store_rec_free),
+      .rec_valid_o(store_rec_valid),
+      .rec_o(store_recs),
+      .load_rec_valid_i(load_rec_valid),
+      .load_rec_i(load_recs),
+      .seg_room_o(seg_room),
+      .seg_tail_o(seg_tail),
+      .seg_alloc_i(seg_alloc),
+      .seg_alloc_qidx_i(seg_alloc_qidx),
+      .seg_alloc_eg_i(seg_alloc_eg),
+      .seg_fill_i(seg_fill),
+      .seg_fill_idx_i(seg_fill_idx),
+      .seg_fill_data_i(seg_fill_data),
+      .aw_valid_o(aw_valid),
+      .aw_o(aw),
+      .aw_ready_i(axi_resp_i.aw_ready),
+      .w_valid_o(w_valid),
+      .w_o(w),
+      .w_ready_i(axi_resp_i.w_ready),
+      .b_valid_i(axi_resp_i.b_valid && started_q),
+      .b_i(axi_resp_i.b),
+      .store_done_valid_o(store_done_valid_o),
+      .store_done_iid_o(store_done_iid_o),
+      .err_valid_o(store_err_valid),
+      .err_o(store_err),
+      .idle_o(store_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // AXI manager port
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    axi_req_o = '0;
+    axi_req_o.ar = ar;
+    axi_req_o.ar_valid = ar_valid;
+    axi_req_o.aw = aw;
+    axi_req_o.aw_valid = aw_valid;
+    axi_req_o.w = w;
+    axi_req_o.w_valid = w_valid;
+    axi_req_o.r_ready = started_q;
+    axi_req_o.b_ready = started_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Errors and status
+  // ---------------------------------------------------------------------------
+
+  // Queue error events, since a read and a write error can arrive together
+  // An event that finds the queue full is dropped and marks the next event as
+  // overflow, which is all the error record keeps of later errors.
+  localparam int unsigned ErrDepth = 4;
+  localparam int unsigned ErrIdxW = $clog2(ErrDepth);
+
+  err_record_t [ErrDepth-1:0] err_queue_q;
+  logic [ErrIdxW-1:0] err_head_q;
+  logic [ErrIdxW-1:0] err_tail_q;
+  logic [ErrIdxW:0] err_count_q;
+  logic err_lost_q;
+  logic err_pop;
+  logic [ErrIdxW:0] err_room;
+  logic load_err_take;
+  logic store_err_take;
+
+  assign err_pop = (err_count_q != '0);
+  assign err_room = (ErrIdxW + 1)'(ErrDepth) - err_count_q + (ErrIdxW + 1)'(err_pop);
+  assign load_err_take = load_err_valid && (err_room != '0);
+  assign store_err_take = store_err_valid && (err_room > (ErrIdxW + 1)'(load_err_take));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_head_q  <= '0;
+      err_tail_q  <= '0;
+      err_count_q <= '0;
+      err_lost_q  <= 1'b0;
+    end else begin
+      err_head_q <= err_head_q + ErrIdxW'(err_pop);
+      err_tail_q <= err_tail_q + ErrIdxW'(load_err_take) + ErrIdxW'(store_err_take);
+      err_count_q <= err_count_q + (ErrIdxW + 1)'(load_err_take)
+          + (ErrIdxW + 1)'(store_err_take) - (ErrIdxW + 1)'(err_pop);
+      if ((load_err_valid && !load_err_take) || (store_err_valid && !store_err_take)) begin
+        err_lost_q <= 1'b1;
+      end else if (err_pop) begin
+        err_lost_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_err_take) begin
+      err_queue_q[err_tail_q] <= load_err;
+    end
+    if (store_err_take) begin
+      err_queue_q[err_tail_q+ErrIdxW'(load_err_take)] <= store_err;
+    end
+  end
+
+  always_comb begin
+    err_valid_o = err_pop;
+    err_o = err_queue_q[err_head_q];
+    err_o.overflow = err_lost_q;
+  end
+
+  always_comb begin
+    store_count_o = '0;
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      store_count_o = store_count_o + 6'(valid_q[q] && ent_q[q].is_store && !discarded_q[q]
+                                         && !store_done[q]);
+    end
+  end
+
+  assign idle_o = (count_q == '0) && load_idle && store_idle && lane_rd_idle && (err_count_q == '0);
+
+`ifndef SYNTHESIS
+  // Every request gets exactly one response
+  logic [5:0] reads_q;
+  logic [4:0] writes_q;
+  logic ar_fire;
+  logic aw_fire;
+  logic r_fire;
+  logic b_fire;
+  assign ar_fire = axi_req_o.ar_valid && axi_resp_i.ar_ready;
+  assign aw_fire = axi_req_o.aw_valid && axi_resp_i.aw_ready;
+  assign r_fire  = axi_resp_i.r_valid && axi_req_o.r_ready && axi_resp_i.r.last;
+  assign b_fire  = axi_resp_i.b_valid && axi_req_o.b_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_q  <= '0;
+      writes_q <= '0;
+    end else begin
+      reads_q  <= reads_q + 6'(ar_fire) - 6'(r_fire);
+      writes_q <= writes_q + 5'(aw_fire) - 5'(b_fire);
+    end
+  end
+
+  read_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire |-> reads_q != '0 || ar_fire);
+  write_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> writes_q != '0 || aw_fire);
+  reads_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reads_q) <= Cfg.read_slots);
+  writes_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(writes_q) <= Cfg.write_slots);
+  idle_means_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> reads_q == '0 && writes_q == '0);
+  ready_held_in_reset :
+  assert property (@(posedge clk_i)
+    !rst_ni |-> !mem_ready_o && !rd_ready_o && !ldw_ready_o && !axi_req_o.ar_valid && !axi_req_o.aw_valid
+                && !axi_req_o.w_valid);
+  store_count_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_count_o <= 6'(QUEUE_DEPTH));
+  qmask_t same_iid;
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      same_iid[q] = live[q] && (ent_q[q].iid == mem_i.iid);
+    end
+  end
+  one_entry_per_iid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> same_iid == '0);
+`endif
+
+endmodule

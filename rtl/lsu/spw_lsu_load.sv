@@ -1,0 +1,597 @@
+// LSU load pipeline
+
+module spw_lsu_load
+  import spw_pkg::*;
+  import spw_if_pkg::*;
+  import spw_lsu_pkg::*;
+#(
+    parameter spw_cfg_t Cfg = SpwDefaultCfg
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Instruction queue
+    input qidx_t head_i,
+    input qmask_t ent_valid_i,
+    input qmask_t ent_discarded_i,
+    input lsu_entry_t [QUEUE_DEPTH-1:0] ent_i,
+    input qmask_t alloc_i,
+    input xlate_state_t [QUEUE_DEPTH-1:0] xstate_i,
+    input vmask_t [QUEUE_DEPTH-1:0] mask_i,
+    input qmask_t mask_ready_i,
+    output qmask_t done_o,
+    output qmask_t busy_o,
+
+    // Page records
+    input logic rec_push_i,
+    input page_rec_t rec_i,
+    output logic rec_free_o,
+    output logic [LOAD_RECS-1:0] rec_valid_o,
+    output page_rec_t [LOAD_RECS-1:0] rec_o,
+    input logic [STORE_RECS-1:0] store_rec_valid_i,
+    input page_rec_t [STORE_RECS-1:0] store_rec_i,
+
+    // AXI read channels
+    output logic ar_valid_o,
+    output axi_ax_t ar_o,
+    input logic ar_ready_i,
+    input logic r_valid_i,
+    input axi_r_t r_i,
+
+    // Lane writes
+    input logic ldw_valid_i,
+    output logic ldw_ready_o,
+    input ldw_grant_t ldw_i,
+    output logic lane_wr_valid_o,
+    output raw_wr_t [NUM_LANES-1:0] lane_wr_o,
+    input logic [NUM_LANES-1:0] write_done_i,
+
+    // Errors and status
+    output logic err_valid_o,
+    output err_record_t err_o,
+    output logic idle_o
+);
+
+  localparam int unsigned Slots = Cfg.read_slots;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned SlotCountW = $clog2(Slots + 1);
+  localparam logic [2:0] BeatSize = 3'($clog2(EG_BYTES));
+
+  typedef logic [SlotW-1:0] slot_t;
+
+  // Age order inside the instruction queue
+  function automatic logic older(input qidx_t a, input qidx_t b, input qidx_t head);
+    return (a - head) < (b - head);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Page records
+  // ---------------------------------------------------------------------------
+
+  page_rec_t [LOAD_RECS-1:0] rec_q;
+  logic [LOAD_RECS-1:0] rec_valid_q;
+  logic [LOAD_RECS-1:0] rec_alloc_done_q;
+  logic [LOAD_RECS-1:0][SlotCountW-1:0] rec_pending_q;
+  rec_idx_t rec_tail_q;
+  rec_idx_t rec_alloc_q;
+  rec_idx_t rec_head_q;
+  rblk_t alloc_rblk_q;
+
+  // ---------------------------------------------------------------------------
+  // Read slots, a ring allocated in program order
+  // ---------------------------------------------------------------------------
+
+  logic [Slots-1:0] slot_valid_q;
+  logic [Slots-1:0] slot_sent_q;
+  logic [Slots-1:0] slot_back_q;
+  logic [Slots-1:0] slot_bad_q;
+  qidx_t [Slots-1:0] slot_qidx_q;
+  rblk_t [Slots-1:0] slot_rblk_q;
+  pblock_t [Slots-1:0] slot_block_q;
+  rec_idx_t [Slots-1:0] slot_rec_q;
+  slot_t slot_tail_q;
+  slot_t slot_send_q;
+  slot_t slot_head_q;
+  logic [SlotCountW-1:0] slot_count_q;
+
+  // Per-entry progress
+  logic [QUEUE_DEPTH-1:0][RBLK_W-1:0] alloc_count_q;
+  slot_t [QUEUE_DEPTH-1:0] first_slot_q;
+  logic [QUEUE_DEPTH-1:0][EG_IDX_W:0] eg_next_q;
+
+  // Allocation
+  page_rec_t arec;
+  logic alloc_active;
+  logic alloc_stop;
+  logic alloc_fire;
+  logic alloc_last;
+  slot_t alloc_slot;
+  pblk_t alloc_pblk;
+
+  assign arec = rec_q[rec_alloc_q];
+  assign alloc_active = rec_valid_q[rec_alloc_q] && !rec_alloc_done_q[rec_alloc_q];
+  assign alloc_stop = alloc_active && ent_discarded_i[arec.qidx];
+  assign alloc_fire = alloc_active && !alloc_stop && (32'(slot_count_q) < Slots);
+  assign alloc_last = (alloc_rblk_q + 1'b1) >= arec.end_rblk;
+  assign alloc_slot = slot_tail_q;
+  assign alloc_pblk = arec.first_pblk + PBLK_W'(alloc_rblk_q - arec.first_rblk);
+
+  // Read issue
+  logic send_pending;
+  logic send_drop;
+  logic send_store_wait;
+  logic send_read_wait;
+  logic send_fire;
+  logic ar_free;
+  pblock_t send_block;
+  qidx_t send_qidx;
+
+  assign send_pending = slot_valid_q[slot_send_q] && !slot_sent_q[slot_send_q];
+  assign send_qidx = slot_qidx_q[slot_send_q];
+  assign send_block = slot_block_q[slot_send_q];
+  assign send_drop = send_pending && (slot_back_q[slot_send_q] || ent_discarded_i[send_qidx]);
+  assign ar_free = !ar_valid_o || ar_ready_i;
+
+  // Wait for older overlapping stores until their write responses are in
+  always_comb begin
+    send_store_wait = 1'b0;
+    for (int r = 0; r < STORE_RECS; r++) begin
+      logic [PBLK_W:0] first;
+      logic [PBLK_W:0] last;
+      first = {1'b0, store_rec_i[r].first_pblk};
+      last  = first + (PBLK_W + 1)'(store_rec_i[r].end_rblk - store_rec_i[r].first_rblk);
+      if (store_rec_valid_i[r] && !store_rec_i[r].skip && older(
+              store_rec_i[r].qidx, send_qidx, head_i
+          ) && (store_rec_i[r].ppn == send_block[PBLOCK_W-1:PBLK_W]) &&
+              ({1'b0, send_block[PBLK_W-1:0]} >= first) &&
+              ({1'b0, send_block[PBLK_W-1:0]} < last)) begin
+        send_store_wait = 1'b1;
+      end
+    end
+  end
+
+  // Keep same-block reads in order, as AXI may reorder across IDs
+  always_comb begin
+    send_read_wait = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      if (slot_valid_q[s] && slot_sent_q[s] && !slot_back_q[s] && (slot_block_q[s] == send_block))
+      begin
+        send_read_wait = 1'b1;
+      end
+    end
+  end
+
+  assign send_fire = send_pending && !send_drop && !send_store_wait && !send_read_wait && ar_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_o <= 1'b0;
+      ar_o <= '0;
+    end else begin
+      if (ar_ready_i) begin
+        ar_valid_o <= 1'b0;
+      end
+      if (send_fire) begin
+        ar_valid_o <= 1'b1;
+        ar_o <= '0;
+        ar_o.id <= AXI_ID_W'(slot_send_q);
+        ar_o.addr <= {send_block, {BLOCK_OFF_W{1'b0}}};
+        ar_o.size <= BeatSize;
+        ar_o.burst <= AXI_BURST_INCR;
+        ar_o.cache <= 4'b0011;
+      end
+    end
+  end
+
+  // Read data
+  slot_t r_slot;
+  logic  r_error;
+  assign r_slot  = slot_t'(r_i.id);
+  assign r_error = r_i.resp[1];
+
+  // Slot release
+  logic  free_fire;
+  qidx_t free_qidx;
+  assign free_qidx = slot_qidx_q[slot_head_q];
+  assign free_fire = (slot_count_q != '0) && slot_back_q[slot_head_q]
+      && (ent_discarded_i[free_qidx] || done_o[free_qidx]
+          || ((RBLK_W + 1)'(slot_rblk_q[slot_head_q]) < (RBLK_W + 1)'(eg_next_q[free_qidx])));
+
+  // Record release
+  logic rec_retire;
+  assign rec_retire = rec_valid_q[rec_head_q] && rec_alloc_done_q[rec_head_q]
+      && (rec_pending_q[rec_head_q] == '0);
+  assign rec_free_o = rec_retire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= '0;
+      rec_alloc_done_q <= '0;
+      rec_pending_q <= '0;
+      rec_tail_q <= '0;
+      rec_alloc_q <= '0;
+      rec_head_q <= '0;
+      alloc_rblk_q <= '0;
+      slot_valid_q <= '0;
+      slot_sent_q <= '0;
+      slot_back_q <= '0;
+      slot_bad_q <= '0;
+      slot_tail_q <= '0;
+      slot_send_q <= '0;
+      slot_head_q <= '0;
+      slot_count_q <= '0;
+      alloc_count_q <= '0;
+      first_slot_q <= '0;
+    end else begin
+      // Take a new record
+      if (rec_push_i) begin
+        rec_valid_q[rec_tail_q] <= 1'b1;
+        rec_alloc_done_q[rec_tail_q] <= 1'b0;
+        rec_tail_q <= rec_tail_q + 1'b1;
+        if (!alloc_active && (rec_alloc_q == rec_tail_q)) begin
+          alloc_rblk_q <= rec_i.first_rblk;
+        end
+      end
+
+      // Allocate one slot per cycle
+      if (alloc_stop || (alloc_fire && alloc_last)) begin
+        rec_alloc_done_q[rec_alloc_q] <= 1'b1;
+        rec_alloc_q <= rec_alloc_q + 1'b1;
+        if (rec_valid_q[rec_alloc_q + 1'b1] || (rec_push_i && (rec_tail_q == rec_alloc_q + 1'b1)))
+        begin
+          alloc_rblk_q <= rec_valid_q[rec_alloc_q + 1'b1] ? rec_q[rec_alloc_q + 1'b1].first_rblk
+                                                         : rec_i.first_rblk;
+        end
+      end else if (alloc_fire) begin
+        alloc_rblk_q <= alloc_rblk_q + 1'b1;
+      end
+      if (alloc_fire) begin
+        slot_valid_q[alloc_slot] <= 1'b1;
+        slot_sent_q[alloc_slot] <= 1'b0;
+        slot_back_q[alloc_slot] <= arec.skip;
+        slot_bad_q[alloc_slot] <= arec.skip;
+        slot_tail_q <= slot_tail_q + 1'b1;
+        if (alloc_count_q[arec.qidx] == '0) begin
+          first_slot_q[arec.qidx] <= alloc_slot;
+        end
+        alloc_count_q[arec.qidx] <= alloc_count_q[arec.qidx] + 1'b1;
+      end
+
+      // Issue or drop the oldest unsent read
+      if (send_fire) begin
+        slot_sent_q[slot_send_q] <= 1'b1;
+        slot_send_q <= slot_send_q + 1'b1;
+      end else if (send_drop) begin
+        slot_back_q[slot_send_q] <= 1'b1;
+        slot_bad_q[slot_send_q] <= 1'b1;
+        slot_send_q <= slot_send_q + 1'b1;
+      end
+
+      // Take read data
+      if (r_valid_i) begin
+        slot_back_q[r_slot] <= 1'b1;
+        slot_bad_q[r_slot]  <= r_error;
+      end
+
+      // Release the oldest slot once no element group needs it
+      if (free_fire) begin
+        slot_valid_q[slot_head_q] <= 1'b0;
+        slot_head_q <= slot_head_q + 1'b1;
+      end
+      slot_count_q <= slot_count_q + SlotCountW'(alloc_fire) - SlotCountW'(free_fire);
+
+      // Count reads each record still waits for
+      for (int r = 0; r < LOAD_RECS; r++) begin
+        logic add;
+        logic sub_send;
+        logic sub_back;
+        add = alloc_fire && !arec.skip && (rec_alloc_q == rec_idx_t'(r));
+        sub_send = send_drop && !slot_back_q[slot_send_q] && (slot_rec_q[slot_send_q] == rec_idx_t'(r));
+        sub_back = r_valid_i && (slot_rec_q[r_slot] == rec_idx_t'(r));
+        rec_pending_q[r] <= rec_pending_q[r] + SlotCountW'(add) - SlotCountW'(sub_send)
+            - SlotCountW'(sub_back);
+      end
+      if (rec_retire) begin
+        rec_valid_q[rec_head_q] <= 1'b0;
+        rec_head_q <= rec_head_q + 1'b1;
+      end
+
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (alloc_i[q]) begin
+          alloc_count_q[q] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rec_push_i) begin
+      rec_q[rec_tail_q] <= rec_i;
+    end
+    if (alloc_fire) begin
+      slot_qidx_q[alloc_slot]  <= arec.qidx;
+      slot_rblk_q[alloc_slot]  <= alloc_rblk_q;
+      slot_block_q[alloc_slot] <= {arec.ppn, alloc_pblk};
+      slot_rec_q[alloc_slot]   <= rec_alloc_q;
+    end
+  end
+
+  assign rec_valid_o = rec_valid_q;
+  assign rec_o = rec_q;
+
+  // Load buffer
+  logic [1:0][SlotW-1:0] buf_read_idx;
+  logic [1:0][ EG_W-1:0] buf_read_data;
+
+  spw_lsu_rdbuf #(
+      .Depth(Slots)
+  ) u_buffer (
+      .clk_i(clk_i),
+      .write_i(r_valid_i),
+      .write_idx_i(r_slot),
+      .write_data_i(r_i.data),
+      .read_idx_i(buf_read_idx),
+      .read_data_o(buf_read_data)
+  );
+
+  // Error events
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_o <= 1'b0;
+      err_o <= '0;
+    end else begin
+      err_valid_o <= r_valid_i && r_error;
+      if (r_valid_i && r_error) begin
+        err_o <= '0;
+        err_o.valid <= 1'b1;
+        err_o.is_write <= 1'b0;
+        err_o.resp <= r_i.resp;
+        err_o.tag <= ent_i[slot_qidx_q[r_slot]].tag;
+        err_o.addr <= {slot_block_q[r_slot], {BLOCK_OFF_W{1'b0}}};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane writes
+  // ---------------------------------------------------------------------------
+
+  logic grant_hit;
+  qidx_t grant_qidx;
+  lsu_entry_t gent;
+  xlate_state_t gxs;
+  rel_byte_t grant_byte_end;
+  rblk_t grant_rblk_end;
+  rblk_t grant_block[2];
+  logic [1:0] grant_need;
+  logic [1:0] grant_ready;
+  slot_t [1:0] grant_slot;
+  logic grant_empty;
+  logic grant_data_ready;
+  logic credit_available;
+  logic credit_idle;
+  logic grant_fire;
+
+  // Find the live load of the granted iid
+  always_comb begin
+    grant_hit  = 1'b0;
+    grant_qidx = '0;
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      if (ent_valid_i[q] && !ent_discarded_i[q] && !done_o[q] && !ent_i[q].is_store
+          && (ent_i[q].iid == ldw_i.iid)) begin
+        grant_hit  = 1'b1;
+        grant_qidx = qidx_t'(q);
+      end
+    end
+  end
+
+  assign gent = ent_i[grant_qidx];
+  assign gxs = xstate_i[grant_qidx];
+  assign grant_byte_end = end_byte(gent, gxs);
+  assign grant_rblk_end = end_rblk(gent, gxs);
+  assign grant_empty = !grant_hit
+      || (rel_byte_t'({ldw_i.eg, {BLOCK_OFF_W{1'b0}}}) + rel_byte_t'(EG_BYTES) <= gent.byte_lo)
+      || (rel_byte_t'({ldw_i.eg, {BLOCK_OFF_W{1'b0}}}) >= grant_byte_end);
+
+  // An element group reads its own block and, when the base is not aligned, the next one
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      rblk_t index;
+      grant_block[b] = rblk_t'(ldw_i.eg) + rblk_t'(b);
+      index = grant_block[b] - gent.rblk_lo;
+      grant_need[b] = (grant_block[b] >= gent.rblk_lo) && (grant_block[b] < grant_rblk_end)
+          && ((b == 0) || (gent.base[BLOCK_OFF_W-1:0] != '0));
+      grant_slot[b] = first_slot_q[grant_qidx] + slot_t'(index);
+      grant_ready[b] = !grant_need[b]
+          || ((index < alloc_count_q[grant_qidx]) && slot_back_q[grant_slot[b]]);
+    end
+  end
+
+  assign grant_data_ready = grant_empty
+      || (&grant_ready && (!gent.masked || mask_ready_i[grant_qidx]));
+  assign ldw_ready_o = grant_data_ready && credit_available;
+  assign grant_fire = ldw_valid_i && ldw_ready_o;
+
+  spw_lsu_credit #(
+      .Credits(RAW_CREDITS)
+  ) u_credit (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .spend_i(grant_fire),
+      .done_i(write_done_i),
+      .available_o(credit_available),
+      .idle_o(credit_idle)
+  );
+
+  // Write stage one: read the buffer
+  logic w1_valid_q;
+  logic w1_empty_q;
+  qidx_t w1_qidx_q;
+  ldw_grant_t w1_grant_q;
+  logic [1:0] w1_need_q;
+  slot_t [1:0] w1_slot_q;
+  rel_byte_t w1_byte_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w1_valid_q <= 1'b0;
+      eg_next_q  <= '0;
+    end else begin
+      w1_valid_q <= grant_fire;
+      if (grant_fire && grant_hit) begin
+        eg_next_q[grant_qidx] <= (EG_IDX_W + 1)'(ldw_i.eg) + 1'b1;
+      end
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (alloc_i[q]) begin
+          eg_next_q[q] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_fire) begin
+      w1_empty_q <= grant_empty;
+      w1_qidx_q <= grant_qidx;
+      w1_grant_q <= ldw_i;
+      w1_need_q <= grant_need;
+      w1_slot_q <= grant_slot;
+      w1_byte_end_q <= grant_byte_end;
+    end
+  end
+
+  assign buf_read_idx = w1_slot_q;
+
+  // Rotate the two blocks into register byte order and form the byte enables
+  lsu_entry_t w1_ent;
+  logic [2*EG_W-1:0] w1_pair;
+  logic [EG_W-1:0] w1_data;
+  eg_be_t w1_be;
+  logic [EG_W-1:0] w1_be_bits;
+  logic [EG_W-1:0] w1_fill;
+  logic [4:0] w1_off;
+
+  assign w1_ent  = ent_i[w1_qidx_q];
+  assign w1_off  = w1_ent.base[BLOCK_OFF_W-1:0];
+  assign w1_pair = {buf_read_data[1], buf_read_data[0]};
+  assign w1_data = EG_W'(w1_pair >> {w1_off, 3'b000});
+
+  always_comb begin
+    logic upper;
+    w1_be = eg_enables(w1_ent, w1_byte_end_q, rblk_t'(w1_grant_q.eg), mask_i[w1_qidx_q]);
+    for (int b = 0; b < EG_BYTES; b++) begin
+      upper = ({1'b0, 5'(b)} + {1'b0, w1_off}) >= 6'(EG_BYTES);
+      if (w1_empty_q || !w1_need_q[upper] || slot_bad_q[w1_slot_q[upper]]) begin
+        w1_be[b] = 1'b0;
+      end
+    end
+    for (int b = 0; b < EG_BYTES; b++) begin
+      w1_be_bits[b*8+:8] = {8{w1_be[b]}};
+    end
+    // Disabled bits inside a written mask-layout lane byte are tail bits, so they are set
+    w1_fill = w1_data | ~w1_be_bits;
+  end
+
+  lane_word_t [NUM_LANES-1:0] w1_lane_data;
+  lane_word_t [NUM_LANES-1:0] w1_lane_be_bits;
+
+  spw_unstripe u_unstripe_data (
+      .layout_i(w1_ent.data_layout),
+      .eg_i(w1_ent.data_layout == LAYOUT_MASK ? w1_fill : w1_data),
+      .lanes_o(w1_lane_data)
+  );
+
+  spw_unstripe u_unstripe_enable (
+      .layout_i(w1_ent.data_layout),
+      .eg_i(w1_be_bits),
+      .lanes_o(w1_lane_be_bits)
+  );
+
+  // Write stage two: drive the lanes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_wr_valid_o <= 1'b0;
+    end else begin
+      lane_wr_valid_o <= w1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w1_valid_q) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        lane_wr_o[lane].iid  <= w1_grant_q.iid;
+        lane_wr_o[lane].word <= w1_grant_q.word;
+        lane_wr_o[lane].data <= w1_lane_data[lane];
+        for (int b = 0; b < LANE_WORD_BYTES; b++) begin
+          lane_wr_o[lane].be[b] <= |w1_lane_be_bits[lane][b*8+:8];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry status
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      logic [REL_BYTE_W:0] last_eg;
+      rel_byte_t byte_end;
+      byte_end = end_byte(ent_i[q], xstate_i[q]);
+      last_eg = ({1'b0, byte_end} + (REL_BYTE_W + 1)'(EG_BYTES - 1)) >> BLOCK_OFF_W;
+      done_o[q] = ent_valid_i[q] && !ent_i[q].is_store && xstate_i[q].done
+          && ((byte_end <= ent_i[q].byte_lo) || ((REL_BYTE_W + 1)'(eg_next_q[q]) >= last_eg));
+      busy_o[q] = w1_valid_q && (w1_qidx_q == qidx_t'(q));
+      for (int s = 0; s < Slots; s++) begin
+        if (slot_valid_q[s] && (slot_qidx_q[s] == qidx_t'(q))) begin
+          busy_o[q] = 1'b1;
+        end
+      end
+      for (int r = 0; r < LOAD_RECS; r++) begin
+        if (rec_valid_q[r] && (rec_q[r].qidx == qidx_t'(q))) begin
+          busy_o[q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Outstanding reads
+  logic [SlotCountW-1:0] outstanding_q;
+  logic ar_fire;
+  assign ar_fire = ar_valid_o && ar_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + SlotCountW'(ar_fire) - SlotCountW'(r_valid_i);
+    end
+  end
+
+  assign idle_o = (slot_count_q == '0) && (rec_valid_q == '0) && !ar_valid_o
+      && (outstanding_q == '0) && !w1_valid_q && !lane_wr_valid_o && credit_idle;
+
+`ifndef SYNTHESIS
+  ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_o
+  ));
+  reads_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(outstanding_q) <= Slots);
+  read_data_has_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_valid_i |-> slot_valid_q[r_slot] && slot_sent_q[r_slot] && !slot_back_q[r_slot]);
+  single_beat_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> r_i.last);
+  no_slot_overrun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_fire |-> !slot_valid_q[alloc_slot]);
+  records_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_push_i |-> rec_i.first_rblk < rec_i.end_rblk);
+  grant_waits_for_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_fire && !grant_empty |-> &grant_ready);
+`endif
+
+endmodule

@@ -1,0 +1,153 @@
+// Load-store unit types
+
+package spw_lsu_pkg;
+
+  import spw_pkg::*;
+  import spw_if_pkg::*;
+
+  // Instruction queue
+  localparam int unsigned QUEUE_DEPTH = 16;
+  localparam int unsigned QIDX_W = $clog2(QUEUE_DEPTH);
+  typedef logic [QIDX_W-1:0] qidx_t;
+  typedef logic [QUEUE_DEPTH-1:0] qmask_t;
+
+  // Byte and block positions relative to the instruction base
+  localparam int unsigned BLOCK_OFF_W = $clog2(EG_BYTES);
+  localparam int unsigned REL_BYTE_W = 13;
+  localparam int unsigned RBLK_W = REL_BYTE_W - BLOCK_OFF_W + 1;
+  localparam int unsigned PAGE_BLOCKS = (1 << PAGE_BITS) / EG_BYTES;
+  localparam int unsigned PBLK_W = PAGE_BITS - BLOCK_OFF_W;
+  localparam int unsigned PBLOCK_W = PADDR_W - BLOCK_OFF_W;
+  localparam int unsigned MASK_BITS = 2 * EG_W;
+  typedef logic [REL_BYTE_W-1:0] rel_byte_t;
+  typedef logic [RBLK_W-1:0] rblk_t;
+  typedef logic [PBLK_W-1:0] pblk_t;
+  typedef logic [PBLOCK_W-1:0] pblock_t;
+  typedef logic [MASK_BITS-1:0] vmask_t;
+  typedef logic [EG_BYTES-1:0] eg_be_t;
+
+  // Page records
+  localparam int unsigned LOAD_RECS = 8;
+  localparam int unsigned STORE_RECS = 8;
+  localparam int unsigned REC_IDX_W = 3;
+  typedef logic [REC_IDX_W-1:0] rec_idx_t;
+
+  // Store data buffer, in element groups
+  localparam int unsigned STORE_EGS = 16;
+  localparam int unsigned SEG_IDX_W = $clog2(STORE_EGS);
+  typedef logic [SEG_IDX_W-1:0] seg_idx_t;
+
+  // Raw port credits
+  localparam int unsigned RAW_CREDITS = LANE_QUEUE_DEPTH;
+
+  // Static description of one queued memory instruction
+  typedef struct packed {
+    iid_t iid;
+    tag_t tag;
+    logic is_store;
+    logic fof;
+    logic masked;
+    logic unsupported;
+    logic empty;
+    ew_e eew;
+    layout_e data_layout;
+    layout_e mask_layout;
+    xlen_t base;
+    vl_t vstart;
+    vl_t evl;
+    rel_byte_t byte_lo;
+    rel_byte_t byte_hi;
+    rblk_t rblk_lo;
+    rblk_t rblk_hi;
+    eg_idx_t eg_lo;
+  } lsu_entry_t;
+
+  // Translated page of one instruction
+  typedef struct packed {
+    qidx_t qidx;
+    logic skip;
+    logic [PPN_W-1:0] ppn;
+    pblk_t first_pblk;
+    rblk_t first_rblk;
+    rblk_t end_rblk;
+  } page_rec_t;
+
+  // Translation outcome per queue entry
+  typedef struct packed {
+    logic  reported;
+    logic  done;
+    logic  fault;
+    rblk_t fault_rblk;
+  } xlate_state_t;
+
+  // Register data returned for the LSU
+  typedef struct packed {
+    lsu_rd_kind_e kind;
+    logic hit;
+    qidx_t qidx;
+    eg_idx_t eg;
+    seg_idx_t seg;
+  } lane_read_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The helpers below take whole structs and read only some of their fields
+
+  // Relative block that holds relative byte b of an instruction with block offset off
+  function automatic rblk_t rel_block(input logic [BLOCK_OFF_W-1:0] off, input rel_byte_t b);
+    logic [REL_BYTE_W:0] sum;
+    sum = {1'b0, b} + (REL_BYTE_W + 1)'(off);
+    return RBLK_W'(sum >> BLOCK_OFF_W);
+  endfunction
+
+  // Relative block just past relative byte b - 1
+  function automatic rblk_t rel_block_end(input logic [BLOCK_OFF_W-1:0] off, input rel_byte_t b);
+    logic [REL_BYTE_W:0] sum;
+    sum = {1'b0, b} + (REL_BYTE_W + 1)'(off) + (REL_BYTE_W + 1)'(EG_BYTES - 1);
+    return RBLK_W'(sum >> BLOCK_OFF_W);
+  endfunction
+
+  // Effective end of the accessed bytes and blocks after a fault
+  function automatic rblk_t end_rblk(input lsu_entry_t ent, input xlate_state_t xs);
+    if (xs.fault && (xs.fault_rblk < ent.rblk_hi)) begin
+      return (xs.fault_rblk > ent.rblk_lo) ? xs.fault_rblk : ent.rblk_lo;
+    end
+    return ent.rblk_hi;
+  endfunction
+
+  function automatic rel_byte_t end_byte(input lsu_entry_t ent, input xlate_state_t xs);
+    logic [REL_BYTE_W+1:0] limit;
+    if (!xs.fault) begin
+      return ent.byte_hi;
+    end
+    limit = {xs.fault_rblk, {BLOCK_OFF_W{1'b0}}} - (REL_BYTE_W + 2)'(ent.base[BLOCK_OFF_W-1:0]);
+    if (limit[REL_BYTE_W+1] || (limit[REL_BYTE_W:0] < {1'b0, ent.byte_lo})) begin
+      return ent.byte_lo;
+    end
+    if (limit[REL_BYTE_W:0] > {1'b0, ent.byte_hi}) begin
+      return ent.byte_hi;
+    end
+    return limit[REL_BYTE_W-1:0];
+  endfunction
+
+  // Byte enables of one element group in memory order
+  // Bytes below byte_lo, at or past byte_end and of inactive elements stay disabled.
+  function automatic eg_be_t eg_enables(input lsu_entry_t ent, input rel_byte_t byte_end,
+                                        input rblk_t eg, input vmask_t mask);
+    eg_be_t be;
+    logic [RBLK_W+BLOCK_OFF_W-1:0] rel;
+    logic [RBLK_W+BLOCK_OFF_W-1:0] first_byte;
+    logic [EG_BYTES-1:0] active;
+    first_byte = {eg, {BLOCK_OFF_W{1'b0}}};
+    active = EG_BYTES'(mask >> (first_byte >> ent.eew));
+    for (int b = 0; b < EG_BYTES; b++) begin
+      rel = first_byte + (RBLK_W + BLOCK_OFF_W)'(b);
+      be[b] = (rel >= (RBLK_W + BLOCK_OFF_W)'(ent.byte_lo))
+          && (rel < (RBLK_W + BLOCK_OFF_W)'(byte_end))
+          && (!ent.masked || active[BLOCK_OFF_W'(b) >> ent.eew]);
+    end
+    return be;
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+endpackage

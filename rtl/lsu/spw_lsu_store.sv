@@ -1,0 +1,648 @@
+// LSU store pipeline
+
+module spw_lsu_store
+  import spw_pkg::*;
+  import spw_if_pkg::*;
+  import spw_lsu_pkg::*;
+#(
+    parameter spw_cfg_t Cfg = SpwDefaultCfg
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Instruction queue
+    input qidx_t head_i,
+    input qmask_t ent_valid_i,
+    input qmask_t ent_discarded_i,
+    input lsu_entry_t [QUEUE_DEPTH-1:0] ent_i,
+    input qmask_t alloc_i,
+    input xlate_state_t [QUEUE_DEPTH-1:0] xstate_i,
+    input vmask_t [QUEUE_DEPTH-1:0] mask_i,
+    input qmask_t mask_ready_i,
+    input iid_mask_t permit_i,
+    output qmask_t done_o,
+    output qmask_t busy_o,
+
+    // Page records
+    input logic rec_push_i,
+    input page_rec_t rec_i,
+    output logic rec_free_o,
+    output logic [STORE_RECS-1:0] rec_valid_o,
+    output page_rec_t [STORE_RECS-1:0] rec_o,
+    input logic [LOAD_RECS-1:0] load_rec_valid_i,
+    input page_rec_t [LOAD_RECS-1:0] load_rec_i,
+
+    // Store data from the lanes, in memory order
+    output logic seg_room_o,
+    output seg_idx_t seg_tail_o,
+    input logic seg_alloc_i,
+    input qidx_t seg_alloc_qidx_i,
+    input eg_idx_t seg_alloc_eg_i,
+    input logic seg_fill_i,
+    input seg_idx_t seg_fill_idx_i,
+    input logic [EG_W-1:0] seg_fill_data_i,
+
+    // AXI write channels
+    output logic aw_valid_o,
+    output axi_ax_t aw_o,
+    input logic aw_ready_i,
+    output logic w_valid_o,
+    output axi_w_t w_o,
+    input logic w_ready_i,
+    input logic b_valid_i,
+    input axi_b_t b_i,
+
+    // Completion, errors and status
+    output logic store_done_valid_o,
+    output iid_t store_done_iid_o,
+    output logic err_valid_o,
+    output err_record_t err_o,
+    output logic idle_o
+);
+
+  localparam int unsigned WriteSlots = Cfg.write_slots;
+  localparam int unsigned WSlotW = $clog2(WriteSlots);
+  localparam int unsigned WCountW = $clog2(WriteSlots + 1);
+  localparam int unsigned MaxBeats = Cfg.max_burst_beats;
+  localparam int unsigned BeatIdxW = $clog2(MaxBeats);
+  localparam int unsigned BurstFifoDepth = 4;
+  localparam logic [2:0] BeatSize = 3'($clog2(EG_BYTES));
+
+  typedef logic [WSlotW-1:0] wslot_t;
+
+  typedef struct packed {
+    qidx_t qidx;
+    rblk_t rblk;
+    logic [BeatIdxW:0] beats;
+  } burst_t;
+
+  function automatic logic older(input qidx_t a, input qidx_t b, input qidx_t head);
+    return (a - head) < (b - head);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Store data buffer, a ring of element groups in arrival order
+  // ---------------------------------------------------------------------------
+
+  logic [STORE_EGS-1:0] seg_valid_q;
+  logic [STORE_EGS-1:0] seg_filled_q;
+  qidx_t [STORE_EGS-1:0] seg_qidx_q;
+  eg_idx_t [STORE_EGS-1:0] seg_eg_q;
+  seg_idx_t seg_head_q;
+  seg_idx_t seg_tail_q;
+  logic [SEG_IDX_W:0] seg_count_q;
+
+  // Per-entry progress
+  seg_idx_t [QUEUE_DEPTH-1:0] first_seg_q;
+  eg_idx_t [QUEUE_DEPTH-1:0] first_eg_q;
+  logic [QUEUE_DEPTH-1:0][SEG_IDX_W:0] seg_alloc_q;
+  logic [QUEUE_DEPTH-1:0][SEG_IDX_W+1:0] seg_fill_q;
+  logic [QUEUE_DEPTH-1:0][RBLK_W-1:0] beats_done_q;
+  logic [QUEUE_DEPTH-1:0][WCountW-1:0] bursts_q;
+  qmask_t done_q;
+
+  assign seg_room_o = (32'(seg_count_q) < STORE_EGS);
+  assign seg_tail_o = seg_tail_q;
+
+  // ---------------------------------------------------------------------------
+  // Page records
+  // ---------------------------------------------------------------------------
+
+  page_rec_t [STORE_RECS-1:0] rec_q;
+  logic [STORE_RECS-1:0] rec_valid_q;
+  logic [STORE_RECS-1:0] rec_sent_q;
+  logic [STORE_RECS-1:0][WCountW-1:0] rec_bursts_q;
+  rec_idx_t rec_tail_q;
+  rec_idx_t rec_send_q;
+  rec_idx_t rec_head_q;
+  rblk_t send_rblk_q;
+
+  // ---------------------------------------------------------------------------
+  // Burst formation
+  // ---------------------------------------------------------------------------
+
+  page_rec_t srec;
+  lsu_entry_t sent;
+  xlate_state_t sxs;
+  qidx_t sq;
+  logic send_active;
+  logic send_skip;
+  pblk_t send_pblk;
+  logic [BeatIdxW:0] send_beats;
+  rblk_t send_end;
+  logic send_last;
+  logic send_data_ready;
+  logic send_load_wait;
+  logic send_write_wait;
+  logic send_fire;
+  logic aw_free;
+  logic burst_full;
+  logic burst_empty;
+  burst_t burst_in;
+  burst_t burst_head;
+  logic burst_pop;
+  logic free_valid;
+  logic [AXI_ID_W-1:0] free_id;
+  logic [WriteSlots-1:0] wslot_busy;
+  logic [WCountW-1:0] wslot_count;
+  logic tracker_error;
+
+  // Write slot table
+  logic [WriteSlots-1:0][PPN_W-1:0] wslot_ppn_q;
+  pblk_t [WriteSlots-1:0] wslot_pblk_q;
+  logic [WriteSlots-1:0][BeatIdxW:0] wslot_beats_q;
+  qidx_t [WriteSlots-1:0] wslot_qidx_q;
+  rec_idx_t [WriteSlots-1:0] wslot_rec_q;
+
+  assign srec = rec_q[rec_send_q];
+  assign sq = srec.qidx;
+  assign sent = ent_i[sq];
+  assign sxs = xstate_i[sq];
+  assign send_active = rec_valid_q[rec_send_q] && !rec_sent_q[rec_send_q];
+  assign send_skip = send_active && (srec.skip || ent_discarded_i[sq]);
+  assign send_pblk = srec.first_pblk + PBLK_W'(send_rblk_q - srec.first_rblk);
+
+  // Bursts stop at every eighth block, so they never cross a 4 KiB page
+  always_comb begin
+    rblk_t left;
+    left = srec.end_rblk - send_rblk_q;
+    send_beats = (BeatIdxW + 1)'(MaxBeats) - (BeatIdxW + 1)'(send_pblk[BeatIdxW-1:0]);
+    if (left < rblk_t'(send_beats)) begin
+      send_beats = (BeatIdxW + 1)'(left);
+    end
+    send_end  = send_rblk_q + rblk_t'(send_beats);
+    send_last = (send_end >= srec.end_rblk);
+  end
+
+  // Every element group the burst touches must be in the buffer
+  always_comb begin
+    rblk_t need_lo;
+    rblk_t need_hi;
+    rblk_t eg_end;
+    rblk_t have_lo;
+    rblk_t have_hi;
+    rel_byte_t byte_end;
+    byte_end = end_byte(sent, sxs);
+    eg_end   = rblk_t'(({1'b0, byte_end} + (REL_BYTE_W + 1)'(EG_BYTES - 1)) >> BLOCK_OFF_W);
+    need_lo  = send_rblk_q;
+    if ((sent.base[BLOCK_OFF_W-1:0] != '0) && (need_lo != '0)) begin
+      need_lo = need_lo - 1'b1;
+    end
+    if (need_lo < rblk_t'(sent.eg_lo)) begin
+      need_lo = rblk_t'(sent.eg_lo);
+    end
+    need_hi = send_end;
+    if (need_hi > eg_end) begin
+      need_hi = eg_end;
+    end
+    have_lo = rblk_t'(first_eg_q[sq]);
+    have_hi = have_lo + rblk_t'(seg_fill_q[sq]);
+    send_data_ready = (need_lo >= need_hi)
+        || ((seg_fill_q[sq] != '0) && (need_lo >= have_lo) && (need_hi <= have_hi));
+    if (sent.masked && !mask_ready_i[sq]) begin
+      send_data_ready = 1'b0;
+    end
+  end
+
+  // Wait for older overlapping loads until their read data is in
+  always_comb begin
+    send_load_wait = 1'b0;
+    for (int r = 0; r < LOAD_RECS; r++) begin
+      logic [PBLK_W:0] first;
+      logic [PBLK_W:0] last;
+      first = {1'b0, load_rec_i[r].first_pblk};
+      last  = first + (PBLK_W + 1)'(load_rec_i[r].end_rblk - load_rec_i[r].first_rblk);
+      if (load_rec_valid_i[r] && !load_rec_i[r].skip && older(
+              load_rec_i[r].qidx, sq, head_i
+          ) && (load_rec_i[r].ppn == srec.ppn) && ({1'b0, send_pblk} < last) &&
+              (first < {1'b0, send_pblk} + (PBLK_W + 1)'(send_beats))) begin
+        send_load_wait = 1'b1;
+      end
+    end
+  end
+
+  // Never have two overlapping writes outstanding
+  always_comb begin
+    send_write_wait = 1'b0;
+    for (int s = 0; s < WriteSlots; s++) begin
+      logic [PBLK_W:0] first;
+      logic [PBLK_W:0] last;
+      first = {1'b0, wslot_pblk_q[s]};
+      last  = first + (PBLK_W + 1)'(wslot_beats_q[s]);
+      if (wslot_busy[s] && (wslot_ppn_q[s] == srec.ppn)
+          && ({1'b0, send_pblk} < last) && (first < {1'b0, send_pblk} + (PBLK_W + 1)'(send_beats)))
+      begin
+        send_write_wait = 1'b1;
+      end
+    end
+  end
+
+  assign aw_free = !aw_valid_o || aw_ready_i;
+  assign send_fire = send_active && !send_skip && permit_i[sent.iid] && send_data_ready
+      && !send_load_wait && !send_write_wait && free_valid && aw_free && !burst_full;
+
+  always_comb begin
+    burst_in.qidx  = sq;
+    burst_in.rblk  = send_rblk_q;
+    burst_in.beats = send_beats;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_o <= 1'b0;
+      aw_o <= '0;
+    end else begin
+      if (aw_ready_i) begin
+        aw_valid_o <= 1'b0;
+      end
+      if (send_fire) begin
+        aw_valid_o <= 1'b1;
+        aw_o <= '0;
+        aw_o.id <= free_id;
+        aw_o.addr <= {srec.ppn, send_pblk, {BLOCK_OFF_W{1'b0}}};
+        aw_o.len <= 8'(send_beats - 1'b1);
+        aw_o.size <= BeatSize;
+        aw_o.burst <= AXI_BURST_INCR;
+        aw_o.cache <= 4'b0011;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send_fire) begin
+      wslot_ppn_q[wslot_t'(free_id)]   <= srec.ppn;
+      wslot_pblk_q[wslot_t'(free_id)]  <= send_pblk;
+      wslot_beats_q[wslot_t'(free_id)] <= send_beats;
+      wslot_qidx_q[wslot_t'(free_id)]  <= sq;
+      wslot_rec_q[wslot_t'(free_id)]   <= rec_send_q;
+    end
+  end
+
+  spw_fifo #(
+      .data_t(burst_t),
+      .Depth (BurstFifoDepth)
+  ) u_bursts (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (send_fire),
+      .data_i (burst_in),
+      .full_o (burst_full),
+      .pop_i  (burst_pop),
+      .data_o (burst_head),
+      .empty_o(burst_empty),
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write data
+  // ---------------------------------------------------------------------------
+
+  logic [BeatIdxW:0] beat_q;
+  rblk_t beat_rblk;
+  qidx_t bq;
+  lsu_entry_t bent;
+  logic beat_fire;
+  logic [1:0][SEG_IDX_W-1:0] ring_read_idx;
+  logic [1:0][EG_W-1:0] ring_read_data;
+  logic [4:0] boff;
+  logic [2*EG_W-1:0] beat_pair;
+  logic [2*EG_BYTES-1:0] be_pair;
+  eg_be_t be_low;
+  eg_be_t be_high;
+  rel_byte_t bbyte_end;
+
+  assign bq = burst_head.qidx;
+  assign bent = ent_i[bq];
+  assign boff = bent.base[BLOCK_OFF_W-1:0];
+  assign beat_rblk = burst_head.rblk + rblk_t'(beat_q);
+  assign bbyte_end = end_byte(bent, xstate_i[bq]);
+  assign beat_fire = !burst_empty && (!w_valid_o || w_ready_i);
+  assign burst_pop = beat_fire && ((beat_q + 1'b1) == burst_head.beats);
+
+  // Block j holds the top of element group j - 1 and the bottom of group j
+  always_comb begin
+    rblk_t low_eg;
+    low_eg = beat_rblk - 1'b1;
+    ring_read_idx[0] = first_seg_q[bq] + seg_idx_t'(low_eg - rblk_t'(first_eg_q[bq]));
+    ring_read_idx[1] = first_seg_q[bq] + seg_idx_t'(beat_rblk - rblk_t'(first_eg_q[bq]));
+    be_low = (beat_rblk == '0) ? '0 : eg_enables(bent, bbyte_end, low_eg, mask_i[bq]);
+    be_high = eg_enables(bent, bbyte_end, beat_rblk, mask_i[bq]);
+  end
+
+  spw_lsu_rdbuf #(
+      .Depth(STORE_EGS)
+  ) u_ring (
+      .clk_i(clk_i),
+      .write_i(seg_fill_i),
+      .write_idx_i(seg_fill_idx_i),
+      .write_data_i(seg_fill_data_i),
+      .read_idx_i(ring_read_idx),
+      .read_data_o(ring_read_data)
+  );
+
+  assign beat_pair = {ring_read_data[1], ring_read_data[0]};
+  assign be_pair   = {be_high, be_low};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_o <= 1'b0;
+      w_o <= '0;
+      beat_q <= '0;
+    end else begin
+      if (w_ready_i) begin
+        w_valid_o <= 1'b0;
+      end
+      if (beat_fire) begin
+        w_valid_o <= 1'b1;
+        w_o.data <= EG_W'(beat_pair >> {6'(EG_BYTES) - {1'b0, boff}, 3'b000});
+        w_o.strb <= EG_BYTES'(be_pair >> (6'(EG_BYTES) - {1'b0, boff}));
+        w_o.last <= burst_pop;
+        beat_q <= burst_pop ? '0 : beat_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write responses
+  // ---------------------------------------------------------------------------
+
+  wslot_t b_slot;
+  assign b_slot = wslot_t'(b_i.id);
+
+  spw_axi_id_tracker #(
+      .Cfg(Cfg),
+      .IsWrite(1'b1)
+  ) u_ids (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(send_fire),
+      .req_id_i(free_id),
+      .resp_i(b_valid_i),
+      .resp_id_i(b_i.id),
+      .busy_o(wslot_busy),
+      .free_valid_o(free_valid),
+      .free_id_o(free_id),
+      .count_o(wslot_count),
+      .error_o(tracker_error)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_o <= 1'b0;
+      err_o <= '0;
+    end else begin
+      err_valid_o <= b_valid_i && b_i.resp[1];
+      if (b_valid_i && b_i.resp[1]) begin
+        err_o <= '0;
+        err_o.valid <= 1'b1;
+        err_o.is_write <= 1'b1;
+        err_o.resp <= b_i.resp;
+        err_o.tag <= ent_i[wslot_qidx_q[b_slot]].tag;
+        err_o.addr <= {wslot_ppn_q[b_slot], wslot_pblk_q[b_slot], {BLOCK_OFF_W{1'b0}}};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store completion
+  // ---------------------------------------------------------------------------
+
+  qmask_t done_ready;
+  logic   done_fire;
+  qidx_t  done_qidx;
+
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      rblk_t end_block;
+      end_block = end_rblk(ent_i[q], xstate_i[q]);
+      done_ready[q] = ent_valid_i[q] && ent_i[q].is_store && !ent_discarded_i[q] && !done_q[q]
+          && xstate_i[q].reported && permit_i[ent_i[q].iid] && (bursts_q[q] == '0)
+          && (ent_i[q].empty || (end_block <= ent_i[q].rblk_lo)
+              || (beats_done_q[q] >= end_block - ent_i[q].rblk_lo));
+    end
+  end
+
+  // Oldest finished store first
+  always_comb begin
+    done_fire = 1'b0;
+    done_qidx = '0;
+    for (int i = QUEUE_DEPTH - 1; i >= 0; i--) begin
+      if (done_ready[head_i+qidx_t'(i)]) begin
+        done_fire = 1'b1;
+        done_qidx = head_i + qidx_t'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_done_valid_o <= 1'b0;
+      store_done_iid_o   <= '0;
+    end else begin
+      store_done_valid_o <= done_fire;
+      if (done_fire) begin
+        store_done_iid_o <= ent_i[done_qidx].iid;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+
+  logic  rec_retire;
+  logic  seg_free;
+  qidx_t seg_head_qidx;
+  rblk_t seg_head_last_use;
+
+  assign rec_retire = rec_valid_q[rec_head_q] && rec_sent_q[rec_head_q]
+      && (rec_bursts_q[rec_head_q] == '0);
+  assign rec_free_o = rec_retire;
+
+  // A buffered group is free once every beat that uses it has left
+  assign seg_head_qidx = seg_qidx_q[seg_head_q];
+  assign seg_head_last_use = rblk_t'(seg_eg_q[seg_head_q])
+      + rblk_t'(ent_i[seg_head_qidx].base[BLOCK_OFF_W-1:0] != '0);
+  assign seg_free = (seg_count_q != '0) && seg_filled_q[seg_head_q]
+      && (ent_discarded_i[seg_head_qidx] || done_q[seg_head_qidx]
+          || (seg_head_last_use < ent_i[seg_head_qidx].rblk_lo + beats_done_q[seg_head_qidx])
+          || (xstate_i[seg_head_qidx].done
+              && (ent_i[seg_head_qidx].rblk_lo + beats_done_q[seg_head_qidx]
+                  >= end_rblk(
+      ent_i[seg_head_qidx], xstate_i[seg_head_qidx]
+  ))));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= '0;
+      rec_sent_q <= '0;
+      rec_bursts_q <= '0;
+      rec_tail_q <= '0;
+      rec_send_q <= '0;
+      rec_head_q <= '0;
+      send_rblk_q <= '0;
+      seg_valid_q <= '0;
+      seg_filled_q <= '0;
+      seg_head_q <= '0;
+      seg_tail_q <= '0;
+      seg_count_q <= '0;
+      first_seg_q <= '0;
+      first_eg_q <= '0;
+      seg_alloc_q <= '0;
+      seg_fill_q <= '0;
+      beats_done_q <= '0;
+      bursts_q <= '0;
+      done_q <= '0;
+    end else begin
+      // Take a new record
+      if (rec_push_i) begin
+        rec_valid_q[rec_tail_q] <= 1'b1;
+        rec_sent_q[rec_tail_q] <= 1'b0;
+        rec_tail_q <= rec_tail_q + 1'b1;
+        if (!send_active && (rec_send_q == rec_tail_q)) begin
+          send_rblk_q <= rec_i.first_rblk;
+        end
+      end
+
+      // Finish a record: skipped, discarded or sent in full
+      if (send_skip || (send_fire && send_last)) begin
+        rec_sent_q[rec_send_q] <= 1'b1;
+        rec_send_q <= rec_send_q + 1'b1;
+        if (rec_valid_q[rec_send_q+1'b1]) begin
+          send_rblk_q <= rec_q[rec_send_q+1'b1].first_rblk;
+        end else if (rec_push_i && (rec_tail_q == rec_send_q + 1'b1)) begin
+          send_rblk_q <= rec_i.first_rblk;
+        end
+      end else if (send_fire) begin
+        send_rblk_q <= send_end;
+      end
+
+      // Count bursts per record and per instruction
+      for (int r = 0; r < STORE_RECS; r++) begin
+        logic add;
+        logic sub;
+        add = send_fire && (rec_send_q == rec_idx_t'(r));
+        sub = b_valid_i && (wslot_rec_q[b_slot] == rec_idx_t'(r));
+        rec_bursts_q[r] <= rec_bursts_q[r] + WCountW'(add) - WCountW'(sub);
+      end
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        logic add;
+        logic sub;
+        logic [RBLK_W-1:0] beats;
+        add = send_fire && (sq == qidx_t'(q));
+        sub = b_valid_i && (wslot_qidx_q[b_slot] == qidx_t'(q));
+        bursts_q[q] <= bursts_q[q] + WCountW'(add) - WCountW'(sub);
+        beats = beats_done_q[q];
+        if (beat_fire && (bq == qidx_t'(q))) begin
+          beats = beats + 1'b1;
+        end
+        if (send_skip && srec.skip && (sq == qidx_t'(q))) begin
+          beats = beats + (srec.end_rblk - srec.first_rblk);
+        end
+        beats_done_q[q] <= beats;
+      end
+      if (rec_retire) begin
+        rec_valid_q[rec_head_q] <= 1'b0;
+        rec_head_q <= rec_head_q + 1'b1;
+      end
+
+      // Store data ring
+      if (seg_alloc_i) begin
+        seg_valid_q[seg_tail_q] <= 1'b1;
+        seg_filled_q[seg_tail_q] <= 1'b0;
+        seg_tail_q <= seg_tail_q + 1'b1;
+        if (seg_alloc_q[seg_alloc_qidx_i] == '0) begin
+          first_seg_q[seg_alloc_qidx_i] <= seg_tail_q;
+          first_eg_q[seg_alloc_qidx_i]  <= seg_alloc_eg_i;
+        end
+        seg_alloc_q[seg_alloc_qidx_i] <= seg_alloc_q[seg_alloc_qidx_i] + 1'b1;
+      end
+      if (seg_fill_i) begin
+        seg_filled_q[seg_fill_idx_i] <= 1'b1;
+        seg_fill_q[seg_qidx_q[seg_fill_idx_i]] <= seg_fill_q[seg_qidx_q[seg_fill_idx_i]] + 1'b1;
+      end
+      if (seg_free) begin
+        seg_valid_q[seg_head_q] <= 1'b0;
+        seg_head_q <= seg_head_q + 1'b1;
+      end
+      seg_count_q <= seg_count_q + (SEG_IDX_W + 1)'(seg_alloc_i) - (SEG_IDX_W + 1)'(seg_free);
+
+      if (done_fire) begin
+        done_q[done_qidx] <= 1'b1;
+      end
+
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (alloc_i[q]) begin
+          seg_alloc_q[q] <= '0;
+          seg_fill_q[q] <= '0;
+          beats_done_q[q] <= '0;
+          done_q[q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rec_push_i) begin
+      rec_q[rec_tail_q] <= rec_i;
+    end
+    if (seg_alloc_i) begin
+      seg_qidx_q[seg_tail_q] <= seg_alloc_qidx_i;
+      seg_eg_q[seg_tail_q]   <= seg_alloc_eg_i;
+    end
+  end
+
+  assign rec_valid_o = rec_valid_q;
+  assign rec_o = rec_q;
+  assign done_o = done_q;
+
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      busy_o[q] = (bursts_q[q] != '0);
+      for (int s = 0; s < STORE_EGS; s++) begin
+        if (seg_valid_q[s] && (seg_qidx_q[s] == qidx_t'(q))) begin
+          busy_o[q] = 1'b1;
+        end
+      end
+      for (int r = 0; r < STORE_RECS; r++) begin
+        if (rec_valid_q[r] && (rec_q[r].qidx == qidx_t'(q))) begin
+          busy_o[q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign idle_o = (rec_valid_q == '0) && (seg_count_q == '0) && (wslot_count == '0)
+      && !aw_valid_o && !w_valid_o && burst_empty;
+
+`ifndef SYNTHESIS
+  aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_o
+  ));
+  w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_o
+  ));
+  ids_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tracker_error);
+  writes_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wslot_count) <= WriteSlots);
+  beat_has_permission :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_fire |-> permit_i[bent.iid]);
+  burst_has_permission :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    send_fire |-> permit_i[sent.iid] && !ent_discarded_i[sq]);
+  ring_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seg_alloc_i |-> !seg_valid_q[seg_tail_q]);
+  records_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_push_i |-> rec_i.first_rblk < rec_i.end_rblk);
+`endif
+
+endmodule
