@@ -387,13 +387,26 @@ finished, and they hold permission. The permute unit writes its destination
 in ascending word order and pulses ``done`` with the number of words it wrote.
 Scalar results go straight to dispatch.
 
+The sequencer grants the EG writes of a load, and requests the data reads
+of a store, for the EGs from the one holding element ``vstart`` to the one
+holding the last element, in ascending order. A masked access (``vm`` = 0)
+first gets ``LSU_RD_MASK`` reads of both v0 words. The sequencer serves the
+LSU read requests of loads and stores oldest first, so the mask reads of a
+masked access never wait behind the data reads of a younger store.
+
+``store_done`` comes after the store's report, while it holds permission. A
+store that is discarded gets none.
+
 Trap control
 ~~~~~~~~~~~~
 
 The LSU reports each memory instruction's translation outcome
 (``mem_report_t``) to trap control, which keeps the vstart record and the
-fault-only-first trim and passes the report to dispatch. The LSU also sends
-AXI error events, its idle state and its store count.
+fault-only-first trim and passes the report to dispatch. The LSU sets
+``trim`` on every fault-only-first report. Trap control turns a trap past
+element 0 into a clean report with ``new_vl`` set to the faulting element, and
+clears ``trim`` otherwise. The LSU also sends AXI error events, its idle state
+and its store count.
 
 Reduction order
 ~~~~~~~~~~~~~~~
