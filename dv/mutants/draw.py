@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for the mutant table.
+
+Lines are drawn once with shuf from the units' RTL, half from control logic
+and half from datapath logic, and each line gets the first operator of a fixed
+list that applies to it. Later draws only add rows to the table.
+"""
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+# Units, their RTL file lists, their kind and the test target that runs them
+UNITS = {
+    "dispatch": ("rtl/dispatch/dispatch.f", "control", "test-dispatch"),
+    "sequencer": ("rtl/sequencer/sequencer.f", "control", "test-sequencer"),
+    "lsu": ("rtl/lsu/lsu.f", "control", "test-lsu"),
+    "lane": ("rtl/lane/lane.f", "datapath", "test-lane"),
+    "fp_add": ("rtl/fpu/fp_add.f", "datapath", "test-fp_add"),
+    "fma": ("rtl/fpu/fma.f", "datapath", "test-fma"),
+}
+
+# Fault operators in priority order: pattern, replacement
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?=\s*[^=])", "<"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!])>(?![>=])", ">="),
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-])-(?![-:>])", "+"),
+    (r"\s&\s", " | "),
+    (r"\s\|\s", " & "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"~", ""),
+]
+
+CANDIDATE = re.compile(r"^\s*(assign\b|if\s*\(|else if\s*\(|.*<=|.*\s=\s)")
+SKIP = re.compile(r"^\s*(//|localparam|parameter|typedef|input|output|import|for\b|`)|assert property|\$")
+# Left-hand side of an assignment, which is never mutated
+TARGET = re.compile(r"^\s*(assign\s+)?[A-Za-z_][\w.\[\]:'+\- ]*?\s*(<=|=)(?!=)\s")
+
+
+def rtl_files(file_list):
+    files = []
+    for line in Path(file_list).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line and not line.startswith("-"):
+            files.append(line)
+    return files
+
+
+def candidates(unit):
+    file_list, _kind, _test = UNITS[unit]
+    rows = []
+    for name in rtl_files(file_list):
+        if "/pkg/" in name:
+            continue
+        in_assertions = False
+        for number, text in enumerate(Path(name).read_text().splitlines(), 1):
+            if text.strip().startswith("`ifndef SYNTHESIS"):
+                in_assertions = True
+            if text.strip().startswith("`endif"):
+                in_assertions = False
+            if in_assertions or SKIP.search(text) or not CANDIDATE.search(text):
+                continue
+            if mutate(text) is not None:
+                rows.append(f"{unit}\t{name}\t{number}")
+    return rows
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    target = TARGET.match(code)
+    start = target.end() if target else 0
+    for pattern, replacement in OPERATORS:
+        match = re.compile(pattern).search(code, start)
+        if match:
+            return code[: match.start()] + replacement + code[match.end():] + text[len(code):]
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="sparwood")
+    args = parser.parse_args()
+
+    table = Path(args.table)
+    if table.exists():
+        print(f"draw: {table} exists, later draws only add rows; remove nothing")
+        existing = table.read_text().splitlines()[1:]
+    else:
+        existing = []
+    taken = {tuple(row.split("\t")[1:4]) for row in existing}
+
+    pools = {"control": [], "datapath": []}
+    for unit, (_file_list, kind, _test) in UNITS.items():
+        pools[kind] += [row for row in candidates(unit)
+                        if tuple(row.split("\t")) not in taken]
+
+    drawn = []
+    for kind, pool in pools.items():
+        shuffled = subprocess.run(
+            ["bash", "-c", f"shuf -n {args.count // 2} --random-source=<(yes {args.seed})"],
+            input="\n".join(pool) + "\n", capture_output=True, text=True, check=True).stdout
+        drawn += [line for line in shuffled.splitlines() if line]
+        print(f"draw: {len(pool)} {kind} candidate lines, drew {args.count // 2}")
+
+    rows = existing[:]
+    next_id = len(existing) + 1
+    for line in drawn:
+        unit, name, number = line.split("\t")
+        text = Path(name).read_text().splitlines()[int(number) - 1]
+        new = mutate(text)
+        if new is None:
+            continue
+        rows.append("\t".join([f"M{next_id:02d}", unit, name, number, text.strip(), new.strip(),
+                               UNITS[unit][2]]))
+        next_id += 1
+
+    header = "id\tunit\tfile\tline\told\tnew\ttest"
+    table.write_text(header + "\n" + "\n".join(rows) + "\n")
+    print(f"draw: wrote {len(rows)} rows to {table}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
