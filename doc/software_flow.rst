@@ -1,0 +1,179 @@
+Software reference flow
+=======================
+
+The software reference flow runs real RV64GCV code on Spike, the RISC-V ISA
+simulator, and uses its results as expected values in two ways. A sweep
+program executes ``vfrec7`` and ``vfrsqrt7`` on about a million inputs, and
+the results are compared with the estimate functions of the reference model.
+Small test programs are run with ``--log-commits``, and their vector
+instruction stream is checked against the reference model and then replayed
+into ``spw_vpu``. Every program is built with ``riscv64-unknown-elf-gcc``
+(``-march=rv64gcv_zvfh -mabi=lp64d -mcmodel=medany``) and runs bare-metal
+under the linker script ``dv/sw/link.ld``.
+
+Simulator
+---------
+
+Spike is taken from the PyPI package ``spike`` (version 0.0.5.dev20), which
+carries a complete Spike executable (``riscv/data/bin/spike``) beside its
+Python bindings. It runs with ``--isa=rv64gcv_zvfh_zvl512b``, which gives RVV
+1.0 with Zvfh at VLEN 512, the configuration of the block. Only the
+executable is used. The wheel is built for CPython 3.11, so
+``dv/sw/install_spike.sh`` fetches it with ``pip download`` for that tag and
+unpacks the executable into ``build/sw/spike``, which works whatever Python
+the host has. You can point the flow at another Spike by setting ``SPIKE``.
+A ``spike`` on ``PATH`` is used when neither is present.
+
+``qemu-riscv64`` was the fallback, but it was not needed. Spike logs every
+register write of every instruction, which QEMU cannot do without a debugger
+attached.
+
+Running the flow
+----------------
+
+``make test-sw`` runs ``dv/sw/run_sw.sh``, which builds in ``build/sw``. It
+prints one ``PASS``, ``FAIL`` or ``KNOWN FAILURE`` line per test and ends
+with ``N passed, N failed``. A missing Spike, cross compiler or Verilator
+fails every test. Known failures are read from
+``dv/tests/cases/known_failures.txt`` and do not fail the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it compares
+   * - ``sw_estimate_sweep``
+     - Spike's ``vfrec7`` and ``vfrsqrt7`` results and flags with
+       ``fp_rec7`` and ``fp_rsqrt7`` of ``spw_ref_fp_pkg``
+   * - ``sw_ref_<program>``
+     - Every vector register write, scalar result and logged vector CSR of
+       the program with ``ref_model``, then the final registers and every
+       byte the vector stores wrote
+   * - ``sw_replay_<program>``
+     - The reports, final registers and stored bytes of ``spw_vpu`` with
+       Spike's, for the same program
+
+The three testbenches are built in parallel at the start. The replay
+testbench contains the whole design, so its build takes most of the run
+time.
+
+Estimate sweep
+--------------
+
+``dv/sw/estimate_sweep.py`` chooses the inputs, ``dv/sw/estimate_sweep.c``
+runs each at ``vl`` = 1 with ``fflags`` cleared first, so the flags belong to
+one input, and Spike writes the results through its ``+signature`` dump. The
+same script then joins inputs and results into the vector file that
+``tb_estimate_sweep`` reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Inputs
+     - Rounding modes
+   * - f16
+     - All 65,536 encodings
+     - ``vfrec7`` in all five, ``vfrsqrt7`` in RNE and one other
+   * - f32
+     - Every exponent with every 7-bit table index, low bits zero and
+       random, plus all ones at four exponents
+     - RNE, and all five for values near either end of the exponent range
+   * - f64
+     - Every exponent with eleven table indices, and every index at eleven
+       exponents around zero, the bias and the top
+     - As f32
+   * - f32, f64
+     - Every subnormal leading-one position with every 7-bit pattern below
+       it, both signs
+     - All five
+   * - all
+     - Zeros, infinities, quiet and signaling NaNs of both signs, the
+       smallest and largest normals and subnormals
+     - All five
+
+``vfrec7`` depends on the rounding mode only where it overflows, which is
+for subnormal inputs with two or more leading zeros, so the other modes are
+run on the inputs near the ends of the range.
+
+Program traces
+--------------
+
+``dv/sw/spike_trace.py`` runs a program with ``--log-commits`` and follows
+the scalar registers through the log. For every vector instruction, and every
+CSR instruction that names a CSR the core forwards, it writes the instruction
+word, the values of ``rs1``, ``rs2`` and ``frs1`` before the instruction,
+and what Spike logged for it: the vector registers written, the scalar
+result (``x`` or ``f`` register) and the vector CSRs. It adds the memory
+image of the ELF file, Spike's final vector registers and the last value of
+every byte that a vector store wrote. The program ends with a store to
+``tohost``, and a non-zero exit code fails the trace.
+
+The reference testbench (``tb_sw_ref``) steps ``ref_model`` through the
+trace with a flat memory initialized from the image and identity
+translation.
+
+The replay testbench (``tb_sw_replay``) instantiates ``spw_vpu`` with the
+core, TLB and AXI memory models of ``dv/tb``. The image is written to memory
+behind the TLB model's mapping, and the AXI model runs with random latency
+and cross-ID reordering. The core model issues the trace with its operands
+and up to 32 instructions unreported, and four ``vs8r.v`` instructions store
+every register to a dump area at the end. The testbench then checks every
+report (status done, and the scalar result where Spike wrote one), drains
+the block, and compares the dump and every stored byte with Spike. A program
+that is not fully reported within 200,000 cycles fails as a hang.
+
+Test programs
+-------------
+
+The programs live in ``dv/tests/cases/programs``, one assembly file each,
+with a ``main`` that returns 0. Every program first clears all 32 vector
+registers, because Spike starts them at zero and the block does not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Content
+   * - ``saxpy_fp``
+     - Strip-mined SAXPY in e32 at LMUL=2 (``vle32``, ``vfmacc.vf``,
+       ``vse32``), FP multiply, add, sign injection, min, max, compare and
+       merge, then ``vfwmacc`` and ``vfwadd`` from FP16 with subnormal inputs
+       in RTZ, and ``vfmv.f.s``, ``vfmv.s.f`` and ``fflags`` reads
+   * - ``int_mix``
+     - Integer add, subtract, logic, shifts, min and max in all three operand
+       forms at LMUL=4, compares into masks, a masked add, ``vmerge``, mask
+       logicals, ``vmv.x.s`` and ``vmv.s.x`` at e64 and e8, CSR reads of
+       ``vl``, ``vtype`` and ``vlenb``, whole-register loads, stores and
+       moves, ``vlm.v``, ``vsm.v`` and a masked unit-stride load
+   * - ``ref_mix``
+     - Integer multiply, divide and fixed point (``vxsat``, ``vxrm``),
+       ``vrgather``, slides, ``vcompress``, ``viota``, ``vcpop.m``,
+       ``vfirst.m``, ``vmsbf.m``, integer and FP reductions, narrowing and
+       extension, FP divide, square root, estimates, conversions (also
+       round-to-odd) and class, a ``vfslide1down.vf`` with a scalar that is
+       not NaN-boxed, strided, indexed and segment accesses, and a
+       fault-only-first load that does not fault
+
+``saxpy_fp`` and ``int_mix`` use only the instruction classes that the block
+executes today: ``vsetvl*``, CSRs, the integer ALU, FP add, compare and sign,
+the FMA with its widening forms, unit-stride, whole-register and mask
+accesses, and the scalar and whole-register moves. They run through both
+testbenches. ``ref_mix`` is listed in ``ref_only`` in ``dv/sw/run_sw.sh`` and
+runs through the reference testbench only, until the block executes its
+classes. It uses the ordered FP sum only, because the order of
+``vfredusum`` is free and the model's order is not yet the block's.
+
+Limits
+------
+
+* Scalar stores are not replayed. A program must not let a scalar store feed
+  a vector load, because neither testbench would see the stored value.
+* Spike logs ``fflags`` as the whole register, so a program must not set
+  flags with scalar FP instructions before it reads ``fflags``.
+* Traps are not exercised. Spike runs every program without an exception,
+  and every report is expected to be done.
+* The sweep compares results and flags per input at ``vl`` = 1. Masking,
+  LMUL and tails of ``vfrec7`` and ``vfrsqrt7`` are not part of it.
+* The replay compares the final registers and memory, not each register
+  write, because the block's registers are seen only through stores.
