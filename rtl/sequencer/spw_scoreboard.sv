@@ -1,0 +1,151 @@
+// Window scoreboard
+
+module spw_scoreboard
+  import spw_pkg::*;
+#(
+    parameter spw_cfg_t Cfg = SpwDefaultCfg,
+    parameter int unsigned NumClear = 4,
+    parameter int unsigned NumQuery = 7,
+    localparam int unsigned Entries = Cfg.window_depth,
+    localparam int unsigned Words = Cfg.num_vregs * Cfg.vlen / (Cfg.num_lanes * Cfg.elen),
+    localparam int unsigned IdW = $clog2(Entries)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // New entry and the words it touches
+    input logic alloc_valid_i,
+    input logic [IdW-1:0] alloc_id_i,
+    input logic [Words-1:0] alloc_access_i,
+    input logic [Words-1:0] alloc_write_i,
+    input logic [Words-1:0] alloc_read_i,
+
+    // Progress reported by the lanes
+    input logic [NumClear-1:0] write_clear_valid_i,
+    input logic [NumClear-1:0][IdW-1:0] write_clear_id_i,
+    input logic [NumClear-1:0][Words-1:0] write_clear_words_i,
+    input logic [NumClear-1:0] read_clear_valid_i,
+    input logic [NumClear-1:0][IdW-1:0] read_clear_id_i,
+    input logic [NumClear-1:0][Words-1:0] read_clear_words_i,
+    input logic [Entries-1:0] drop_i,
+
+    // Pending older writes and reads seen by one entry
+    input  logic [NumQuery-1:0][Entries-1:0] query_i,
+    output logic [NumQuery-1:0][  Words-1:0] query_write_o,
+    output logic [NumQuery-1:0][  Words-1:0] query_read_o
+);
+
+  logic [Entries-1:0][Words-1:0] write_pend_q;
+  logic [Entries-1:0][Words-1:0] read_pend_q;
+  logic [Entries-1:0][Words-1:0] write_pend;
+  logic [Entries-1:0][Words-1:0] read_pend;
+  logic [Entries-1:0][Entries-1:0] write_row_q;
+  logic [Entries-1:0][Entries-1:0] read_row_q;
+  logic [Entries-1:0] new_write_row;
+  logic [Entries-1:0] new_read_row;
+
+  // Apply this cycle's progress. The queries below see it at once, which lets a dependent
+  // micro-op issue in the cycle its producer's report arrives. This is the chaining path.
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      logic [Words-1:0] write_clear;
+      logic [Words-1:0] read_clear;
+      write_clear = '0;
+      read_clear  = '0;
+      for (int c = 0; c < NumClear; c++) begin
+        if (write_clear_valid_i[c] && (write_clear_id_i[c] == IdW'(e))) begin
+          write_clear |= write_clear_words_i[c];
+        end
+        if (read_clear_valid_i[c] && (read_clear_id_i[c] == IdW'(e))) begin
+          read_clear |= read_clear_words_i[c];
+        end
+      end
+      write_pend[e] = drop_i[e] ? '0 : (write_pend_q[e] & ~write_clear);
+      read_pend[e]  = drop_i[e] ? '0 : (read_pend_q[e] & ~read_clear);
+    end
+  end
+
+  // Record hazards against every older entry. The registered masks may still hold a word
+  // retired in this cycle, which only adds a hazard bit that will never block.
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      new_write_row[e] = |(alloc_access_i & write_pend_q[e]) && !drop_i[e] && (alloc_id_i != IdW'(e));
+      new_read_row[e] = |(alloc_write_i & read_pend_q[e]) && !drop_i[e] && (alloc_id_i != IdW'(e));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_pend_q <= '0;
+      read_pend_q  <= '0;
+      write_row_q  <= '0;
+      read_row_q   <= '0;
+    end else begin
+      write_pend_q <= write_pend;
+      read_pend_q  <= read_pend;
+      if (alloc_valid_i) begin
+        write_pend_q[alloc_id_i] <= alloc_write_i;
+        read_pend_q[alloc_id_i]  <= alloc_read_i;
+        for (int e = 0; e < Entries; e++) begin
+          write_row_q[e][alloc_id_i] <= 1'b0;
+          read_row_q[e][alloc_id_i]  <= 1'b0;
+        end
+        write_row_q[alloc_id_i] <= new_write_row;
+        read_row_q[alloc_id_i]  <= new_read_row;
+      end
+    end
+  end
+
+  // Answer the queries
+  always_comb begin
+    for (int q = 0; q < NumQuery; q++) begin
+      logic [Entries-1:0] write_row;
+      logic [Entries-1:0] read_row;
+      write_row = '0;
+      read_row  = '0;
+      for (int e = 0; e < Entries; e++) begin
+        if (query_i[q][e]) begin
+          write_row |= write_row_q[e];
+          read_row |= read_row_q[e];
+        end
+      end
+      query_write_o[q] = '0;
+      query_read_o[q]  = '0;
+      for (int e = 0; e < Entries; e++) begin
+        if (write_row[e]) begin
+          query_write_o[q] |= write_pend[e];
+        end
+        if (read_row[e]) begin
+          query_read_o[q] |= read_pend[e];
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Check each single-word write against what is still pending
+  for (genvar c = 0; c < NumClear; c++) begin : g_clear_check
+    write_within_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) write_clear_valid_i[c] && $onehot(
+        write_clear_words_i[c]
+    ) && !drop_i[write_clear_id_i[c]] |->
+        |(write_pend_q[write_clear_id_i[c]] & write_clear_words_i[c]));
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry_check
+    no_self_hazard :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !write_row_q[e][e] && !read_row_q[e][e]);
+    dropped_entry_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_i[e] && !(alloc_valid_i && alloc_id_i == IdW'(e)) |=> write_pend_q[e] == '0
+      && read_pend_q[e] == '0);
+  end
+
+  for (genvar q = 0; q < NumQuery; q++) begin : g_query_check
+    query_one_hot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(query_i[q]));
+  end
+`endif
+
+endmodule

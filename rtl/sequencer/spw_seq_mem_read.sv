@@ -1,0 +1,143 @@
+// Register reads of one memory stream
+
+module spw_seq_mem_read
+  import spw_pkg::*;
+  import spw_if_pkg::*;
+  import spw_seq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Window
+    input iid_mask_t cand_i,
+    input iid_t start_i,
+    input entry_t [WINDOW_DEPTH-1:0] entry_i,
+    input iid_mask_t stop_i,
+
+    // Scoreboard
+    output iid_mask_t  query_o,
+    input  word_mask_t pend_write_i,
+
+    // Request towards the arbiter
+    output logic req_valid_o,
+    output lsu_rd_req_t req_o,
+    output logic req_last_o,
+    input logic req_take_i
+);
+
+  localparam int unsigned NumHeads = 2;
+
+  logic [NumHeads-1:0] pick_valid;
+  iid_t [NumHeads-1:0] pick_id;
+  logic [NumHeads-1:0] head_valid_q;
+  iid_t [NumHeads-1:0] head_id_q;
+  entry_t [NumHeads-1:0] head_entry_q;
+
+  logic gen_valid_q;
+  iid_t gen_iid_q;
+  entry_t gen_entry_q;
+  mem_read_t gen_read_q;
+  logic gen_valid_d;
+  iid_t gen_iid_d;
+  entry_t gen_entry_d;
+  mem_read_t gen_read_d;
+
+  mem_read_t next_read;
+  word_idx_t read_word;
+  logic next_valid;
+  logic next_head;
+
+  spw_seq_pick #(
+      .Entries(WINDOW_DEPTH),
+      .NumPick(NumHeads)
+  ) u_pick (
+      .cand_i (cand_i),
+      .start_i(start_i),
+      .valid_o(pick_valid),
+      .id_o   (pick_id)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= '0;
+      head_id_q <= '0;
+    end else begin
+      head_valid_q <= pick_valid;
+      head_id_q <= pick_id;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int h = 0; h < NumHeads; h++) begin
+      head_entry_q[h] <= entry_i[pick_id[h]];
+    end
+  end
+
+  // Pick the oldest waiting head other than the current one
+  always_comb begin
+    next_valid = 1'b0;
+    next_head  = 1'b0;
+    for (int h = NumHeads - 1; h >= 0; h--) begin
+      if (head_valid_q[h] && cand_i[head_id_q[h]] && !stop_i[head_id_q[h]]
+          && !(gen_valid_q && (head_id_q[h] == gen_iid_q))) begin
+        next_valid = 1'b1;
+        next_head  = 1'(h);
+      end
+    end
+  end
+
+  assign next_read = next_mem_read(gen_entry_q, gen_read_q);
+  assign read_word = mem_read_word(gen_entry_q, gen_read_q);
+
+  // Wait for every older writer of the word
+  assign req_valid_o = gen_valid_q && !stop_i[gen_iid_q] && !pend_write_i[read_word];
+  assign req_o.iid = gen_iid_q;
+  assign req_o.kind = gen_read_q.kind;
+  assign req_o.eg = gen_read_q.eg;
+  assign req_o.word = read_word;
+  assign req_last_o = !next_read.valid;
+  assign query_o = gen_valid_q ? (iid_mask_t'(1) << gen_iid_q) : '0;
+
+  // Advance the generator
+  always_comb begin
+    gen_valid_d = gen_valid_q;
+    gen_iid_d   = gen_iid_q;
+    gen_entry_d = gen_entry_q;
+    gen_read_d  = gen_read_q;
+    if (gen_valid_q && stop_i[gen_iid_q]) begin
+      gen_valid_d = 1'b0;
+    end else if (req_take_i && next_read.valid) begin
+      gen_read_d = next_read;
+    end else if ((req_take_i || !gen_valid_q) && next_valid) begin
+      gen_valid_d = 1'b1;
+      gen_iid_d   = head_id_q[next_head];
+      gen_entry_d = head_entry_q[next_head];
+      gen_read_d  = first_mem_read(head_entry_q[next_head]);
+    end else if (req_take_i) begin
+      gen_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_valid_q <= 1'b0;
+      gen_iid_q   <= '0;
+    end else begin
+      gen_valid_q <= gen_valid_d;
+      gen_iid_q   <= gen_iid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    gen_entry_q <= gen_entry_d;
+    gen_read_q  <= gen_read_d;
+  end
+
+`ifndef SYNTHESIS
+  take_when_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_take_i |-> req_valid_o);
+  loaded_read_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gen_valid_q |-> gen_read_q.valid);
+`endif
+
+endmodule

@@ -1,0 +1,344 @@
+// Sequencer types and micro-op expansion
+
+package spw_seq_pkg;
+
+  import spw_pkg::*;
+  import spw_if_pkg::*;
+
+  typedef logic [NUM_WORDS-1:0] word_mask_t;
+
+  // Helpers take whole instruction structs and read only a few fields of each
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  localparam int unsigned EG_SHIFT = $clog2(EG_BYTES);
+  localparam int unsigned MASK_EG_SHIFT = $clog2(EG_W);
+  localparam int unsigned WORD_SHIFT = $clog2(WORDS_PER_REG);
+
+  typedef enum logic [1:0] {
+    ENTRY_FREE  = 2'd0,
+    ENTRY_LIVE  = 2'd1,
+    ENTRY_DRAIN = 2'd2
+  } entry_state_e;
+
+  // Window entry, fixed when it enters
+  typedef struct packed {
+    vinsn_t insn;
+    logic empty;
+    eg_idx_t first_eg;
+    eg_idx_t last_eg;
+    eg_idx_t index_first_eg;
+    eg_idx_t index_last_eg;
+    word_idx_t vs1_last_word;
+    word_idx_t vs2_last_word;
+  } entry_t;
+
+  // One expanded micro-op
+  typedef struct packed {
+    eg_idx_t eg;
+    logic last;
+    word_idx_t vd_word;
+    word_idx_t vs1_word;
+    word_idx_t vs2_word;
+    logic [2:0] src_part;
+    logic mask_first;
+    logic mask_last;
+    logic rd_vs1;
+    logic rd_vs2;
+    logic rd_vd;
+    word_mask_t read_words;
+    word_mask_t write_words;
+  } uop_state_t;
+
+  // Words of one register group
+  function automatic word_idx_t base_word(input vreg_t r);
+    return word_idx_t'(r) << WORD_SHIFT;
+  endfunction
+
+  function automatic word_mask_t word_range(input word_idx_t lo, input word_idx_t hi);
+    word_mask_t from_lo;
+    word_mask_t to_hi;
+    from_lo = '1 << lo;
+    to_hi   = '1 >> (word_idx_t'(NUM_WORDS - 1) - hi);
+    return from_lo & to_hi;
+  endfunction
+
+  function automatic word_mask_t word_bit(input word_idx_t w);
+    return word_mask_t'(1) << w;
+  endfunction
+
+  function automatic word_mask_t group_words(input vopnd_t opnd);
+    word_idx_t lo;
+    word_idx_t hi;
+    lo = base_word(opnd.base);
+    hi = lo + ((word_idx_t'(WORDS_PER_REG) << opnd.emul_log2) - 1'b1);
+    return opnd.valid ? word_range(lo, hi) : '0;
+  endfunction
+
+  // Mask words read by masked operations
+  localparam word_mask_t V0_WORDS = word_mask_t'((1 << WORDS_PER_REG) - 1);
+
+  // EG index of element i
+  function automatic eg_idx_t elem_eg(input vl_t i, input logic [3:0] shift);
+    return eg_idx_t'(i >> shift);
+  endfunction
+
+  // Element shift of the micro-op EG space
+  function automatic logic [3:0] uop_shift(input vinsn_t insn);
+    if (insn.mask_dst && insn.vs2.valid && insn.vs2.mask_layout) begin
+      return 4'(MASK_EG_SHIFT);
+    end
+    if (insn.mask_dst) begin
+      return 4'(EG_SHIFT) - 4'(insn.sew);
+    end
+    return 4'(EG_SHIFT) - 4'(insn.vd.eew);
+  endfunction
+
+  function automatic logic mask_logical(input vinsn_t insn);
+    return insn.mask_dst && insn.vs2.valid && insn.vs2.mask_layout;
+  endfunction
+
+  // Mask word written by a mask-destination micro-op
+  function automatic eg_idx_t mask_word(input vinsn_t insn, input eg_idx_t g);
+    if (mask_logical(insn)) begin
+      return g;
+    end
+    return g >> (3 + insn.sew);
+  endfunction
+
+  function automatic word_idx_t dst_word(input vinsn_t insn, input eg_idx_t g);
+    if (insn.mask_dst) begin
+      return base_word(insn.vd.base) + word_idx_t'(mask_word(insn, g));
+    end
+    return base_word(insn.vd.base) + word_idx_t'(g);
+  endfunction
+
+  function automatic word_idx_t vs1_word(input vinsn_t insn, input eg_idx_t g);
+    if (insn.wide_dst) begin
+      return base_word(insn.vs1.base) + (word_idx_t'(g) >> 1);
+    end
+    return base_word(insn.vs1.base) + word_idx_t'(g);
+  endfunction
+
+  function automatic word_idx_t vs2_word(input vinsn_t insn, input eg_idx_t g);
+    if (insn.narrow) begin
+      return base_word(insn.vs2.base) + (word_idx_t'(g) << 1);
+    end
+    if (insn.ext_ratio != 2'd0) begin
+      return base_word(insn.vs2.base) + (word_idx_t'(g) >> insn.ext_ratio);
+    end
+    if (insn.wide_dst && !insn.wide_vs2) begin
+      return base_word(insn.vs2.base) + (word_idx_t'(g) >> 1);
+    end
+    return base_word(insn.vs2.base) + word_idx_t'(g);
+  endfunction
+
+  function automatic logic [2:0] src_part(input vinsn_t insn, input eg_idx_t g);
+    if (insn.ext_ratio != 2'd0) begin
+      return 3'(g) & ((3'd1 << insn.ext_ratio) - 3'd1);
+    end
+    if (insn.wide_dst) begin
+      return {2'b00, g[0]};
+    end
+    return 3'd0;
+  endfunction
+
+  // Micro-op g of a lane instruction
+  function automatic uop_state_t lane_uop(input entry_t entry, input eg_idx_t g);
+    uop_state_t u;
+    vinsn_t insn;
+    insn = entry.insn;
+    u.eg = g;
+    u.last = (g == entry.last_eg);
+    u.vd_word = dst_word(insn, g);
+    u.vs1_word = vs1_word(insn, g);
+    u.vs2_word = vs2_word(insn, g);
+    u.src_part = src_part(insn, g);
+    u.mask_first = insn.mask_dst &&
+        ((g == entry.first_eg) || (mask_word(insn, g) != mask_word(insn, g - 1'b1)));
+    u.mask_last = insn.mask_dst && (u.last || (mask_word(insn, g) != mask_word(insn, g + 1'b1)));
+    u.rd_vs1 = insn.vs1.valid && !insn.scalar_op;
+    u.rd_vs2 = insn.vs2.valid;
+    u.rd_vd = insn.vd_is_src || u.mask_first;
+
+    // Collect the words read and written
+    u.read_words = '0;
+    if (u.rd_vs1) begin
+      u.read_words |= word_bit(u.vs1_word);
+    end
+    if (u.rd_vs2) begin
+      u.read_words |= word_bit(u.vs2_word);
+    end
+    if (u.rd_vs2 && insn.narrow) begin
+      u.read_words |= word_bit(u.vs2_word + 1'b1);
+    end
+    if (u.rd_vd) begin
+      u.read_words |= word_bit(u.vd_word);
+    end
+    if (!insn.vm) begin
+      u.read_words |= V0_WORDS;
+    end
+    u.write_words = word_bit(u.vd_word);
+    return u;
+  endfunction
+
+  // Pending words of a new entry
+  typedef struct packed {
+    word_mask_t access;
+    word_mask_t write;
+    word_mask_t read;
+  } alloc_words_t;
+
+  function automatic alloc_words_t entry_words(input entry_t entry);
+    alloc_words_t words;
+    vinsn_t insn;
+    word_idx_t lo;
+    word_idx_t hi;
+    insn  = entry.insn;
+    words = '0;
+    unique case (insn.unit)
+      UNIT_FMA, UNIT_FPU, UNIT_INT: begin
+        if (!entry.empty) begin
+          words.write = word_range(dst_word(insn, entry.first_eg), dst_word(insn, entry.last_eg));
+          if (insn.vs1.valid && !insn.scalar_op) begin
+            words.read |= word_range(vs1_word(insn, entry.first_eg), vs1_word(insn, entry.last_eg));
+          end
+          if (insn.vs2.valid) begin
+            lo = vs2_word(insn, entry.first_eg);
+            hi = vs2_word(insn, entry.last_eg) + word_idx_t'(insn.narrow);
+            words.read |= word_range(lo, hi);
+          end
+          if (!insn.vm) begin
+            words.read |= V0_WORDS;
+          end
+        end
+      end
+      UNIT_LOAD, UNIT_STORE: begin
+        if (!entry.empty) begin
+          lo = base_word(insn.vd.base) + word_idx_t'(entry.first_eg);
+          hi = base_word(insn.vd.base) + word_idx_t'(entry.last_eg);
+          if (insn.unit == UNIT_LOAD) begin
+            words.write = word_range(lo, hi);
+          end else begin
+            words.read = word_range(lo, hi);
+          end
+          if (insn.vs2.valid) begin
+            lo = base_word(insn.vs2.base) + word_idx_t'(entry.index_first_eg);
+            hi = base_word(insn.vs2.base) + word_idx_t'(entry.index_last_eg);
+            words.read |= word_range(lo, hi);
+          end
+          if (!insn.vm) begin
+            words.read |= V0_WORDS;
+          end
+        end
+      end
+      UNIT_XLANE: begin
+        words.write = group_words(insn.vd);
+        if (!insn.scalar_op) begin
+          words.read |= group_words(insn.vs1);
+        end
+        words.read |= group_words(insn.vs2);
+        if (insn.vd_is_src) begin
+          words.read |= group_words(insn.vd);
+        end
+        if (!insn.vm) begin
+          words.read |= V0_WORDS;
+        end
+      end
+      default: ;
+    endcase
+    words.access = words.write | words.read;
+    return words;
+  endfunction
+
+  // Micro-op range of a new instruction
+  function automatic entry_t make_entry(input vinsn_t insn);
+    entry_t entry;
+    logic [3:0] shift;
+    vl_t last_elem;
+    entry.insn = insn;
+    shift = uop_shift(insn);
+    last_elem = insn.evl - 1'b1;
+    entry.empty = (insn.unit != UNIT_XLANE) && (insn.vstart >= insn.evl);
+    entry.first_eg = elem_eg(insn.vstart, shift);
+    entry.last_eg = elem_eg(last_elem, shift);
+    entry.index_first_eg = elem_eg(insn.vstart, 4'(EG_SHIFT) - 4'(insn.vs2.eew));
+    entry.index_last_eg = elem_eg(last_elem, 4'(EG_SHIFT) - 4'(insn.vs2.eew));
+    entry.vs1_last_word = vs1_word(insn, entry.last_eg);
+    entry.vs2_last_word = vs2_word(insn, entry.last_eg) + word_idx_t'(insn.narrow);
+    return entry;
+  endfunction
+
+  // Register read of a memory instruction
+  typedef struct packed {
+    logic valid;
+    lsu_rd_kind_e kind;
+    eg_idx_t eg;
+  } mem_read_t;
+
+  function automatic mem_read_t index_or_data(input entry_t entry);
+    mem_read_t read;
+    read.valid = 1'b0;
+    read.kind = LSU_RD_DATA;
+    read.eg = entry.first_eg;
+    if (entry.insn.vs2.valid) begin
+      read.valid = 1'b1;
+      read.kind = LSU_RD_INDEX;
+      read.eg = entry.index_first_eg;
+    end else if (entry.insn.unit == UNIT_STORE) begin
+      read.valid = 1'b1;
+    end
+    return read;
+  endfunction
+
+  // Reads go mask words first, then indices, then store data
+  function automatic mem_read_t first_mem_read(input entry_t entry);
+    mem_read_t read;
+    if (entry.empty) begin
+      read = '0;
+    end else if (!entry.insn.vm) begin
+      read.valid = 1'b1;
+      read.kind = LSU_RD_MASK;
+      read.eg = '0;
+    end else begin
+      read = index_or_data(entry);
+    end
+    return read;
+  endfunction
+
+  function automatic mem_read_t next_mem_read(input entry_t entry, input mem_read_t read);
+    mem_read_t next;
+    next = read;
+    next.eg = read.eg + 1'b1;
+    unique case (read.kind)
+      LSU_RD_MASK: begin
+        if (read.eg == eg_idx_t'(WORDS_PER_REG - 1)) begin
+          next = index_or_data(entry);
+        end
+      end
+      LSU_RD_INDEX: begin
+        if (read.eg == entry.index_last_eg) begin
+          next.valid = (entry.insn.unit == UNIT_STORE);
+          next.kind = LSU_RD_DATA;
+          next.eg = entry.first_eg;
+        end
+      end
+      default: begin
+        if (read.eg == entry.last_eg) begin
+          next.valid = 1'b0;
+        end
+      end
+    endcase
+    return next;
+  endfunction
+
+  function automatic word_idx_t mem_read_word(input entry_t entry, input mem_read_t read);
+    unique case (read.kind)
+      LSU_RD_MASK: return word_idx_t'(read.eg);
+      LSU_RD_INDEX: return base_word(entry.insn.vs2.base) + word_idx_t'(read.eg);
+      default: return base_word(entry.insn.vd.base) + word_idx_t'(read.eg);
+    endcase
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
