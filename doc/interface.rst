@@ -394,8 +394,22 @@ first gets ``LSU_RD_MASK`` reads of both v0 words. The sequencer serves the
 LSU read requests of loads and stores oldest first, so the mask reads of a
 masked access never wait behind the data reads of a younger store.
 
-``store_done`` comes after the store's report, while it holds permission. A
-store that is discarded gets none.
+``store_done`` comes after the store's report, while it holds permission.
+Every store that is not discarded gets exactly one, including a store with no
+active element, and a discarded store gets none.
+
+The LSU read requests of one access come in the order v0 mask words, index
+words, data words. Every accepted request gives exactly one ``read_done`` on
+the LSU read port of each lane. A request still waiting in the port when its
+instruction is discarded is withdrawn without a handshake, which is the only
+case in which a valid request is dropped.
+
+A completion picked in the cycle before a discard can appear in the discard
+cycle, and dispatch ignores a completion for an iid it is discarding.
+
+The permute unit's ``done_words`` equals the number of raw writes it sent for
+the instruction. The sequencer counts progress from the XLN write reports
+only.
 
 Trap control
 ~~~~~~~~~~~~
