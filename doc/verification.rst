@@ -1,0 +1,497 @@
+Sparwood-VPU top-level verification
+===================================
+
+The top-level testbench places the whole block (``spw_vpu``) between three
+bus-functional models and checks it against the reference model
+(``spw_ref_pkg``). It is module-based SystemVerilog with tasks, built with
+Verilator, and it sees the block only at its ports and at the few top-level
+nets listed under Measurements.
+
+.. list-table:: Testbench parts
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``dv/tb/tb_top.sv``
+     - Top level, checker, probes and run control
+   * - ``dv/tb/spw_top_tests.svh``
+     - Directed, random and measurement tests, included in ``tb_top``
+   * - ``dv/tb/spw_core_bfm.sv``
+     - Core model: issue, reports, traps, flush and resume
+   * - ``dv/tb/spw_tlb_bfm.sv``
+     - Translation model with latency, backpressure and faults
+   * - ``dv/tb/spw_axi_mem_bfm.sv``
+     - AXI4 memory with latency, backpressure, reordering and errors
+   * - ``dv/tb/spw_tb_pkg.sv``
+     - Instruction encoders, memory and page-map classes, random stream generator
+   * - ``dv/tb/spw_bfm_selftest.sv``
+     - Self-test of the AXI and TLB models
+   * - ``dv/tb/run_top.sh``
+     - Builds the testbench, runs the test list in parallel and prints the summary
+   * - ``dv/tests/cases/top_tests.txt``
+     - Test list, one test name and seed per line
+   * - ``dv/tests/cases/known_failures.txt``
+     - Tests that fail because of the design, with a reason each
+
+Running the tests
+-----------------
+
+Run ``make test-top``. It builds the BFM self-test and the testbench around
+the full design in ``build/tb``, runs every line of the test list on all
+cores, and prints one line per test, the measurements and a closing
+``N passed, N failed`` line. The logs are in ``build/tb/logs``. A test in the
+known-failure list is printed as a known failure and does not fail the
+target. Every other failure does, and so does a build that fails, in which
+case every test is counted as failed.
+
+You can run one test by hand with
+``build/tb/obj/Vtb_top +test=NAME +seed=N +verilator+rand+reset+2``.
+
+Every run starts from random state (``+verilator+rand+reset+2``) with
+assertions enabled (``--assert``). The seed selects the random streams and the
+BFM randomness, so a run is repeatable.
+
+How the checking works
+----------------------
+
+The core model issues the test's instruction stream, one instruction per
+cycle at most and with up to 32 instructions unreported, as the core does at
+its commit point. Each report handshake retires the oldest instruction. The
+checker then steps the reference model with the same instruction word and
+scalar operands and compares the report.
+
+.. list-table:: Report checks
+   :header-rows: 1
+
+   * - Field
+     - Compared
+   * - ``tag``
+     - With the oldest unreported instruction (in the core model)
+   * - ``status``
+     - Always
+   * - ``cause``, ``tval``, ``vstart``
+     - On a trap report
+   * - ``result_valid``, ``result``
+     - Always, the result where it is valid
+
+The model keeps its own memory image, which starts equal to the AXI model's
+memory and changes only through the model's own stores. Both read the same
+page map, and the model sees the same AXI error ranges, so a read of an
+erroring block leaves the destination undisturbed in both and a store to it is
+lost in both.
+
+Registers are compared through memory. Every test begins by loading all 32
+registers with ``vl8re8.v`` from random data, so the model and the block agree
+whatever reset left behind. At a checkpoint the stream stores all registers
+with four ``vs8r.v`` into a fresh area. At the end of a test the core model
+waits for the last report, the testbench raises ``drain_req_i`` until
+``drain_ack_o``, and then compares:
+
+* the last checkpoint with the model's registers, byte by byte;
+* every byte that either memory has written (this covers every checkpoint and
+  every ordinary store);
+* ``store_count_o`` (zero), ``err_irq_o`` (equal to the model's error record)
+  and the translation port (nothing outstanding).
+
+Traps and resume
+~~~~~~~~~~~~~~~~
+
+After a trap report the core model stops issuing, counts the instructions it
+had issued after the trapping one as discarded, and pulses ``flush_i`` one or
+more cycles later. It issues again from the cycle after the flush.
+
+.. list-table:: Resume rules
+   :header-rows: 1
+
+   * - Report
+     - Core model
+     - Testbench
+   * - Page or access fault
+     - Re-issues the trapping instruction, which continues from the ``vstart`` the block recorded
+     - Clears the fault of the page in ``tval``, as a handler that maps the page
+   * - Misaligned element
+     - Skips the instruction and issues ``csrrwi vstart, 0`` first
+     - Nothing
+   * - Illegal instruction
+     - Skips the instruction
+     - Nothing
+
+An instruction that traps four times at the same element is skipped.
+
+Bus-functional models
+---------------------
+
+The AXI model (``spw_axi_mem_bfm``) is a sparse byte memory. Unwritten bytes
+read as a fixed function of their address. Each response waits a random
+number of cycles between the set minimum and maximum after its request
+handshake, responses of different IDs come back in random order, and beats of
+one ID keep their order. Ready on AR, AW and W, and valid on R and B, drop at
+random with the set probability. An error range gives SLVERR or DECERR for
+every 32-byte block it touches. Erroring write beats are not stored. In fixed
+mode every response comes exactly the set number of cycles after its request,
+with no backpressure and no reordering.
+
+.. list-table:: AXI model controls
+   :header-rows: 1
+
+   * - Task or function
+     - Effect
+   * - ``set_seed(seed)``
+     - Seed of the model's own generator
+   * - ``set_latency(min, max)``
+     - Response latency range in cycles
+   * - ``set_backpressure(ar, aw, w, r, b)``
+     - Stall probability per channel, in percent
+   * - ``set_reorder(on)``
+     - Reordering across IDs
+   * - ``set_fixed_latency(cycles)``
+     - Fixed latency, no backpressure, no reordering
+   * - ``add_error_range(base, limit, resp)``, ``clear_error_ranges()``
+     - Error injection by physical address
+   * - ``write_byte``, ``read_byte``, ``byte_error``, ``clear_memory``
+     - Memory access without bus traffic
+   * - ``idle()``, ``wait_idle(cycles, ok)``
+     - Nothing outstanding
+
+Its assertions check that the manager holds valid and payload stable until
+ready on AR, AW and W, that WLAST marks exactly the last beat, that bursts are
+INCR, no wider than the bus and inside one 4 KiB page, and that no valid is
+high in reset. The model checks the same rules on its own R and B channels
+and gives exactly one response per request.
+
+The TLB model (``spw_tlb_bfm``) answers in request order after a set latency
+(2 cycles by default) and can hold ``req_ready_o`` low at random. A page maps
+to ``ppn = vpn[43:0] xor pattern``. ``set_fault(vpn, kind, stores_only)``
+gives a page fault (kind 1) or an access fault (kind 2), optionally for
+stores only, and ``translate`` gives the reference model the same mapping.
+
+The core model (``spw_core_bfm``) has ``set_max_unreported``,
+``set_issue_gaps``, ``set_report_stalls``, ``set_flush_delay``,
+``set_issue_in_reset`` and ``set_extra_flushes``. The last one also pulses
+flush in the cycle of a trap report's handshake and at random times outside a
+trap, both of which the block must ignore.
+
+Boundary assertions
+~~~~~~~~~~~~~~~~~~~
+
+``tb_top`` asserts that no issue is accepted and no report or translation
+request is valid in reset or in the first cycle after its release, that
+``RREADY`` and ``BREADY`` are high once the block is out of reset, that a
+report stays stable until taken, that control outputs are never unknown out of
+reset, and that ``drain_ack_o`` is never high while an AXI transaction is
+outstanding.
+
+Test plan
+---------
+
+The block executes these classes today: ``vsetvl*``, forwarded CSRs, the
+integer ALU set (add, subtract, carry, logic, shifts, compares, min and max,
+merge and move, widening add and subtract with the ``.w`` forms, extension,
+narrowing shifts, ``vid``, mask logicals), FP add, subtract, min, max,
+compares, classify and sign injection with the widening forms, ``vfmerge``,
+``vfmv.v.f``, FMA with widening, unit-stride, whole-register and mask loads
+and stores, the scalar moves and ``vmv<nr>r.v``. The random streams draw only
+from these. Every other class is reported illegal by the block until its unit
+exists, so its tests are listed below as not yet runnable.
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Cover points
+     - Status
+   * - ``smoke``
+     - The real path end to end: ``vsetvli``, ``vle32``, ``vadd``, ``vse32``, ``vmv.x.s``
+     - unit-stride load and store, scalar result
+     - run
+   * - ``reset_first_cycle``
+     - An instruction presented during reset and in the first cycle after release is not accepted then, and runs afterwards
+     - issue valid in reset, issue in the first cycle after release
+     - run
+   * - ``reset_mid_traffic``
+     - Reset in the middle of random memory and ALU traffic, then a clean random stream presented from the first cycle after release
+     - reset with AXI and TLB requests outstanding, reset with reports pending
+     - run
+   * - ``csr_forward``
+     - Every forwarded CSR, all six CSR instruction forms, read-only CSRs, ``vstart`` before an instruction, the error CSRs
+     - write to a read-only CSR, ``vcsr`` field packing, ``fcsr`` and ``frm``
+     - run
+   * - ``vsetvl_forms``
+     - ``vsetvli``, ``vsetivli`` and ``vsetvl`` over every SEW and LMUL, AVL below, at and above VLMAX, the ``x0`` forms, reserved ``vtype`` values and ``vill``
+     - keep-``vl`` form, VLMAX form, ``vill`` then a vector instruction
+     - run
+   * - ``illegal_encodings``
+     - Reserved encodings, group alignment, widening and narrowing overlaps, masked writes over v0, SEW 8 FP, reserved rounding modes, ``vstart`` rules, ``vill``
+     - each legality rule of the classes executed
+     - run
+   * - ``scalar_moves``
+     - ``vmv.x.s``, ``vmv.s.x``, ``vfmv.f.s``, ``vfmv.s.f`` and ``vmv<nr>r.v`` at every SEW, at ``vl`` = 0 and with ``vstart`` past ``vl``, NaN-boxing of results and of improperly boxed scalars
+     - element 0 at ``vl`` = 0, whole-register move at ``vl`` = 0
+     - run
+   * - ``random_int``
+     - Random integer ALU streams with memory operations and configuration changes, with backpressure everywhere
+     - every integer operation and form, masked and unmasked, every SEW and LMUL
+     - run, two seeds
+   * - ``random_fp``
+     - Random FP add, compare, sign, classify, widening and FMA streams on pages rich in special values, with improperly boxed scalars and reserved rounding modes
+     - NaNs, infinities, subnormals at every width, all five rounding modes
+     - run, two seeds
+   * - ``random_mem``
+     - Random unit-stride, whole-register and mask accesses with random page faults, access faults, store-only faults, AXI errors and backpressure
+     - fault at any element, misaligned element, error beat, masked-off elements
+     - run, two seeds
+   * - ``random_mixed``
+     - Random streams of every executed class together with faults and errors
+     - chaining across streams, traps with younger instructions in flight
+     - run, two seeds
+   * - ``mem_traps``
+     - Page and access faults at chosen elements of loads, stores, whole-register and mask accesses, misaligned elements, faults under masked-off elements
+     - resume from ``vstart``, store fault with earlier elements stored
+     - run
+   * - ``axi_errors``
+     - SLVERR on a load and DECERR on a store, the error record, its overflow bit, ``err_irq_o`` and its clear
+     - error read beat, lost error write, second error sets overflow
+     - run
+   * - ``drain``
+     - Drain request during store traffic with slow write responses, ``store_count_o``
+     - acknowledge held off while busy, count above zero during stores
+     - run
+   * - ``widening_overlap``
+     - Widening destinations overlapping the highest-numbered source register (legal) and the lowest (illegal), integer and FP, at several LMUL
+     - requirements corner case
+     - run
+   * - ``fwmacc_subnormal``
+     - ``vfwmacc``, ``vfwnmsac`` and ``vfwmul`` with FP16 subnormal inputs into FP32 accumulators in all five rounding modes, with the flags read back
+     - requirements corner case
+     - run
+   * - ``vfredosum_nan``
+     - ``vfredosum`` with NaNs at random positions and ``vl`` not a multiple of four
+     - requirements corner case
+     - not yet runnable (reduction unit)
+   * - ``segment_resume``
+     - Resumed ``nf`` = 8 segment load after a fault in mid-segment
+     - requirements corner case
+     - not yet runnable (segment accesses)
+   * - ``vrgather_past_vlmax``
+     - ``vrgather`` with indices at and past VLMAX
+     - requirements corner case
+     - not yet runnable (permute unit)
+   * - ``fault_only_first``
+     - Fault-only-first loads trimming ``vl`` at any element
+     - ``vl`` trim, younger instructions see the new ``vl``
+     - not yet runnable (fault-only-first loads)
+   * - ``spike_replay``
+     - RV64GCV programs run on Spike, their vector stream replayed into the block
+     - whole programs
+     - see Spike comparison
+
+Design-review findings
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finding
+     - Test
+     - Status
+   * - DR-01
+     - ``dr01_reshuffle``: ``vmseq.vx v0`` at e8, then ``vsetivli`` e64 and ``vmv.x.s`` of v0, a masked ``vle32`` after a whole-register restore of v0, and layout changes between the integer and FMA streams on one register
+     - run. The indexed-load form is not yet runnable.
+   * - DR-02
+     - ``dr02_single_b``: single-register SGEMM with backpressure, the accumulators must see each iteration's B row
+     - run
+   * - DR-03
+     - ``dr03_word_progress``: ``vfmacc.vv`` at m8 then ``vfadd.vv`` at m4 reading the producer's upper half, and narrowing shifts of a wide producer
+     - run. The slide form is not yet runnable.
+   * - DR-04
+     - ``dr04_mask_accumulate``: ``vmflt.vf v0`` at e32 m8, then a masked add, mask logicals and ``vsm.v``
+     - run. The ``vcpop.m`` form is not yet runnable.
+   * - DR-05
+     - ``dr05_flag_order``: long FMA raising overflow, then ``csrwi fflags, 0`` and reads of ``fflags`` and ``fcsr``
+     - run. The ``vfdiv`` and ``vsadd`` forms are not yet runnable.
+   * - DR-06
+     - ``dr06_slow_translation``: LMUL=8 loads across pages with a 40-cycle TLB, so lane writes must start before the report
+     - run. The ``vluxei32`` form over 128 pages is not yet runnable.
+   * - DR-07
+     - ``dr07_flush``: flush pulsed in the trap report's own cycle and at random other times, forwarded CSR writes behind illegal instructions
+     - run
+   * - DR-08
+     - ``dr08_effective_length``: ``vl8re8.v`` at ``vl`` = 4 faulting at byte 300 and resumed, ``vmv2r.v``, ``vmv.x.s`` and ``vfmv.f.s`` at ``vl`` = 0
+     - run
+   * - DR-09
+     - ``perf_sgemm`` and ``perf_sgemm_wide``
+     - run, measured
+   * - DR-10
+     - ``perf_copy``
+     - run, measured
+   * - DR-11
+     - Strided and indexed store rate
+     - not yet runnable (strided and indexed accesses)
+   * - DR-12
+     - ``dr12_lmul8_banks``: back-to-back LMUL=8 ``vfmacc.vv`` on v0, v8, v16 and v24, FMA micro-ops per cycle
+     - run, measured without a target
+   * - DR-13
+     - ``dr13_unreported``: reports held back while the core model would issue 40, at most 32 may be accepted, then steady issue
+     - run
+
+Measurements
+------------
+
+The measurement tests set the AXI model to a fixed 30-cycle latency without
+backpressure, the TLB model to 2 cycles, and the core model to issue every
+cycle with up to 32 unreported instructions. They read only these top-level
+nets: ``u_vpu.fma_uop_valid``, ``u_vpu.fma_uop``, ``u_vpu.fpu_uop_valid``,
+``u_vpu.fpu_uop``, ``u_vpu.lane_report`` and the ports. Each prints a
+``PERF`` line with its figure, its target and ``met``, ``MISS`` or
+``reported``. A miss does not fail the test, and it is listed under Known
+issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stream
+     - Figure
+     - Target
+   * - ``perf_sgemm``
+     - e32, LMUL=1, 256 iterations of ``vle32`` into v8 and v9 alternately and eight ``vfmacc.vf``
+     - FMA busy: cycles with ``fma_uop_valid`` over the cycles from the first to the last FMA micro-op
+     - at least 90%
+   * - ``perf_sgemm_wide``
+     - e16, 256 iterations of ``vle16`` and eight ``vfwmacc.vf`` into FP32 accumulator pairs
+     - FMA busy, as above
+     - at least 85%
+   * - ``perf_sgemm_single``
+     - As ``perf_sgemm`` with the B row always in v8
+     - FMA busy, as above
+     - none
+   * - ``perf_chain``
+     - e32, LMUL=8 ``vfmul.vv`` then a dependent ``vfadd.vv``
+     - Cycles from the first FMA ``write_done`` in ``lane_report`` to the first ``fpu_uop_valid``
+     - at most 2
+   * - ``perf_copy``
+     - e32, LMUL=8, 64 pairs of ``vle32`` and ``vse32`` through v8
+     - Bytes written over 32 times the cycles from the first AR handshake to the last W handshake
+     - at least 80%
+
+Note that the lanes never refuse a micro-op, so a cycle with
+``fma_uop_valid`` is a cycle in which every lane's FMA accepts one. The
+chaining figure starts at the write report at the lane's output, which is the
+earliest sign of the bank write visible at the top level, so it can read up
+to one cycle lower than the latency from the bank write itself.
+
+Spike comparison
+----------------
+
+RV64GCV programs in ``dv/tests/cases/spike`` are built with
+``riscv64-unknown-elf-gcc`` (Debian package ``gcc-riscv64-unknown-elf``) and
+run on Spike with ``--log-commits``. Spike comes from the PyPI package
+``spike``, which carries the full simulator. It needs ``dtc`` from the Debian
+package ``device-tree-compiler``. The programs run bare-metal from
+``0x80000000`` and end through ``tohost``.
+
+``dv/tb/spike_replay.py`` builds a program, runs it and follows the scalar
+registers through the commit log. Every vector instruction, and every CSR
+instruction on a CSR the core forwards, is written to a replay file with the
+values of its ``rs1``, ``rs2`` and ``frs1`` registers at that point and the
+scalar register Spike wrote, if any. The file also holds the program's memory
+image and Spike's final vector registers. The test ``spike_NAME`` zeroes every
+register as Spike starts, preloads the image at the same virtual addresses,
+replays the stream through the core model and checks:
+
+* every report against the reference model, as in every other test;
+* every scalar result against the register Spike wrote;
+* every final vector register against Spike's.
+
+Two programs are in the list. ``saxpy.S`` is a strip-mined FP32 SAXPY followed
+by FP16 products accumulated into FP32 with the widening forms, a compare, a
+merge and the scalar moves. ``intmask.S`` covers byte and halfword integer
+work: compares into v0, masked adds, ``vid``, mask logicals, ``vsm.v`` and
+``vlm.v``, widening, narrowing and extension, whole-register moves and CSR
+reads.
+
+Note that Spike refuses vector arithmetic with a nonzero ``vstart``, which the
+specification allows, so the programs do not rely on it. Scalar stores that
+vector loads later read are not replayed, so the programs keep their vector
+input data in initialized sections.
+
+Results
+-------
+
+The last full run of ``make test-top`` on the current design gave the
+figures below. The test lines and the closing count are printed by every run,
+so check the log of your own run for the current state.
+
+.. list-table:: Measurements
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+     - Verdict
+   * - SGEMM ``vfmacc.vf`` FMA busy
+     - 86.7%
+     - at least 90%
+     - miss
+   * - SGEMM ``vfwmacc.vf`` FMA busy
+     - 90.3%
+     - at least 85%
+     - met
+   * - SGEMM single B register FMA busy
+     - 56.5%
+     - none
+     - reported
+   * - LMUL=8 ``vfmul.vv`` to ``vfadd.vv`` chaining
+     - 1 cycle
+     - at most 2 cycles
+     - met
+   * - LMUL=8 ``vle32`` and ``vse32`` copy
+     - 76.1% of 32 bytes per cycle
+     - at least 80%
+     - miss
+   * - LMUL=8 ``vfmacc.vv`` FMA micro-ops per cycle (DR-12)
+     - 52.9%
+     - none
+     - reported
+
+The directed tests of the real path, CSRs, ``vsetvl*``, scalar moves, traps
+with resume, AXI errors, drain, every runnable design-review test, the
+FP16-subnormal widening FMA, all measurement tests and both Spike programs
+pass. The failing tests are listed below.
+
+Known issues
+------------
+
+Each line of ``dv/tests/cases/known_failures.txt`` names a test that fails
+against the current design and why. ``make test-top`` prints these as known
+failures and does not fail on them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Issue
+     - Test
+   * - ``vwadd.wv v4, v4, v6`` at e32 m2, a legal overlap of vs1 with the top of the destination group, leaves v4 different from the model from element 1 on
+     - ``illegal_encodings``
+   * - ``vfwmacc.vv v14, v15, v16`` at e16 m1, a legal overlap of vs2 with the top of the destination group, leaves v15 different from the model
+     - ``widening_overlap``
+   * - ``vlm.v`` at ``vl`` = 16 sets mask bits 16 to 31 to ones in some runs. The interface document promises an undisturbed tail, and the specification allows either, so the design and its documents must be brought into line
+     - ``mem_traps``, ``random_mem``
+   * - Register data differs from the model in the random streams. The first divergence has not yet been isolated between the design and the model, because a checkpoint after every instruction takes too long on these streams (use ``+trace_every=N`` with a larger N)
+     - ``random_int``, ``random_fp``, ``random_mem``, ``random_mixed``, ``reset_mid_traffic``
+   * - SGEMM ``vfmacc.vf`` FMA busy is 86.7% against the 90% target
+     - ``perf_sgemm``
+   * - The LMUL=8 copy reaches 76.1% of 32 bytes per cycle against the 80% target
+     - ``perf_copy``
+   * - Reduction, permute, segment, strided, indexed and fault-only-first tests, and the corner cases that need them, are not yet runnable because the block reports those classes illegal
+     - see the test plan
+
+Finding the first difference
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Add ``+trace_every=N`` to a run to store every register after each N
+instructions of the test stream. When the test fails, it prints the first
+checkpoint at which the block and the model differ and the instruction just
+before it. Run it with N = 1 on directed tests. Random streams are long, so
+start there with a larger N and narrow down.

@@ -1,0 +1,4 @@
+TESTS += test-top
+.PHONY: test-top
+test-top:
+	@bash dv/tb/run_top.sh $(BUILD)/tb

@@ -1,0 +1,7 @@
++incdir+dv/tb
+dv/tb/tb.vlt
+dv/tb/spw_tb_pkg.sv
+dv/tb/spw_axi_mem_bfm.sv
+dv/tb/spw_tlb_bfm.sv
+dv/tb/spw_core_bfm.sv
+dv/tb/tb_top.sv
