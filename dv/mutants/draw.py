@@ -89,6 +89,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="sparwood")
+    parser.add_argument("--kinds", nargs="+", default=["control", "datapath"])
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -105,15 +106,17 @@ def main():
                         if tuple(row.split("\t")) not in taken]
 
     drawn = []
-    for kind, pool in pools.items():
+    per_kind = args.count // len(args.kinds)
+    for kind in args.kinds:
+        pool = pools[kind]
         shuffled = subprocess.run(
-            ["bash", "-c", f"shuf -n {args.count // 2} --random-source=<(yes {args.seed})"],
+            ["bash", "-c", f"shuf -n {per_kind} --random-source=<(yes {args.seed})"],
             input="\n".join(pool) + "\n", capture_output=True, text=True, check=True).stdout
         drawn += [line for line in shuffled.splitlines() if line]
-        print(f"draw: {len(pool)} {kind} candidate lines, drew {args.count // 2}")
+        print(f"draw: {len(pool)} {kind} candidate lines, drew {per_kind}")
 
     rows = existing[:]
-    next_id = len(existing) + 1
+    next_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
     for line in drawn:
         unit, name, number = line.split("\t")
         text = Path(name).read_text().splitlines()[int(number) - 1]
