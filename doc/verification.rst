@@ -69,8 +69,10 @@ scalar operands and compares the report.
      - With the oldest unreported instruction (in the core model)
    * - ``status``
      - Always
-   * - ``cause``, ``tval``, ``vstart``
+   * - ``cause``, ``tval``
      - On a trap report
+   * - ``vstart``
+     - Always, since it is zero in every report but a memory trap
    * - ``result_valid``, ``result``
      - Always, the result where it is valid
 
