@@ -1,0 +1,441 @@
+// Integer lane unit
+
+module spw_int_unit
+  import spw_pkg::*;
+  import spw_if_pkg::*;
+#(
+    parameter int unsigned LaneId = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic valid_i,
+    input int_op_e op_i,
+    input ew_e sew_i,
+    input logic wide_dst_i,
+    input logic wide_vs2_i,
+    input logic narrow_i,
+    input logic [1:0] ext_ratio_i,
+    input logic [2:0] src_part_i,
+    input eg_idx_t eg_i,
+    input logic masked_i,
+    input logic [7:0] v0_i,
+    input lane_word_t a_i,
+    input lane_word_t a_hi_i,
+    input lane_word_t b_i,
+
+    output logic valid_o,
+    output lane_word_t result_o,
+    output logic [7:0] mask_o,
+    output logic [7:0] sat_o
+);
+
+  localparam int unsigned Slots = 8;
+  localparam int unsigned Bytes = LANE_WORD_BYTES;
+  localparam int unsigned AmountW = 6;
+  localparam int unsigned AdderW = 9 * Bytes;
+  localparam int unsigned AdderLevels = $clog2(AdderW);
+  localparam logic [1:0] LaneBits = LaneId[1:0];
+
+  typedef logic [AmountW-1:0] amount_t;
+  typedef logic [Slots-1:0] slot_mask_t;
+
+  // Element widths are 8 << code
+  function automatic lane_word_t extend(input lane_word_t source, input ew_e source_ew,
+                                        input ew_e dest_ew, input logic is_signed);
+    lane_word_t result;
+    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
+      int unsigned element;
+      int unsigned offset;
+      logic [5:0] source_bit;
+      element = p >> (3 + dest_ew);
+      offset = p & ((8 << dest_ew) - 1);
+      source_bit = 6'((element << (3 + source_ew)) + offset);
+      if (offset < (8 << source_ew)) begin
+        result[p] = source[source_bit];
+      end else begin
+        result[p] = is_signed && source[6'((element<<(3+source_ew))+(8<<source_ew)-1)];
+      end
+    end
+    return result;
+  endfunction
+
+  // Slot k of each byte at a width code
+  function automatic logic [2:0] byte_slot(input int unsigned byte_index, input ew_e ew);
+    return 3'(byte_index >> ew);
+  endfunction
+
+  // Byte mask of the given slots
+  function automatic logic [Bytes-1:0] slot_bytes(input slot_mask_t slots, input ew_e ew);
+    logic [Bytes-1:0] result;
+    for (int unsigned j = 0; j < Bytes; j++) begin
+      result[j] = slots[byte_slot(j, ew)];
+    end
+    return result;
+  endfunction
+
+  // Bit mask of the given slots
+  function automatic lane_word_t slot_bits(input slot_mask_t slots, input ew_e ew);
+    lane_word_t result;
+    logic [Bytes-1:0] bytes;
+    bytes = slot_bytes(slots, ew);
+    for (int unsigned b = 0; b < LANE_WORD_W; b++) begin
+      result[b] = bytes[b>>3];
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 1, operand preparation
+  // ---------------------------------------------------------------------------
+
+  ew_e compute_ew;
+  logic widen_signed;
+  lane_word_t prep_a;
+  lane_word_t prep_b;
+  lane_word_t prep_pass;
+  slot_mask_t prep_carry;
+  logic prep_invert;
+  logic [AdderW-1:0] prep_split_a;
+  logic [AdderW-1:0] prep_split_b;
+  amount_t [Slots-1:0] scalar_amount;
+  amount_t [Slots-1:0] prep_amount_lo;
+  amount_t [Slots-1:0] prep_amount_hi;
+
+  logic s1_valid_q;
+  int_op_e s1_op_q;
+  ew_e s1_ew_q;
+  ew_e s1_sew_q;
+  logic s1_masked_q;
+  slot_mask_t s1_v0_q;
+  lane_word_t s1_a_q;
+  lane_word_t s1_a_hi_q;
+  lane_word_t s1_b_q;
+  lane_word_t s1_pass_q;
+  logic [AdderW-1:0] s1_split_a_q;
+  logic [AdderW-1:0] s1_split_b_q;
+  amount_t [Slots-1:0] s1_amount_lo_q;
+  amount_t [Slots-1:0] s1_amount_hi_q;
+
+  always_comb begin
+    compute_ew = (wide_dst_i || narrow_i) ? ew_e'(sew_i + 2'd1) : sew_i;
+    widen_signed = (op_i == INT_WADD) || (op_i == INT_WSUB);
+
+    // Widen or swap the adder operands
+    prep_a = a_i;
+    prep_b = b_i;
+    if (wide_dst_i) begin
+      prep_b = extend(b_i, sew_i, compute_ew, widen_signed);
+      if (!wide_vs2_i) begin
+        prep_a = extend(a_i, sew_i, compute_ew, widen_signed);
+      end
+    end
+    if (op_i == INT_RSUB) begin
+      prep_a = b_i;
+      prep_b = a_i;
+    end
+
+    // Carry in per slot, subtraction as a + ~b + 1
+    unique case (op_i)
+      INT_ADD, INT_WADDU, INT_WADD: begin
+        prep_invert = 1'b0;
+        prep_carry  = '0;
+      end
+      INT_ADC, INT_MADC: begin
+        prep_invert = 1'b0;
+        prep_carry  = masked_i ? v0_i : '0;
+      end
+      INT_SBC, INT_MSBC: begin
+        prep_invert = 1'b1;
+        prep_carry  = masked_i ? ~v0_i : '1;
+      end
+      default: begin
+        prep_invert = 1'b1;
+        prep_carry  = '1;
+      end
+    endcase
+
+    // Give each byte a spacer bit below it, which injects the slot carry at an element
+    // boundary and passes the byte carry on inside an element
+    for (int unsigned j = 0; j < Bytes; j++) begin
+      logic boundary;
+      logic spacer_a;
+      logic spacer_b;
+      boundary = (j & ((1 << compute_ew) - 1)) == 0;
+      spacer_a = boundary ? prep_carry[byte_slot(j, compute_ew)] : 1'b1;
+      spacer_b = boundary ? prep_carry[byte_slot(j, compute_ew)] : 1'b0;
+      prep_split_a[9*j+:9] = {prep_a[8*j+:8], spacer_a};
+      prep_split_b[9*j+:9] = {prep_b[8*j+:8] ^ {8{prep_invert}}, spacer_b};
+    end
+
+    // Shift amounts, narrowing takes slot k of the upper source word from slot k + 32/SEW
+    for (int unsigned k = 0; k < Slots; k++) begin
+      unique case (sew_i)
+        EW8: scalar_amount[k] = amount_t'(b_i[8*k+:3]);
+        EW16: scalar_amount[k] = amount_t'(b_i[16*(k%4)+:4]);
+        EW32: scalar_amount[k] = amount_t'(b_i[32*(k%2)+:5]);
+        default: scalar_amount[k] = amount_t'(b_i[5:0]);
+      endcase
+    end
+    if (narrow_i) begin
+      for (int unsigned k = 0; k < Slots; k++) begin
+        unique case (sew_i)
+          EW8: begin
+            prep_amount_lo[k] = amount_t'(b_i[8*(k%4)+:4]);
+            prep_amount_hi[k] = amount_t'(b_i[8*(k%4)+32+:4]);
+          end
+          EW16: begin
+            prep_amount_lo[k] = amount_t'(b_i[16*(k%2)+:5]);
+            prep_amount_hi[k] = amount_t'(b_i[16*(k%2)+32+:5]);
+          end
+          default: begin
+            prep_amount_lo[k] = amount_t'(b_i[5:0]);
+            prep_amount_hi[k] = amount_t'(b_i[37:32]);
+          end
+        endcase
+      end
+    end else begin
+      prep_amount_lo = scalar_amount;
+      prep_amount_hi = scalar_amount;
+    end
+
+    // Extension and element index go straight to the result
+    if (op_i == INT_VID) begin
+      for (int unsigned j = 0; j < Bytes; j++) begin
+        logic [ 2:0] slot;
+        logic [12:0] index;
+        slot = byte_slot(j, sew_i);
+        index = (13'(eg_i) << (3'd5 - 3'(sew_i))) + (13'(slot) << 2) + 13'(LaneBits);
+        prep_pass[8*j+:8] = 8'(index >> (8 * (j & ((1 << sew_i) - 1))));
+      end
+    end else begin
+      prep_pass = extend(
+        a_i >> (7'(src_part_i) << (3'd6 - 3'(ext_ratio_i))),
+        ew_e'(sew_i - ext_ratio_i),
+        sew_i,
+        op_i == INT_SEXT
+      );
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      s1_op_q <= op_i;
+      s1_ew_q <= compute_ew;
+      s1_sew_q <= sew_i;
+      s1_masked_q <= masked_i;
+      s1_v0_q <= v0_i;
+      s1_a_q <= prep_a;
+      s1_a_hi_q <= a_hi_i;
+      s1_b_q <= prep_b;
+      s1_pass_q <= prep_pass;
+      s1_split_a_q <= prep_split_a;
+      s1_split_b_q <= prep_split_b;
+      s1_amount_lo_q <= prep_amount_lo;
+      s1_amount_hi_q <= prep_amount_hi;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2, arithmetic
+  // ---------------------------------------------------------------------------
+
+  logic [AdderW-1:0] generate_tree[AdderLevels+1];
+  logic [AdderW-1:0] propagate_tree[AdderLevels+1];
+  logic [AdderW:0] split_sum;
+  lane_word_t sum;
+  slot_mask_t carry_out;
+  slot_mask_t equal;
+  slot_mask_t less_unsigned;
+  slot_mask_t less_signed;
+  slot_mask_t compare;
+  lane_word_t min_max;
+  lane_word_t merge;
+  lane_word_t [3:0] shift_left;
+  lane_word_t [3:0] shift_right_lo;
+  lane_word_t [3:0] shift_right_hi;
+  lane_word_t shifted;
+  lane_word_t narrowed;
+  lane_word_t result;
+  logic arithmetic_shift;
+
+  assign arithmetic_shift  = (s1_op_q == INT_SRA) || (s1_op_q == INT_NSRA);
+
+  // Kogge-Stone add of the spaced operands, so the carry chain is log2 deep
+  assign generate_tree[0]  = s1_split_a_q & s1_split_b_q;
+  assign propagate_tree[0] = s1_split_a_q ^ s1_split_b_q;
+
+  for (genvar level = 0; level < AdderLevels; level++) begin : g_prefix
+    localparam int unsigned Span = 1 << level;
+    assign generate_tree[level+1] = generate_tree[level]
+        | (propagate_tree[level] & (generate_tree[level] << Span));
+    assign propagate_tree[level+1] = propagate_tree[level]
+        & ((propagate_tree[level] << Span) | AdderW'((1 << Span) - 1));
+  end
+
+  always_comb begin
+    split_sum = {
+      generate_tree[AdderLevels][AdderW-1],
+      propagate_tree[0] ^ {generate_tree[AdderLevels][AdderW-2:0], 1'b0}
+    };
+    for (int unsigned j = 0; j < Bytes; j++) begin
+      sum[8*j+:8] = split_sum[9*j+1+:8];
+    end
+  end
+
+  // Per-slot carry out, equality and order
+  always_comb begin
+    carry_out = '0;
+    equal = '0;
+    less_unsigned = '0;
+    less_signed = '0;
+    for (int unsigned k = 0; k < Slots; k++) begin
+      int unsigned last_byte;
+      logic sign_a;
+      logic sign_b;
+      last_byte = ((k + 1) << s1_ew_q) - 1;
+      sign_a = 1'b0;
+      sign_b = 1'b0;
+      if (last_byte < Bytes) begin
+        carry_out[k] = (last_byte == Bytes - 1) ? split_sum[9*Bytes] : split_sum[9*(last_byte+1)];
+        sign_a = s1_a_q[8*last_byte+7];
+        sign_b = s1_b_q[8*last_byte+7];
+        equal[k] = 1'b1;
+        for (int unsigned j = 0; j < Bytes; j++) begin
+          if (byte_slot(j, s1_ew_q) == 3'(k) && (s1_a_q[8*j+:8] != s1_b_q[8*j+:8])) begin
+            equal[k] = 1'b0;
+          end
+        end
+        less_unsigned[k] = !carry_out[k];
+        less_signed[k]   = (sign_a != sign_b) ? sign_a : less_unsigned[k];
+      end
+    end
+  end
+
+  // Compare to mask
+  always_comb begin
+    unique case (s1_op_q)
+      INT_MSEQ:  compare = equal;
+      INT_MSNE:  compare = ~equal;
+      INT_MSLTU: compare = less_unsigned;
+      INT_MSLT:  compare = less_signed;
+      INT_MSLEU: compare = less_unsigned | equal;
+      INT_MSLE:  compare = less_signed | equal;
+      INT_MSGTU: compare = ~(less_unsigned | equal);
+      INT_MSGT:  compare = ~(less_signed | equal);
+      INT_MADC:  compare = carry_out;
+      INT_MSBC:  compare = ~carry_out;
+      default:   compare = '0;
+    endcase
+  end
+
+  // Minimum, maximum and merge
+  always_comb begin
+    slot_mask_t take_b;
+    unique case (s1_op_q)
+      INT_MINU: take_b = ~less_unsigned;
+      INT_MIN:  take_b = ~less_signed;
+      INT_MAXU: take_b = less_unsigned;
+      default:  take_b = less_signed;
+    endcase
+    min_max = (s1_b_q & slot_bits(take_b, s1_ew_q)) | (s1_a_q & ~slot_bits(take_b, s1_ew_q));
+    merge = s1_masked_q ?
+        ((s1_b_q & slot_bits(s1_v0_q, s1_ew_q)) | (s1_a_q & ~slot_bits(s1_v0_q, s1_ew_q))) : s1_b_q;
+  end
+
+  // Shifters at each element width
+  for (genvar w = 0; w < 4; w++) begin : g_shift
+    localparam int unsigned Width = 8 << w;
+    localparam int unsigned Count = LANE_WORD_W / Width;
+    always_comb begin
+      for (int unsigned k = 0; k < Count; k++) begin
+        logic [Width-1:0] element_lo;
+        logic [Width-1:0] element_hi;
+        element_lo = s1_a_q[k*Width+:Width];
+        element_hi = s1_a_hi_q[k*Width+:Width];
+        shift_left[w][k*Width+:Width] = element_lo << s1_amount_lo_q[k];
+        shift_right_lo[w][k*Width+:Width] = Width
+            '($signed({arithmetic_shift && element_lo[Width-1], element_lo}) >>> s1_amount_lo_q[k]);
+        shift_right_hi[w][k*Width+:Width] = Width
+            '($signed({arithmetic_shift && element_hi[Width-1], element_hi}) >>> s1_amount_hi_q[k]);
+      end
+    end
+  end
+
+  // Pick the shift width and pack narrowing results
+  always_comb begin
+    shifted = (s1_op_q == INT_SLL) ? shift_left[s1_ew_q] : shift_right_lo[s1_ew_q];
+    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
+      int unsigned slot;
+      int unsigned offset;
+      int unsigned half_slots;
+      logic [5:0] source_bit;
+      slot = p >> (3 + s1_sew_q);
+      offset = p & ((8 << s1_sew_q) - 1);
+      half_slots = 4 >> s1_sew_q;
+      if (slot < half_slots) begin
+        source_bit  = 6'((slot << (4 + s1_sew_q)) + offset);
+        narrowed[p] = shift_right_lo[s1_ew_q][source_bit];
+      end else begin
+        source_bit  = 6'(((slot - half_slots) << (4 + s1_sew_q)) + offset);
+        narrowed[p] = shift_right_hi[s1_ew_q][source_bit];
+      end
+    end
+  end
+
+  // Result select
+  always_comb begin
+    unique case (s1_op_q)
+      INT_ADD, INT_SUB, INT_RSUB, INT_ADC, INT_SBC, INT_WADDU, INT_WADD, INT_WSUBU, INT_WSUB:
+      result = sum;
+      INT_AND, INT_MAND: result = s1_a_q & s1_b_q;
+      INT_OR, INT_MOR: result = s1_a_q | s1_b_q;
+      INT_XOR, INT_MXOR: result = s1_a_q ^ s1_b_q;
+      INT_MNAND: result = ~(s1_a_q & s1_b_q);
+      INT_MANDN: result = s1_a_q & ~s1_b_q;
+      INT_MNOR: result = ~(s1_a_q | s1_b_q);
+      INT_MORN: result = s1_a_q | ~s1_b_q;
+      INT_MXNOR: result = ~(s1_a_q ^ s1_b_q);
+      INT_SLL, INT_SRL, INT_SRA: result = shifted;
+      INT_NSRL, INT_NSRA: result = narrowed;
+      INT_MINU, INT_MIN, INT_MAXU, INT_MAX: result = min_max;
+      INT_MERGE: result = merge;
+      INT_MV: result = s1_b_q;
+      INT_ZEXT, INT_SEXT, INT_VID: result = s1_pass_q;
+      default: result = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_o <= 1'b0;
+    end else begin
+      valid_o <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      result_o <= result;
+      mask_o   <= compare;
+    end
+  end
+
+  // Saturation comes with the fixed-point datapath
+  assign sat_o = '0;
+
+`ifndef SYNTHESIS
+  // Multiply, divide and fixed point are not built yet
+  alu_ops_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> op_i <= INT_MXNOR);
+`endif
+
+endmodule
