@@ -338,13 +338,20 @@ micro-op of a mask word, which reads the old word through ``rd_vd``, and
 ``mask_last`` the one after which the merged word is written. Only one
 mask-destination instruction is in the lanes at a time.
 
+Mask logicals arrive with ``mask_dst``, ``mask_first``, ``mask_last`` and
+``rd_vd`` all set, and ``eg`` holding the mask word index. For ``INT_ADC``,
+``INT_SBC`` and the carry forms of ``INT_MADC`` and ``INT_MSBC``, ``masked``
+is set and selects v0 as the carry or borrow. The lanes ignore ``iid``.
+
 Raw ports
 ~~~~~~~~~
 
 The LSU and the permute unit read and write whole lane words through raw
 ports (``raw_rd_t``, ``raw_wr_t``). Reads return one word per lane, in request
 order, on the ``*_rd_data`` outputs. Writes carry their own byte enables,
-computed by the LSU or permute unit, including the v0 mask and the body.
+computed by the LSU or permute unit, including the v0 mask and the body. Every raw
+request pulses both ``read_done`` and ``write_done`` of its port in the same
+cycle, and issuers count only the one that matches the port's direction.
 
 Lane reports and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~
