@@ -20,52 +20,52 @@ the reviews was simulated, so the last column is the only evidence.
      - A reshuffle inserted for ``vmv.x.s`` after ``vmseq.vx v0`` at e8 could write only after the ``vmv.x.s`` report, which waited for the reshuffle, so the core hung. A reshuffle in the permute stream was also unordered against a younger reader in the FMA stream.
      - critical
      - A reshuffle is a window entry of its own, placed before the instruction that needs it, with full hazards. Write permission does not wait for an entry's own report. Stripe-network consumers convert on the fly.
-     - ``test-sequencer`` (reshuffle ordering case)
+     - ``test-sequencer`` (``dr01_reshuffle``), ``test-top`` (``dr01_reshuffle``)
    * - DR-02
      - Single-register SGEMM. Read progress counted at issue, so a load overwrote v8 before the last ``vfmacc`` collector had read it.
      - critical
      - Lanes report completed operand reads, and read progress counts those.
-     - ``test-sequencer`` (delayed read reports)
+     - ``test-sequencer`` (``dr02_read_progress``), ``test-top`` (``dr02_single_b``)
    * - DR-03
      - ``vfmacc.vv v8`` at m8 then ``vfadd.vv v8,v8,v12`` at m4. Progress compared by EG index let the consumer read v12 before the producer wrote it.
      - critical
      - Progress is kept in absolute register words, and each micro-op maps to the exact words it touches.
-     - ``test-sequencer`` (mixed-LMUL overlap case)
+     - ``test-sequencer`` (``dr03_word_offset``, ``mixed_lmul``), ``test-top`` (``dr03_word_progress``), ``formal`` (scoreboard)
    * - DR-04
      - ``vmflt.vf v0`` at e32, m8, then ``vcpop.m``. Sixteen micro-ops each produce two bits of one mask word, and the first partial write let the consumer chain on 8 of 128 bits.
      - critical
      - A per-lane mask accumulator writes each mask word once, and mask write progress completes only with the whole mask.
-     - ``test-sequencer`` (mask destination case), ``test-lane`` (mask accumulator)
+     - ``test-sequencer`` (``dr04_mask_once``, ``mask_order``), ``test-top`` (``dr04_mask_accumulate``)
    * - DR-05
      - ``vfdiv`` by zero, ``csrwi fflags,0``, ``csrr fflags``. The divide's flag landed after the clear.
      - major
      - Accesses to ``fflags``, ``fcsr``, ``vxsat`` and ``vcsr`` wait until every older instruction has completed.
-     - ``test-dispatch`` (late flags before a clear)
+     - ``test-dispatch`` (directed), ``test-top`` (``dr05_flag_order``)
    * - DR-06
      - ``vluxei32.v`` at m8 over 128 pages. Writes held until the load's own report filled the read slots, and the report needed all translations, so the load hung.
      - critical
      - Write permission needs every older instruction reported without a trap, not the entry's own report.
-     - Not yet run, because indexed loads are not built
+     - ``test-top`` (``dr06_slow_translation``) runs the same rule with a unit-stride load behind slow translation. The indexed case is not yet run, because indexed loads are not built
    * - DR-07
      - A trap report and a flush in the same cycle discarded the new stream, and a forwarded CSR write that had taken effect ran twice.
      - critical
      - The report handshake is the commit point. Flush only acknowledges a trap report in a later cycle. CSR writes take effect once every older instruction is reported without a trap.
-     - ``test-dispatch`` (flush beside a report, CSR write after an older trap)
+     - ``test-dispatch`` (directed), ``test-top`` (``dr07_flush``)
    * - DR-08
      - ``vl8re8.v`` resumed at vstart 300 with vl 4 skipped the remaining bytes. ``vmv<nr>r.v`` and ``vmv.x.s`` did nothing at vl 0.
      - major
      - vstart is compared with each class's effective length. ``vmv.x.s`` and ``vfmv.f.s`` always return element 0.
-     - ``test-dispatch``, ``test-sequencer`` (effective length cases)
+     - ``test-dispatch`` (directed), ``test-sequencer`` (``dr08_vstart_evl``), ``test-top`` (``dr08_effective_length``)
    * - DR-09
      - SGEMM with two B registers. A load waited for the last reader of its destination before sending its read, which gave about 60% FMA busy.
      - critical
      - Loads are decoupled. Reads go out once translated, and only the lane write is hazard-checked.
-     - ``test-top`` (SGEMM measurement)
+     - ``test-top`` (``perf_sgemm``). The target is not yet met, see the known issues
    * - DR-10
      - LMUL=8 ``vle32``/``vse32`` copy at about 41% of 32 bytes per cycle under the same coupling.
      - major
      - The same decoupling.
-     - ``test-lsu`` and ``test-top`` (copy measurement)
+     - ``test-lsu`` (copy rate), ``test-top`` (``perf_copy``). The top-level target is not yet met, see the known issues
    * - DR-11
      - Indexed and strided stores through 16 write slots reach about 0.5 elements per cycle, not the one per cycle stated.
      - major
@@ -75,22 +75,22 @@ the reviews was simulated, so the last column is the only evidence.
      - Bank ``(r + w) mod 4`` put v0, v8, v16 and v24 in one bank, so LMUL=8 ``vfmacc.vv`` ran at 0.58 to 0.84 micro-ops per cycle.
      - minor
      - Word ``n`` goes to bank ``(n + n div 4 + n div 16) mod 4``.
-     - ``test-lane`` (bank mapping and conflicts)
+     - ``test-top`` (``dr12_lmul8_banks``) measures the LMUL=8 ``vfmacc.vv`` rate, which is still below the review's estimate, see the known issues
    * - DR-13
      - A core that waits for each report before the next issue caps the SGEMM loop far below its target.
      - minor
      - The core keeps up to 32 instructions unreported, and the core BFM does so in every performance test.
-     - ``test-top`` (performance tests)
+     - ``test-top`` (``dr13_unreported`` and the ``perf_*`` tests)
    * - R2-1
      - ``vwadd.vv v8,v9,v10`` at e16, vl 24, with v9 tagged 16. The source must be read in the 16-bit layout while the partly written destination needs the 32-bit layout, so one tag cannot serve both.
      - major
      - Open. Dispatch keeps the source layout, so the tail bytes of v9 can be left in the old arrangement. Copying the source to hidden scratch words first is the planned fix.
-     - Listed in the known issues
+     - ``test-top`` (``widening_overlap``, ``illegal_encodings``), listed in the known failures
    * - R2-2
      - ``vluxei32.v v8,(a0),v8`` at e8 faulting at element 5. The load committed tag 8 for v8 while its remaining indices were still in the 32-bit layout, so the resumed load read wrong indices.
      - major
      - Every load reshuffles its destination first whenever the tag differs, whatever vl and the mask.
-     - Not yet run, because indexed loads are not built
+     - ``test-top`` (``dr06_slow_translation``) runs the same rule with a unit-stride load behind slow translation. The indexed case is not yet run, because indexed loads are not built
    * - R2-3
      - ``vsoxei32.v`` writing data then a flag. Single-beat stores with different IDs may complete out of element order.
      - major
@@ -100,14 +100,14 @@ the reviews was simulated, so the last column is the only evidence.
      - Two loads of one address with different IDs, served in reverse order around another core's write.
      - major
      - A read whose block matches an older load's unsent or outstanding read waits until that data has returned.
-     - ``test-lsu`` (same-block loads)
+     - ``make model`` (same-block read order), ``test-lsu`` (``model_same_block_loads``)
    * - R2-5
      - A collector that reads a later micro-op's operand first lets the sequencer count the earlier word as read, and a younger load overwrites it.
      - major
-     - Collectors finish reads in micro-op order, and each port writes in micro-op order.
-     - ``test-lane`` (read report order)
+     - Collectors report reads in micro-op order, and the scoreboard clears exactly the words each report names, so an early read of a later word never stands for an earlier one.
+     - ``test-sequencer`` (random streams with lane skew), ``formal`` (scoreboard)
    * - R2-6
      - One cross-lane port carries both load writes and store reads, so the LMUL=8 copy reaches only 50% of 32 bytes per cycle.
      - major
      - Each lane has separate LSU read and LSU write ports beside the cross-lane read and write ports.
-     - ``test-top`` (copy measurement)
+     - ``test-top`` (``perf_copy``)
