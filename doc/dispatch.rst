@@ -143,7 +143,7 @@ entry has been reported without a trap until it is freed.
        ``scalar_i.value``
    * - Illegal
      - ``RPT_ILLEGAL``
-     - 2, instruction word, unchanged ``vstart``
+     - 2, instruction word, 0
      - none
    * - Memory, clean
      - ``RPT_DONE``
@@ -153,6 +153,9 @@ entry has been reported without a trap until it is freed.
      - ``RPT_MEM_TRAP``
      - from ``mem_report_i``
      - none
+
+The ``vstart`` field is zero in every report except a memory trap, also for
+an illegal instruction, whose ``vstart`` CSR keeps its value.
 
 The report handshake is the commit point. After the handshake of a trap
 report, ``discard_o`` pulses in the next cycle for every entry younger than
@@ -403,19 +406,48 @@ lowest number first, that needs one.
 After the send, the destination registers take the instruction's layout.
 ``vmv<nr>r.v`` copies the source tag, except that a move resumed with a
 nonzero ``vstart`` first brings both groups to SEW. Whole-register loads use
-their encoded EEW, and ``vlm.v`` the mask layout.
+their encoded EEW.
+
+``vlm.v`` loads in the mask layout when ``vstart`` and ``evl`` are both
+multiples of 4 bytes, and in the e8 layout otherwise. A lane byte of the mask
+layout holds four register bytes, and the LSU fills the disabled bits of a
+written lane byte with ones, so only the e8 layout keeps the prestart and tail
+bytes that share a lane byte with the body.
 
 Known weaknesses
 ----------------
 
 * A register needed in two layouts by one instruction gets one reshuffle, to
   the layout of the first source in the order ``vs2``, ``vs1``, accumulator,
-  ``v0`` as a mask, destination. A partly written destination that overlaps
-  a source of another EEW (``vwadd.vv v8, v9, v10`` at ``vl`` below VLMAX
-  with ``v9`` tagged 16, for example) is therefore reshuffled for the source,
-  and the tail bytes of the destination can be left in the old arrangement.
-  The same holds for a ``.wv`` instruction whose two sources overlap, and for
-  a masked instruction that also reads ``v0`` as data. No case hangs.
+  ``v0`` as a mask, destination. The other use then reads or writes it in the
+  wrong arrangement. Every case is legal under section 5.2 of the
+  specification, and none hangs.
+
+  * A partly written destination that overlaps a source of another EEW
+    (``vwadd.vv v8, v9, v10`` at ``vl`` below VLMAX with ``v9`` tagged 16,
+    or ``vmadc.vv v24, v23, v24``). The tail bytes of the destination can be
+    left in the old arrangement. The top-level test ``random_mem`` (seed 32)
+    fails on it.
+  * A ``.wv`` instruction, widening or narrowing, whose narrow source lies
+    inside its wide source (``vwadd.wv v4, v4, v6`` at e32, m2, or
+    ``vnsra.wv v8, v18, v19``). The overlapped elements of ``vs1`` are read
+    in the wide arrangement, and the result is wrong. The top-level tests
+    ``illegal_encodings`` (seed 7), ``random_int`` (seed 12) and
+    ``random_mixed`` (seed 42) fail on it.
+  * A widening multiply-add whose narrow source lies in the highest register
+    of its accumulator (``vfwmacc.vv v14, v15, v16`` at e16). The accumulator
+    elements in ``v15`` are read in the e16 arrangement, and the result is
+    wrong. The top-level test ``widening_overlap`` fails on it.
+  * A masked instruction that also reads ``v0`` as data
+    (``vmerge.vvm v16, v20, v0, v0`` or ``vminu.vx v26, v0, a0, v0.t``).
+    ``v0`` takes the data layout, so the mask bits are taken from the wrong
+    positions. The top-level tests ``random_int`` (seed 11), ``random_fp``
+    (seeds 21 and 22), ``random_mem`` (seed 31) and ``random_mixed`` (seed
+    41) fail on it.
+
+  Tags alone cannot give one register two arrangements at once. A fix needs
+  a scratch register that a reshuffle can copy into, or a conversion in the
+  operand path of the lanes.
 * Loads reshuffle a differently tagged destination even when they overwrite
   it completely, which costs one reshuffle per register.
 * Timing at 400 MHz is estimated only. Yosys and ABC mapped the unit alone
@@ -435,16 +467,18 @@ completions out of order. Expected values come from the testbench's own
 tables and from the reference model, never from the design.
 
 The directed part covers reset with an instruction waiting, the first cycle
-after reset, a reset in mid-traffic, the
-``vsetvl*`` forms and unsupported ``vtype`` values, the three-cycle report,
-operand and scalar fields, each decode item of the robustness list
-(reserved encodings, illegal EEW and EMUL, illegal overlaps, ``vill``,
-``vl`` = 0, ``vstart`` at or past ``vl``, improperly NaN-boxed scalars, reserved
-rounding modes), the legal widening overlap in the highest register,
-design-review cases DR-05, DR-07 and DR-08, memory traps with discard and
-the ``vstart`` record, the trim hook, 32 iids in flight, every CSR, layout
-tags and reshuffles including the restore after a discard, and pipelined
-traffic with backpressure everywhere.
+after reset, a reset in mid-traffic, the ``vsetvl*`` forms and unsupported
+``vtype`` values, the three-cycle report, operand and scalar fields, each
+decode item of the robustness list (reserved encodings, illegal EEW and EMUL,
+illegal overlaps, ``vill``, ``vl`` = 0, ``vstart`` at or past ``vl``,
+improperly NaN-boxed scalars, reserved rounding modes), the legal widening
+overlap in the highest register, design-review cases DR-05, DR-07 and DR-08,
+memory traps with discard and the ``vstart`` record, the ``vstart`` field of
+illegal and resumed reports, the trim hook, 32 iids in flight, every CSR,
+layout tags and reshuffles including the restore after a discard, ``vmv.s.x``
+and ``vmv.x.s`` at e64 on a group copied by ``vmv4r.v`` with an e16 tag, the
+layout of ``vlm.v``, and pipelined traffic with backpressure everywhere. A
+monitor checks the ``vstart`` field of every report in every part.
 
 The sweep runs 100,000 random encodings of the OP-V, LOAD-FP and STORE-FP
 opcodes (random ``funct6``, ``vm``, width, ``mew``, ``nf`` and registers)

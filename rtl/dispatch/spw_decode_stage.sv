@@ -48,6 +48,8 @@ module spw_decode_stage
   logic [1:0] sew;
   logic lanes;
   logic elem0_move;
+  logic mask_load_bytes;
+  layout_e vd_layout;
   layout_req_t layout;
   xlen_t scalar;
   fp_fmt_e scalar_fmt;
@@ -152,6 +154,12 @@ module spw_decode_stage
   assign elem0_move = (shape.unit == UNIT_XLANE)
                       && (shape.op == XLN_MV_S_X || shape.op == XLN_FMV_S_F);
 
+  // A lane byte of the mask layout holds four register bytes, so the LSU cannot keep a prestart
+  // or tail byte that shares one with the body. Load such a vlm.v in the e8 layout instead.
+  assign mask_load_bytes = shape.is_mem && !shape.is_store && (shape.mem_mode == MEM_MASK)
+                           && (evl[1:0] != '0 || vstart_i[1:0] != '0);
+  assign vd_layout = mask_load_bytes ? LAYOUT_E8 : opnd_layout(vd.mask, vd.eew);
+
   // Collect the layout needs of the instruction
   always_comb begin
     logic masked_write;
@@ -181,7 +189,7 @@ module spw_decode_stage
 
     // Loads always write their destination in its own layout
     if (shape.is_mem && !shape.is_store) begin
-      layout = want_group(layout, vd.valid, vd.base, vd.regs, opnd_layout(vd.mask, vd.eew));
+      layout = want_group(layout, vd.valid, vd.base, vd.regs, vd_layout);
     end
 
     // Lane sources, with v0 as a mask below the data operands
@@ -215,7 +223,7 @@ module spw_decode_stage
       layout.dst = group_mask(vd.base, vd.regs);
       layout.dst_base = vd.base;
       layout.dst_regs = vd.regs;
-      layout.dst_layout = shape.whole_move ? ew_layout(ew_e'(sew)) : opnd_layout(vd.mask, vd.eew);
+      layout.dst_layout = shape.whole_move ? ew_layout(ew_e'(sew)) : vd_layout;
       layout.dst_copy = shape.whole_move && (vstart_i == '0);
     end
   end

@@ -292,10 +292,7 @@ module spw_dispatch
       alloc_entry.dst_regs = exe_q.layout.dst_regs;
       alloc_entry.dst_layout = dst_layout;
       unique case (exe_q.kind)
-        KIND_ILLEGAL: begin
-          alloc_entry.value  = xlen_t'(exe_q.insn);
-          alloc_entry.vstart = exe_q.vinsn.vstart;
-        end
+        KIND_ILLEGAL: alloc_entry.value = xlen_t'(exe_q.insn);
         KIND_VSET, KIND_CSR: begin
           alloc_entry.value = exe_q.result;
           alloc_entry.result_valid = exe_q.result_valid;

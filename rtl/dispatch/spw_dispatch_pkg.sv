@@ -132,7 +132,6 @@ package spw_dispatch_pkg;
     report_status_e status;
     xlen_t value;
     logic result_valid;
-    vl_t vstart;
     logic wait_mem;
     logic wait_scalar;
     logic complete;

@@ -129,7 +129,9 @@ module spw_report_queue
     report_o.tag = entry_q[report_idx].tag;
     report_o.status = status_q[report_idx];
     report_o.cause = cause_q[report_idx];
-    report_o.vstart = vstart_q[report_idx];
+    if (status_q[report_idx] == RPT_MEM_TRAP) begin
+      report_o.vstart = vstart_q[report_idx];
+    end
     if (status_q[report_idx] != RPT_DONE) begin
       report_o.tval = value_q[report_idx];
     end else if (result_valid_q[report_idx]) begin
@@ -256,7 +258,6 @@ module spw_report_queue
       cause_q[alloc_iid_o] <= (alloc_i.status == RPT_ILLEGAL) ? CAUSE_ILLEGAL_INSN : '0;
       value_q[alloc_iid_o] <= alloc_i.value;
       result_valid_q[alloc_iid_o] <= alloc_i.result_valid;
-      vstart_q[alloc_iid_o] <= alloc_i.vstart;
       trim_q[alloc_iid_o] <= 1'b0;
     end
     if (mem_accept) begin
@@ -284,6 +285,9 @@ module spw_report_queue
     report_valid_o && !report_ready_i |=> report_valid_o && $stable(
       report_o
   ));
+  vstart_only_on_trap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    report_valid_o && report_o.status != RPT_MEM_TRAP |-> report_o.vstart == '0);
   no_alloc_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_fire |-> !full_o);
   discard_without_permit :

@@ -356,6 +356,18 @@ module tb_spw_dispatch;
     end
   end
 
+  // Count reports that carry a vstart without a memory trap
+  int stray_vstart_count;
+
+  always @(posedge clk) begin
+    if (rst_n && report_valid && report_ready && report.status != RPT_MEM_TRAP
+        && report.vstart != '0) begin
+      stray_vstart_count <= stray_vstart_count + 1;
+      $display("FAIL at cycle %0d: report tag %0d status %0d carries vstart %0d", cycle,
+               report.tag, report.status, report.vstart);
+    end
+  end
+
   // Error clear pulses
   int err_clear_count;
 
@@ -519,6 +531,7 @@ module tb_spw_dispatch;
     next_fflags = '0;
     next_mem_fault = 1'b0;
     err_clear_count = 0;
+    stray_vstart_count = 0;
     err_record = '0;
     rst_n = 1'b0;
     issue_valid = 1'b0;
@@ -529,6 +542,8 @@ module tb_spw_dispatch;
     run_directed();
     $display("dispatch: encoding sweep");
     run_sweep();
+    check(stray_vstart_count == 0, $sformatf(
+          "%0d reports without a memory trap carried a nonzero vstart", stray_vstart_count));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "dispatch: failures");

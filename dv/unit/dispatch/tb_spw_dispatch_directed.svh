@@ -166,6 +166,7 @@
   // Decode items of the robustness list
   task automatic test_robustness();
     report_t result;
+    xlen_t value;
     int vl;
     int index;
     $display("dispatch: reserved encodings, EEW and EMUL, overlaps, vl and vstart");
@@ -242,6 +243,7 @@
     index = find_sent(UNIT_INT, INT_ADD);
     check(result.status == RPT_DONE && index >= 0 && sent_log[index].insn.vstart == 20,
           "vadd with vstart 20 past vl 8 is sent with its vstart");
+    check(result.vstart == 0, "vadd with vstart 20 reports vstart 0");
     run1(vadd_vv(4, 5, 6), result);
     index = find_sent(UNIT_INT, INT_ADD);
     check(index >= 0 && sent_log[index].insn.vstart == 0, "vstart is 0 after an instruction");
@@ -250,6 +252,10 @@
     csr_write(CSR_VSTART, 3);
     run1(opv(6'b000000, 1'b1, 5'd8, 5'd4, MVV, 5'd2), result);
     check(result.status == RPT_ILLEGAL && !probe_legal, "vredsum with vstart 3 is illegal");
+    check(result.vstart == 0, $sformatf(
+          "illegal vredsum reports vstart 0, got %0d", result.vstart));
+    csr_read(CSR_VSTART, value);
+    check(value == 3, $sformatf("vstart keeps 3 after an illegal instruction, got %0d", value));
     csr_write(CSR_VSTART, 0);
     run1(opv(6'b000000, 1'b1, 5'd8, 5'd4, MVV, 5'd2), result);
     check(result.status == RPT_ILLEGAL && probe_legal && !probe_supported,
@@ -404,6 +410,24 @@
     index = sent_log.size() - 1;
     check(sent_log[index].has_mem && sent_log[index].mem.mode == MEM_MASK
           && sent_log[index].mem.evl == 3, "vlm.v at vl 17 has evl 3");
+    check(sent_log[index].mem.data_layout == LAYOUT_E8,
+          "vlm.v with a 3-byte body loads in the e8 layout to keep its tail");
+
+    // Whole lane bytes of body keep the mask layout
+    setvl(32, 16, 0, vl);
+    run1(vmem(1'b0, 3'd0, 1'b0, 2'b00, 1'b1, 5'b01011, 5'd10, 3'b000, 5'd8), result);
+    index = sent_log.size() - 1;
+    check(sent_log[index].has_mem && sent_log[index].mem.evl == 4
+          && sent_log[index].mem.data_layout == LAYOUT_MASK, "vlm.v at vl 32 loads a mask");
+    csr_write(CSR_VSTART, 1);
+    run1(vmem(1'b0, 3'd0, 1'b0, 2'b00, 1'b1, 5'b01011, 5'd10, 3'b000, 5'd8), result);
+    index = sent_log.size() - 1;
+    check(sent_log[index].has_mem && sent_log[index].mem.vstart == 1
+          && sent_log[index].mem.data_layout == LAYOUT_E8
+          && sent_log[index - 1].insn.op == XLN_RESHUFFLE
+          && sent_log[index - 1].insn.src_layout == LAYOUT_MASK
+          && sent_log[index - 1].insn.dst_layout == LAYOUT_E8,
+          "vlm.v resumed at byte 1 reshuffles v8 and loads in the e8 layout");
   endtask
 
   // Memory trap, discard of younger instructions and the vstart record
@@ -562,6 +586,34 @@
     run1(opv(6'b100111, 1'b1, 5'd0, 5'd0, IVI, 5'd9), result);
     check(sent_log.size() == first + 1 && sent_log[first].insn.dst_layout == LAYOUT_MASK,
           "vmv1r copies the mask tag of v0");
+
+    // Scalar move into a copied e16 group, then read back at e64
+    setvl(32, 16, 1, vl);
+    run1(vadd_vv(28, 2, 4), result);
+    run1(vadd_vv(30, 2, 4), result);
+    first = sent_log.size();
+    run1(opv(6'b100111, 1'b1, 5'd28, 5'd3, IVI, 5'd8), result);
+    check(sent_log.size() == first + 1 && sent_log[first].insn.op == XLN_MV_NR
+          && sent_log[first].insn.dst_layout == LAYOUT_E16, "vmv4r.v v8, v28 copies the e16 tag");
+    setvl(100, 64, 0, vl);
+    first = sent_log.size();
+    run1(opv(6'b010000, 1'b1, 5'd0, 5'd11, MVX, 5'd9), result, 64'h0000_0000_8000_2000);
+    check(sent_log.size() == first + 2 && sent_log[first].insn.op == XLN_RESHUFFLE
+          && sent_log[first].insn.vd.base == 9 && sent_log[first].insn.src_layout == LAYOUT_E16
+          && sent_log[first].insn.dst_layout == LAYOUT_E64,
+          "vmv.s.x at e64 reshuffles v9 from e16 first");
+    if (sent_log.size() == first + 2) begin
+      check(sent_log[first + 1].insn.op == XLN_MV_S_X && sent_log[first + 1].insn.vd.base == 9
+            && sent_log[first + 1].insn.sew == EW64
+            && sent_log[first + 1].insn.scalar == 64'h0000_0000_8000_2000
+            && sent_log[first + 1].insn.dst_layout == LAYOUT_E64,
+            "vmv.s.x carries the full 64-bit scalar at e64");
+    end
+    first = sent_log.size();
+    run1(opv(6'b010000, 1'b1, 5'd9, 5'd0, MVV, 5'd14), result);
+    check(sent_log.size() == first + 1 && sent_log[first].insn.op == XLN_MV_X_S
+          && sent_log[first].insn.src_layout == LAYOUT_E64 && sent_log[first].insn.sew == EW64,
+          "vmv.x.s reads v9 from its e64 layout");
 
     // The unsolved overlap case must not hang
     setvl(5, 16, 0, vl);
