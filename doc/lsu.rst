@@ -140,8 +140,13 @@ the group goes to the lanes through ``spw_unstripe`` with these byte enables:
 * from a block whose beat returned OKAY.
 
 For mask-layout writes (``vlm.v``) a lane byte holds bits of four
-architectural bytes. A lane byte is written when any of its bits is enabled,
-and its disabled bits are set to 1 as tail-agnostic values.
+architectural bytes, so only boundaries at multiples of four bytes can be kept
+exactly. Dispatch therefore sends a ``vlm.v`` whose ``vstart`` or ``evl`` is
+not a multiple of four bytes in the e8 layout (``data_layout`` is
+``LAYOUT_E8``), and the LSU writes it like any byte load. In the mask layout a
+lane byte is written when any of its bits is enabled, and its disabled bits
+are set to 1. This remains visible only where a fault or error boundary falls
+inside a lane byte, which needs a base that is not a multiple of four.
 
 Store pipeline
 --------------
@@ -234,7 +239,7 @@ Trap and drain control
    * - ``err_irq_o``
      - High while the record is valid, until ``err_clear_i``
    * - ``drain_ack_o``
-     - ``drain_req_i`` and LSU idle, registered. The LSU is idle when its queue is empty and no AXI transaction or lane access is outstanding
+     - ``drain_req_i`` and LSU idle, registered, and gated with the current ``drain_req_i`` so that it falls in the cycle the request falls. The LSU is idle when its queue is empty and no AXI transaction or lane access is outstanding
    * - ``store_count_o``
      - Store instructions held and neither discarded nor done, registered
 
@@ -339,6 +344,8 @@ together.
      - A faulting page that holds only inactive elements, and misaligned masked accesses whose elements are all inactive
    * - ``axi_errors``
      - SLVERR and DECERR on reads and writes, the error record, overflow and clear
+   * - ``mask_load_bytes``
+     - ``vlm.v`` in the e8 layout with tail, prestart, error and page-fault boundaries inside a lane byte of the mask layout
    * - ``drain_handshake``
      - Drain acknowledge only when idle, store count
    * - ``random_gentle``, ``random_stress_a``, ``random_stress_b``
@@ -348,7 +355,7 @@ together.
    * - ``copy_rate``
      - LMUL=8 ``vle32.v`` and ``vse32.v`` copy at a fixed 30-cycle latency
 
-All 15 tests pass. The copy moves 32,768 bytes in 1,118 cycles, which is
+All 16 tests pass. The copy moves 32,768 bytes in 1,118 cycles, which is
 91.6% of 32 bytes per cycle against the target of 80%. The AXI ID tracker is
 proved with SymbiYosys at four read IDs (``make formal-axi_id_tracker``).
 
@@ -383,8 +390,12 @@ Known limitations
   while the store data buffer is full of younger stores' data, the LSU cannot
   proceed. The sequencer must send the mask reads of a masked access before
   the data reads of any younger store to avoid this.
-* A resumed ``vlm.v`` whose ``vstart`` is not a multiple of four bytes, or a
-  ``vlm.v`` with an error beat that starts or ends inside a lane byte, sets
-  the prestart or error bits of that lane byte to 1.
+* A ``vlm.v`` in the mask layout whose base is not a multiple of four bytes
+  and that meets an error beat sets the bytes of that beat which share a lane
+  byte with the body to 1, where the reference model leaves them undisturbed.
+  Dispatch avoids this only if it also sends such loads in the e8 layout.
+* ``drain_ack_o`` and ``store_count_o`` see an instruction only once it has
+  reached the LSU, a few cycles after issue. A memory instruction issued just
+  before or during a drain request is not counted until then.
 * The fault search over 512 mask bits and the 64-bit ``tval`` add each take
   one pipeline stage, but no timing run has been made on the LSU yet.

@@ -109,7 +109,9 @@ module spw_trap_ctrl
     end
   end
 
-  assign drain_ack_o   = drain_ack_q;
+  // Gate the registered acknowledge with the live request so that it falls in the same cycle as
+  // drain_req_i and never answers a later request from a stale idle state.
+  assign drain_ack_o   = drain_ack_q && drain_req_i;
   assign store_count_o = store_count_q;
 
 `ifndef SYNTHESIS
@@ -125,7 +127,9 @@ module spw_trap_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     report_valid_o && report_o.trim |-> !report_o.trap && report_o.new_vl != '0);
   ack_needs_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_ack_o |-> $past(drain_req_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_ack_o |-> drain_req_i);
+  ack_needs_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_ack_o |-> $past(lsu_idle_i));
 `endif
 
 endmodule

@@ -1327,6 +1327,27 @@ module spw_lsu_tb;
     finish_test();
   endtask
 
+  // Mask loads that dispatch sends in the e8 layout because a boundary splits a lane byte
+  task automatic test_mask_load_bytes();
+    start_test("mask_load_bytes");
+    reset_all();
+    init_registers();
+    u_mem.set_latency(1, 20);
+    u_mem.add_error_range(physical(RegionBase + 64'h0540), physical(RegionBase + 64'h0540), 2'b10);
+
+    // Tail, prestart and error boundaries inside one lane byte of the mask layout
+    pending.push_back(make(1'b0, MEM_MASK, EW8, 9, 1, RegionBase + 64'h0100, 20));
+    pending.push_back(make(1'b0, MEM_MASK, EW8, 10, 1, RegionBase + 64'h0204, 200, 5));
+    pending.push_back(make(1'b0, MEM_MASK, EW8, 11, 1, RegionBase + 64'h053e, 77, 1));
+    pending.push_back(make(1'b0, MEM_MASK, EW8, 12, 1, RegionBase + 64'h051f, 512));
+
+    // Page fault after three bytes, then the resumed load
+    u_tlb.set_fault((RegionBase >> 12) + 1, 1);
+    pending.push_back(make(1'b0, MEM_MASK, EW8, 13, 1, RegionBase + 64'h0ffd, 90));
+    run_and_check();
+    finish_test();
+  endtask
+
   task automatic test_axi_errors();
     start_test("axi_errors");
     reset_all();
@@ -1484,6 +1505,7 @@ module spw_lsu_tb;
     if (selected("model")) test_model_cases();
     if (selected("traps")) test_traps();
     if (selected("errors")) test_axi_errors();
+    if (selected("mask_bytes")) test_mask_load_bytes();
     if (selected("drain")) test_drain();
     if (selected("random")) begin
       test_random("random_gentle", 300, 11, 1'b0);
