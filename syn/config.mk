@@ -7,7 +7,8 @@ export SDC_FILE = $(SPW_ROOT)/syn/constraint.sdc
 
 # Front end and synthesis
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+# Skip SAT resource sharing, which does not finish on the wide operand muxes
+export SYNTH_ARGS = -noabc -noshare
 export VERILOG_DEFINES = -D SYNTHESIS
 export ADDER_MAP_FILE :=
 export SYNTH_HIERARCHICAL ?= 0
@@ -15,8 +16,8 @@ export SYNTH_HIERARCHICAL ?= 0
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 45

@@ -1,0 +1,282 @@
+Physical design
+===============
+
+Sparwood-VPU is synthesized and laid out with the OpenROAD flow scripts on
+the ASAP7 PDK at 400 MHz. One flow configuration (``syn/config.mk``) and one
+constraint file (``syn/constraint.sdc``) serve every block, so a unit run and
+a full-design run see the same clock, the same port budgets and the same
+libraries. Synthesis maps to the slow (SS) corner, and every timing figure
+is given at both the slow corner (WC) and the fast corner (BC).
+
+Running the flow
+----------------
+
+You need the OpenROAD flow scripts and must point ``FLOW_HOME`` at their
+``flow`` folder. Every run goes into ``$(BUILD)/flow/<block>``, and nothing
+from it is committed.
+
+To synthesize and time the design, run::
+
+   make synth JOBS=4
+
+This takes the central units and the lane one after the other
+(``spw_dispatch``, ``spw_sequencer``, ``spw_lsu``, ``spw_lane``,
+``spw_permute_unit`` and ``spw_trap_ctrl``), because the whole of ``spw_vpu``
+does not fit in one run of about 40 minutes on a shared machine. Set
+``SYNTH_DESIGNS`` to choose the blocks, for example the full design on a
+larger machine::
+
+   make synth SYNTH_DESIGNS=spw_vpu JOBS=4
+
+Each block goes through synthesis and floorplan. ``syn/timing.tcl`` then
+times the floorplan database at both corners and writes
+``spw_timing_2_floorplan.rpt`` into the block's report folder.
+``syn/report.sh`` prints the cell count and area from Yosys, the worst setup
+slack at each corner, and the five worst paths with their start, end and
+logic depth. The target fails if any of these reports is missing.
+
+To place and route, run::
+
+   make pnr JOBS=4
+
+The lane with its register slices is over 40,000 cells, so ``make pnr``
+lays out its functional units one by one (``spw_fp_add_unit``,
+``spw_fma_unit``, ``spw_int_unit`` and ``spw_lane_vrf``). Set
+``PNR_DESIGNS`` to choose other blocks, for example the whole lane::
+
+   make pnr PNR_DESIGNS=spw_lane JOBS=4
+
+Each block runs through detailed route and the final report. The timing
+script then reads the extracted parasitics of ``6_final`` and prints setup
+and hold slack at both corners, and ``syn/report.sh`` adds the router's
+violation count.
+
+Note that ``JOBS`` sets ``NUM_CORES`` of the flow, and that routing 60,000
+cells needs about 18 GiB of memory. Keep ``JOBS`` at 4 on a shared machine,
+and run one layout at a time.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock ``clk`` on ``clk_i``
+     - 2500 ps period
+   * - Clock uncertainty
+     - 50 ps
+   * - Input and output delay, maximum
+     - 750 ps (30% of the period)
+   * - Input and output delay, minimum
+     - 20 ps
+   * - ``rst_ni`` at the top level
+     - false path
+
+The 750 ps budget stands for the neighbouring unit's logic and the wire
+between the two. It is generous for the lane, whose ports are all registered,
+and an estimate for central-unit outputs that are not registered, such as
+``insn_o`` of ``spw_dispatch``. Every input and output carries both a maximum
+and a minimum delay, so hold is checked at the ports as well.
+
+``rst_ni`` is a false path only when ``spw_vpu`` is the top, because there it
+feeds nothing but the reset synchronizer. In a unit run the port stands for
+the synchronized reset, so its recovery and removal checks are timed like
+data once the reset net has been buffered.
+
+Flow settings
+-------------
+
+The settings below differ from the flow's defaults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - The RTL uses SystemVerilog packages and structs.
+   * - ``SYNTH_ARGS``
+     - ``-noabc -noshare``
+     - Yosys's SAT resource sharing does not finish on the wide operand
+       multiplexers (a run of ``spw_sequencer`` stayed in the ``share`` pass
+       for over an hour), so it is skipped.
+   * - ``CORNER``, ``CORNERS``
+     - ``WC``, ``WC BC``
+     - Synthesis maps to the slow corner, and timing covers both.
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - Yosys keeps its own adder architecture.
+
+Before placement the reset nets are not buffered and hold has not been
+repaired, so the floorplan timing of ``make synth`` covers setup to data pins
+and outputs only. It uses the Liberty pin loads without wire parasitics,
+because cells have no position yet. Expect the placed figures to be lower.
+
+Results
+-------
+
+The figures below come from one copy of the repository taken before the last
+RTL changes to the LSU, the sequencer, dispatch and the trap controller
+landed, so rerun ``make synth`` for current numbers. Slack is in picoseconds
+against the 2500 ps clock.
+
+Synthesis and timing
+~~~~~~~~~~~~~~~~~~~~
+
+The full design (``spw_vpu``) was not synthesized as one block. The lane
+alone has about 197,000 cells and took 39 minutes in Yosys on the shared
+machine, so the four lanes with the central units would be near 900,000
+cells, which is far beyond the 40 minutes available for a run. Each unit was
+synthesized and timed on its own instead, from the same configuration and
+SDC. Each block was run through the steps of ``make synth`` one at a time
+(the flow's synth and floorplan targets, then ``syn/timing.tcl`` and
+``syn/report.sh``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block (measured with)
+     - Cells
+     - Area (um\ :sup:`2`)
+     - WC setup slack
+     - BC setup slack
+   * - ``spw_lane`` (``make synth``, timed after synthesis)
+     - 197,080
+     - 25,472
+     - +741
+     - +1540
+   * - ``spw_fp_add_unit`` (``make synth``)
+     - 20,676
+     - 2,313
+     - +338
+     - +1052
+   * - ``spw_dispatch`` (``make synth``)
+     - 42,105
+     - 5,285
+     - +300
+     - +824
+   * - ``spw_trap_ctrl`` (``make synth``)
+     - 659
+     - 110
+     - +1459
+     - +1587
+   * - ``spw_permute_unit`` (``make synth``)
+     - 15,273
+     - 2,109
+     - +1373
+     - +1544
+   * - ``spw_lsu``, ``spw_sequencer``
+     - not finished
+     -
+     -
+     -
+
+The lane was timed on its synthesized netlist (stage ``1_synth``) because the
+floorplan's timing repair on 197,000 cells did not fit in the session. The
+other blocks were timed after floorplan (stage ``2_floorplan``). Neither has
+wire parasitics, so expect less slack after placement.
+
+The worst setup paths at the slow corner are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Start
+     - End
+     - Logic depth
+     - Slack
+   * - ``spw_lane``
+     - ``u_fp_add.u_add_f64.u_far.shift_q[1]``
+     - ``u_fp_add.result_o[36]``
+     - 32
+     - +741
+   * - ``spw_fp_add_unit``
+     - input ``a_i[18]``
+     - ``g_add_f32[1].u_add.u_far.shift_q[1]``
+     - 29
+     - +338
+   * - ``spw_dispatch``
+     - ``exe_q[50]``
+     - output ``insn_o[118]``
+     - 28
+     - +300
+   * - ``spw_permute_unit``
+     - input ``insn_valid_i``
+     - ``wr_total_q[1]``
+     - 8
+     - +1373
+   * - ``spw_trap_ctrl``
+     - input ``lsu_report_i[17]``
+     - ``report_o[89]``
+     - 5
+     - +1459
+
+In the lane the f64 far path of the FP adder sets the limit. Its second
+stage goes from the registered alignment shift through the significand add
+and rounding to the result register in 32 cells. In ``spw_fp_add_unit`` alone
+the first stage is worst, because the 750 ps input budget sits in front of
+the exponent compare and the shift decision of the f32 far path. Inside the
+lane those inputs come from operand collector registers. The dispatch path
+runs from the execute stage register through decode to the unregistered
+``insn_o`` output, where the 750 ps output budget applies.
+
+No block had negative setup slack before placement.
+
+Place and route
+~~~~~~~~~~~~~~~
+
+The lane is far over 40,000 cells, so ``make pnr`` lays out its functional
+units one by one. ``spw_fp_add_unit`` (20,676 cells) was started first,
+because it was the only unit of the lane with a finished synthesis at the
+time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Result
+   * - ``spw_fp_add_unit``
+     - Through global route, with 1,374 hold buffers inserted at CTS.
+       Detailed route had not finished.
+   * - ``spw_fma_unit``, ``spw_int_unit``, ``spw_lane_vrf``
+     - not run
+
+The slack of ``spw_fp_add_unit`` after CTS, measured by ``syn/timing.tcl``
+on ``4_cts`` with placement parasitics, is given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup slack
+     - Hold slack
+   * - WC
+     - +134
+     - +53
+   * - BC
+     - +971
+     - -0.2
+
+The worst setup path is the same first-stage path as after synthesis (input
+``a_i[17]`` to ``g_add_f32[1].u_add.u_far.shift_q[1]``, 31 cells). One hold
+path misses at BC, from input ``a_i[54]`` to
+``g_add_f16[1].u_add.u_far.big_sig_q[6]``. After global route the flow's own
+report gives +59 ps worst setup slack, and its repair found no hold
+violation. These two figures come from the flow's report
+(``5_global_route.rpt``), not from ``syn/timing.tcl``. No block has reached detailed route yet, so there are
+no routed figures and no router DRC count.
+
+Timing misses
+~~~~~~~~~~~~~
+
+No block missed setup at either corner in the runs above. The only negative
+slack was the 0.2 ps hold miss of ``spw_fp_add_unit`` at BC after CTS, which
+the flow's hold repair no longer found after global route. The
+requirement of a routed block with no negative setup or hold slack at WC and
+BC and no router violations is not met yet for any block, because no layout
+finished.

@@ -1,0 +1,88 @@
+# Timing summary of one flow stage
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage $::env(SPW_STAGE)
+set placed [expr { $stage ni { 1_synth 2_floorplan } }]
+load_design $stage.odb $stage.sdc
+
+# Estimate wires from placement once cells have positions
+if { $placed } {
+  estimate_parasitics -placement
+}
+if { $stage eq "6_final" && [file exists $::env(RESULTS_DIR)/6_final.spef] } {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+}
+
+set report_file $::env(REPORTS_DIR)/spw_timing_$stage.rpt
+set report [open $report_file w]
+puts "timing: $stage of $::env(DESIGN_NAME), report in $report_file"
+
+# Find the launch pin, skipping the ideal clock in front of a register
+proc launch_pin { pins } {
+  set last [lindex $pins end]
+  if { [llength $pins] > 1 && [sta::Pin_is_top_level_port $last] } {
+    set clock_pin [lindex $pins end-1]
+    if { [get_property $clock_pin is_register_clock] } {
+      return $clock_pin
+    }
+  }
+  return $last
+}
+
+# Count the cells between launch and capture, without the launching register
+proc logic_depth { pins } {
+  set depth 0
+  foreach pin $pins {
+    if { ![sta::Pin_is_top_level_port $pin] && [sta::Pin_is_driver $pin] } {
+      incr depth
+    }
+  }
+  if { [get_property [launch_pin $pins] is_register_clock] } {
+    incr depth -1
+  }
+  return $depth
+}
+
+# Time setup to data pins and outputs only before placement, because resets are not buffered
+# and hold is not repaired until CTS
+set endpoint_args {}
+set delays { max min }
+if { !$placed } {
+  set endpoints [all_outputs]
+  foreach pin [all_registers -data_pins] {
+    if { [get_property $pin name] ni { RESETN SETN } } {
+      lappend endpoints $pin
+    }
+  }
+  set endpoint_args [list -to $endpoints]
+  set delays { max }
+}
+
+foreach scene $::env(CORNERS) {
+  foreach delay $delays {
+    set path_ends [find_timing_paths -path_delay $delay -scenes $scene {*}$endpoint_args \
+      -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
+    set worst "none"
+    if { [llength $path_ends] > 0 } {
+      set worst [format %.1f [sta::time_sta_ui [[lindex $path_ends 0] slack]]]
+    }
+    set check [expr { $delay eq "max" ? "setup" : "hold" }]
+    puts $report "worst $check slack $scene $worst"
+    puts "timing: worst $check slack at $scene is $worst ps"
+
+    foreach path_end $path_ends {
+      # Walk the pins, which come from the endpoint back to the launch pin
+      set pins [[$path_end path] pins]
+      set start [get_full_name [launch_pin $pins]]
+      set end [get_full_name [$path_end pin]]
+      set slack [format %.1f [sta::time_sta_ui [$path_end slack]]]
+      puts $report "path $check $scene slack $slack depth [logic_depth $pins] from $start to $end"
+    }
+  }
+}
+
+# Keep the full worst path of the slow corner
+puts $report ""
+close $report
+report_checks -path_delay max -scenes WC {*}$endpoint_args -format full \
+  -fields {fanout} >> $report_file
