@@ -155,9 +155,10 @@ module spw_decode_stage
                       && (shape.op == XLN_MV_S_X || shape.op == XLN_FMV_S_F);
 
   // A lane byte of the mask layout holds four register bytes, so the LSU cannot keep a prestart
-  // or tail byte that shares one with the body. Load such a vlm.v in the e8 layout instead.
+  // or tail byte that shares one with the body. Load such a vlm.v in the e8 layout instead. An
+  // unaligned base does the same to the bytes beside a fault or an error beat.
   assign mask_load_bytes = shape.is_mem && !shape.is_store && (shape.mem_mode == MEM_MASK)
-                           && (evl[1:0] != '0 || vstart_i[1:0] != '0);
+                           && (evl[1:0] != '0 || vstart_i[1:0] != '0 || issue_i.rs1[1:0] != '0);
   assign vd_layout = mask_load_bytes ? LAYOUT_E8 : opnd_layout(vd.mask, vd.eew);
 
   // Collect the layout needs of the instruction
