@@ -49,15 +49,23 @@ flow_args = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SPW_ROOT)/syn/config.mk \
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	$(MAKE) $(flow_args) synth
-	$(MAKE) $(flow_args) floorplan
+	@for design in $(or $(SYNTH_DESIGNS),spw_dispatch spw_sequencer spw_lsu spw_lane spw_permute_unit spw_trap_ctrl); do \
+	  echo "synth: $$design through synthesis and floorplan"; \
+	  $(MAKE) --no-print-directory flow-finish FLOW_DESIGN=$$design \
+	    FLOW_STEPS="synth floorplan" FLOW_STAGE=2_floorplan || exit 1; \
+	done
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	$(MAKE) FLOW_DESIGN=spw_lane flow-finish
+	@for design in $(or $(PNR_DESIGNS),spw_fp_add_unit spw_fma_unit spw_int_unit spw_lane_vrf); do \
+	  echo "pnr: $$design through detailed route"; \
+	  $(MAKE) --no-print-directory flow-finish FLOW_DESIGN=$$design || exit 1; \
+	done
 
 flow-finish:
-	$(MAKE) $(flow_args) finish
+	$(MAKE) $(flow_args) $(or $(FLOW_STEPS),finish)
+	$(MAKE) $(flow_args) run RUN_SCRIPT=$(SPW_ROOT)/syn/timing.tcl SPW_STAGE=$(or $(FLOW_STAGE),6_final)
+	syn/report.sh $(SPW_ROOT)/$(BUILD)/flow/$(FLOW_DESIGN) $(FLOW_DESIGN) $(or $(FLOW_STAGE),6_final)
 
 clean:
 	rm -rf $(BUILD)
@@ -71,3 +79,9 @@ formal: $(FORMAL_JOBS)
 $(FORMAL_JOBS): formal-%:
 	@echo "formal: proving $*"
 	sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby
+
+# Mutants of the units whose own tests pass
+MUTANT_UNITS ?= fp_add fma
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --units $(MUTANT_UNITS) --work $(BUILD)/mutants --jobs 4
