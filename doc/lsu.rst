@@ -195,8 +195,10 @@ every older instruction exist before a younger one's requests are formed.
 
 A load waits only for older stores and a store only for older loads, so
 neither pipeline ever waits on a younger instruction. Ordered indexed accesses
-must later also issue their element accesses in element order, which the
-single in-order read queue already gives.
+(``vloxei``, ``vsoxei`` and their segment forms) must send each element's
+request only after the previous element's response has arrived, because the
+L2 may complete different IDs in any order. The indexed path is not built
+yet, and this rule is part of its design.
 
 Discard, traps and reset
 ------------------------

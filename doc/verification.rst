@@ -336,6 +336,24 @@ Design-review findings
    * - DR-13
      - ``dr13_unreported``: reports held back while the core model would issue 40, at most 32 may be accepted, then steady issue
      - run
+   * - R2-1
+     - ``widening_overlap``: ``vwadd.vv v8,v9,v10`` class of cases, a partly written destination overlapping a source of another width (here ``vfwmacc.vv v14,v15,v16``)
+     - run, fails (known failure)
+   * - R2-2
+     - A ``vluxei32.v v8,(a0),v8`` at e8 faulting at element 5 and resumed, which must read its remaining indices correctly
+     - not yet runnable (indexed loads)
+   * - R2-3
+     - ``vsoxei32.v`` writing data to one block and a flag to another, with the AXI model completing writes out of order, where the flag must never land first
+     - not yet runnable (indexed accesses)
+   * - R2-4
+     - Two loads of one block with another agent's write between their returns (``test-lsu``, ``model_same_block_loads``)
+     - run
+   * - R2-5
+     - Operand reads of a later micro-op completing before an earlier one's under bank contention, followed by a load that overwrites the earlier word (``test-sequencer`` random streams with lane skew, ``make formal``)
+     - run
+   * - R2-6
+     - ``perf_copy`` with load writes and store reads on separate lane ports
+     - run, measured
 
 Measurements
 ------------
