@@ -3,8 +3,9 @@ LANE_SOURCES := -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/fpu/fpu.f -f rtl/
 	dv/unit/lane/spw_lane_tb_pkg.sv dv/unit/lane/tb_spw_lane.sv
 
 # Loops stay rolled above four iterations, which halves the C++ the four lanes produce,
-# and files are compiled one by one so the large FP units spread over all cores
-LANE_VFLAGS := --binary -j 0 --output-groups 0 --assert --timescale 1ns/1ps --unroll-count 4
+# and files are compiled one by one and without optimization so the large FP units build fast
+LANE_VFLAGS := --binary -j 0 --output-groups 0 --assert --timescale 1ns/1ps --unroll-count 4 \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 TESTS += test-lane
 .PHONY: test-lane
