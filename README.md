@@ -129,8 +129,13 @@ Features not yet built:
   divide and square root, `vfrec7` and `vfrsqrt7`, reductions, slides,
   gathers, compress, `viota`, `vcpop.m`, `vfirst.m`, `vmsbf`, `vmsif` and
   `vmsof` (all reported as illegal instructions).
-- `make coverage`, and `make formal` and the rest of `make mutants` in CI,
-  which join once every unit runs at the top level.
+- `make coverage` is not built, and `make formal` is not yet in CI. Both
+  join once every unit runs at the top level.
+- The mutant table is drawn (`dv/mutants`), but the mutants do not yet run in
+  CI, although the dispatch, sequencer, LSU, FP add and FMA units pass their
+  own tests. Only M18 and M24 have run (both killed). Three FMA mutants
+  passed the wall-clock limit on the loaded machine, and the rest were not
+  run.
 
 Known data corruption and failing tests:
 
