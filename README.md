@@ -101,10 +101,8 @@ in two cycles and the core model keeping up to 32 instructions unreported.
 Test results of the last full run of `make test` before this README was
 written: `test-dispatch` 418435 passed, `test-sequencer` 16 passed,
 `test-lsu` 16 passed, `test-fp_add` 141027 passed, `test-fma` 132636 passed,
-`test-ref_fp` 253 passed, `test-sw` 6 passed, and `test-top` 28 passed with
-the 11 known failures listed below. `test-lane` passed with integer and raw
-traffic and with the real FP adder, and its run with the FMA port checks had
-not finished when this was written. `make formal` proves both property sets
+`test-lane` 25116 passed, `test-ref_fp` 253 passed, `test-sw` 6 passed, and
+`test-top` 28 passed with the 11 known failures listed below. `make formal` proves both property sets
 (`abc pdr`, unbounded).
 
 Timing, from `make synth` run unit by unit on ASAP7 at the slow (WC) and fast
@@ -132,8 +130,7 @@ Features not yet built:
 - `make coverage` is not built, and `make formal` is not yet in CI. Both
   join once every unit runs at the top level.
 - The mutant table is drawn (`dv/mutants`), but the mutants do not yet run in
-  CI, although the dispatch, sequencer, LSU, FP add and FMA units pass their
-  own tests. Only M18 and M24 have run (both killed). Three FMA mutants
+  CI, although every built unit passes its own tests. Only M18 and M24 have run (both killed). Three FMA mutants
   passed the wall-clock limit on the loaded machine, and the rest were not
   run.
 
