@@ -61,7 +61,7 @@ What the block executes today:
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test
+make lint elab test formal
 ```
 
 | Target | What it runs |
@@ -127,8 +127,9 @@ Features not yet built:
   divide and square root, `vfrec7` and `vfrsqrt7`, reductions, slides,
   gathers, compress, `viota`, `vcpop.m`, `vfirst.m`, `vmsbf`, `vmsif` and
   `vmsof` (all reported as illegal instructions).
-- `make coverage` is not built, and `make formal` is not yet in CI. Both
-  join once every unit runs at the top level.
+- `make coverage` is not built. `make formal` already runs in CI, with the
+  same properties also written as concurrent SVA inside the scoreboard and the
+  ID tracker for the Verilator runs.
 - The mutant table is drawn (`dv/mutants`), but the mutants do not yet run in
   CI, although every built unit passes its own tests. Only M18 and M24 have run (both killed). Three FMA mutants
   passed the wall-clock limit on the loaded machine, and the rest were not
@@ -180,6 +181,9 @@ Other weaknesses:
   already low sees the async reset only at its first edge.
 - `test-sw` and `test-top` each build the whole design, so `make test` takes
   well over ten minutes on a loaded machine.
+- The Spike replay exists twice, in `dv/tb/spike_replay.py` for `test-top` and
+  in `dv/sw` for `test-sw`, and `dv/sw/tb_sw_replay.sv` repeats the harness of
+  `dv/tb/tb_top.sv`. They are still to be merged into one flow.
 
 ## Documents
 
