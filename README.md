@@ -127,9 +127,10 @@ Features not yet built:
   divide and square root, `vfrec7` and `vfrsqrt7`, reductions, slides,
   gathers, compress, `viota`, `vcpop.m`, `vfirst.m`, `vmsbf`, `vmsif` and
   `vmsof` (all reported as illegal instructions).
-- `make coverage` is not built. `make formal` already runs in CI, with the
-  same properties also written as concurrent SVA inside the scoreboard and the
-  ID tracker for the Verilator runs.
+- `make coverage` is not built. `make formal` already runs in CI, but only
+  the ID tracker's count properties also exist as concurrent SVA that the
+  Verilator runs check. The scoreboard harness's hazard properties are not
+  yet written as SVA for simulation.
 - The mutant table is drawn (`dv/mutants`), but the mutants do not yet run in
   CI, although every built unit passes its own tests. Only M18 and M24 have run (both killed). Three FMA mutants
   passed the wall-clock limit on the loaded machine, and the rest were not
