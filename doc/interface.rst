@@ -268,7 +268,10 @@ An instruction that reads a register in the lanes with an element width other
 than its tag, or that partly writes a register whose tag differs, is preceded
 by a reshuffle of that register, an internal instruction without a report.
 Every load reshuffles its destination when the tag differs, whatever ``vl``
-and the mask are. LSU store data, indices and masks, the permute unit and
+and the mask are. A ``vlm.v`` whose ``evl``, ``vstart`` or base address is not
+a multiple of four bytes is loaded in the 8-bit layout instead of the mask
+layout, because one lane byte of the mask layout holds bits of four register
+bytes and could not keep the bytes beside the body undisturbed. LSU store data, indices and masks, the permute unit and
 scalar moves convert from the tag on the fly.
 
 Internal boundaries
