@@ -31,7 +31,7 @@ awk -v design="$design" '
 timing=$reports/spw_timing_$stage.rpt
 need "$timing"
 grep '^worst' "$timing" | sed "s/^/report: $design $stage /"
-grep '^path setup WC' "$timing" | head -5 | sed "s/^path /report: /"
+grep '^path setup WC' "$timing" | sed -n 1,5p | sed "s/^path /report: /"
 
 # Print the router's last violation count after detailed route
 if [ "$stage" = 6_final ]; then

@@ -126,7 +126,7 @@ done
 # Compare the sweep with the model's estimate functions
 echo "test-sw: waiting for the sweep testbench build"
 if ! wait $sweep_build; then
-  grep -E '^%(Error|Warning)' "$build/logs/build_sweep.log" | head -10
+  grep -E '^%(Error|Warning)' "$build/logs/build_sweep.log" | sed -n 1,10p
   result sw_estimate_sweep fail "(testbench build failed)"
 elif [ $sweep_ok = 0 ]; then
   result sw_estimate_sweep fail "(Spike run failed)"
@@ -144,7 +144,7 @@ fi
 echo "test-sw: waiting for the reference testbench build"
 ref_built=1
 if ! wait $ref_build; then
-  grep -E '^%(Error|Warning)' "$build/logs/build_ref.log" | head -10
+  grep -E '^%(Error|Warning)' "$build/logs/build_ref.log" | sed -n 1,10p
   ref_built=0
 fi
 for program in "${programs[@]}"; do
@@ -169,7 +169,7 @@ echo "test-sw: waiting for the replay testbench build"
 replay_built=1
 if ! wait $replay_build; then
   echo "test-sw: the replay build with the full design failed"
-  grep -E '^%(Error|Warning)' "$build/logs/build_replay.log" | head -10
+  grep -E '^%(Error|Warning)' "$build/logs/build_replay.log" | sed -n 1,10p
   replay_built=0
 fi
 for program in "${replayed[@]}"; do
@@ -181,7 +181,7 @@ for program in "${replayed[@]}"; do
   else
     timeout 300 "$build/replay/obj/tb_sw_replay" +trace="$build/programs/$program.trace" \
       "${sim_args[@]}" >"$build/logs/$name.log" 2>&1
-    grep -E "^(tb_|  MISMATCH|%Error)" "$build/logs/$name.log" | head -25
+    grep -E "^(tb_|  MISMATCH|%Error)" "$build/logs/$name.log" | sed -n 1,25p
     if grep -q "^1 passed, 0 failed" "$build/logs/$name.log"; then
       result "$name" pass ""
     else

@@ -43,7 +43,7 @@ sources=$(awk -f "$flatten" rtl/spw_vpu.f dv/ref/ref.f dv/tb/tb.f | awk '!seen[$
 if ! "$verilator" --binary -j 0 --assert --top-module tb_top -Mdir "$build/obj" \
   -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$opt" rtl/lint/verilator.vlt $sources >"$build/build.log" 2>&1; then
   echo "test-top: the top-level build failed, so no top-level test could run"
-  grep -E '^%(Error|Warning)' "$build/build.log" | head -20
+  grep -E '^%(Error|Warning)' "$build/build.log" | sed -n 1,20p
   for id in "${tests[@]}"; do echo "FAIL $id (not built)"; done
   failed=$((failed + ${#tests[@]}))
   echo "$passed passed, $failed failed"
