@@ -51,6 +51,9 @@ module spw_decode_stage
   logic mask_load_bytes;
   layout_e vd_layout;
   layout_req_t layout;
+  logic copy_vs2;
+  logic copy_vs1;
+  logic share_vs1;
   xlen_t scalar;
   fp_fmt_e scalar_fmt;
 
@@ -121,7 +124,7 @@ module spw_decode_stage
                                       input logic mask, input logic signed [3:0] emul_log2);
     vopnd_t result;
     result.valid = valid;
-    result.base = base;
+    result.base = preg_t'(base);
     result.eew = eew;
     result.mask_layout = mask;
     result.emul_log2 = (emul_log2 <= 4'sd0) ? 2'd0 : emul_log2[1:0];
@@ -161,13 +164,40 @@ module spw_decode_stage
                            && (evl[1:0] != '0 || vstart_i[1:0] != '0 || issue_i.rs1[1:0] != '0);
   assign vd_layout = mask_load_bytes ? LAYOUT_E8 : opnd_layout(vd.mask, vd.eew);
 
+  // Fixed uses a source group disagrees with
+  function automatic logic fixed_conflict(input vreg_mask_t want, input layout_table_t want_layout,
+                                          input logic valid, input vreg_t base,
+                                          input logic [3:0] regs, input layout_e wanted);
+    vreg_mask_t group;
+    logic conflict;
+    group = group_mask(base, regs);
+    conflict = 1'b0;
+    for (int unsigned r = 0; r < NUM_VREGS; r++) begin
+      if (valid && group[r] && want[r] && want_layout[r] != wanted) begin
+        conflict = 1'b1;
+      end
+    end
+    return conflict;
+  endfunction
+
   // Collect the layout needs of the instruction
   always_comb begin
     logic masked_write;
     logic [VL_W:0] reg_first;
     logic [VL_W:0] reg_end;
     logic [3:0] shift;
+    layout_e vs1_layout;
+    layout_e vs2_layout;
+    logic vs1_fixed;
+    logic vs2_fixed;
+    logic sources_differ;
+    logic sources_same;
     layout = '0;
+    copy_vs1 = 1'b0;
+    copy_vs2 = 1'b0;
+    share_vs1 = 1'b0;
+    vs1_layout = opnd_layout(vs1.mask, vs1.eew);
+    vs2_layout = opnd_layout(vs2.mask, vs2.eew);
     reg_first = '0;
     reg_end = '0;
     masked_write = !vm && (shape.vm_rule != VM_ZERO);
@@ -193,7 +223,7 @@ module spw_decode_stage
       layout = want_group(layout, vd.valid, vd.base, vd.regs, vd_layout);
     end
 
-    // Lane sources, with v0 as a mask below the data operands
+    // Lane uses that stay in place: v0 as a mask and the accumulator
     if (lanes) begin
       if (!vm) begin
         layout.want[0] = 1'b1;
@@ -202,8 +232,36 @@ module spw_decode_stage
       if (shape.vd_is_src) begin
         layout = want_group(layout, vd.valid, vd.base, vd.regs, opnd_layout(vd.mask, vd.eew));
       end
-      layout = want_group(layout, vs1.valid, vs1.base, vs1.regs, opnd_layout(vs1.mask, vs1.eew));
-      layout = want_group(layout, vs2.valid, vs2.base, vs2.regs, opnd_layout(vs2.mask, vs2.eew));
+    end
+
+    // Copy a source group that clashes with a fixed use. Of two clashing sources the smaller one
+    // moves, and identical sources share one copy.
+    vs2_fixed =
+        fixed_conflict(layout.want, layout.want_layout, vs2.valid, vs2.base, vs2.regs, vs2_layout);
+    vs1_fixed =
+        fixed_conflict(layout.want, layout.want_layout, vs1.valid, vs1.base, vs1.regs, vs1_layout);
+    sources_differ = vs1.valid && vs2.valid && (vs1_layout != vs2_layout) &&
+        ((group_mask(vs1.base, vs1.regs) & group_mask(vs2.base, vs2.regs)) != '0);
+    sources_same = vs1.valid && vs2.valid && (vs1_layout == vs2_layout)
+        && (vs1.base == vs2.base) && (vs1.regs == vs2.regs);
+    if (lanes) begin
+      copy_vs2  = vs2_fixed || (sources_differ && !vs1_fixed && (vs2.regs < vs1.regs));
+      copy_vs1  = vs1_fixed || (sources_differ && !copy_vs2);
+      share_vs1 = sources_same && copy_vs2;
+    end
+
+    if (copy_vs2) begin
+      layout.copy[0] = '{valid: 1'b1, base: vs2.base, regs: vs2.regs, layout: vs2_layout};
+    end
+    if (copy_vs1 && !share_vs1) begin
+      layout.copy[1] = '{valid: 1'b1, base: vs1.base, regs: vs1.regs, layout: vs1_layout};
+    end
+    layout.copy_total = COPY_COUNT_W'(layout.copy[0].regs) + COPY_COUNT_W'(layout.copy[1].regs);
+
+    // Lane sources read in place
+    if (lanes) begin
+      layout = want_group(layout, vs1.valid && !copy_vs1, vs1.base, vs1.regs, vs1_layout);
+      layout = want_group(layout, vs2.valid && !copy_vs2, vs2.base, vs2.regs, vs2_layout);
     end
 
     // Whole-register moves copy the tag unless they resume mid-group
@@ -255,6 +313,12 @@ module spw_decode_stage
     decoded_o.vinsn.vd = seq_opnd(vd.valid, vd.base, vd.eew, vd.mask, vd.emul_log2);
     decoded_o.vinsn.vs1 = seq_opnd(vs1.valid, vs1.base, vs1.eew, vs1.mask, vs1.emul_log2);
     decoded_o.vinsn.vs2 = seq_opnd(vs2.valid, vs2.base, vs2.eew, vs2.mask, vs2.emul_log2);
+    if (copy_vs2) begin
+      decoded_o.vinsn.vs2.base = scratch_base(0);
+    end
+    if (copy_vs1) begin
+      decoded_o.vinsn.vs1.base = share_vs1 ? scratch_base(0) : scratch_base(1);
+    end
     decoded_o.vinsn.vd_is_src = shape.vd_is_src;
     decoded_o.vinsn.vm = vm;
     decoded_o.vinsn.scalar_op = (shape.scalar_src != SCALAR_NONE);

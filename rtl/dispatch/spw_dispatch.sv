@@ -64,8 +64,18 @@ module spw_dispatch
   logic exe_free;
   logic exe_fire;
   logic exe_seq;
+  logic send_copy;
   logic send_reshuffle;
   logic send_insn;
+
+  // Copies into scratch registers
+  logic [COPY_COUNT_W-1:0] copy_sent_q;
+  logic copy_valid;
+  logic copy_slot;
+  logic [COPY_COUNT_W-1:0] copy_index;
+  vreg_t copy_reg;
+  preg_t copy_scratch;
+  copy_req_t copy;
 
   // Speculative and CSR state
   vtype_t spec_vtype;
@@ -229,23 +239,63 @@ module spw_dispatch
       .restore_i(drop)
   );
 
-  // Send reshuffles first, then the instruction to the sequencer and LSU together
+  // Count the copies sent for the instruction in the tag stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_sent_q <= '0;
+    end else if (drop || exe_fire) begin
+      copy_sent_q <= '0;
+    end else if (send_copy) begin
+      copy_sent_q <= copy_sent_q + 1'b1;
+    end
+  end
+
+  // Walk the registers of slot 0 and then slot 1
+  assign copy_valid = exe_seq && (copy_sent_q != exe_q.layout.copy_total);
+  assign copy_slot = (copy_sent_q >= COPY_COUNT_W'(exe_q.layout.copy[0].regs));
+  assign copy = exe_q.layout.copy[copy_slot];
+  assign copy_index = copy_slot ? copy_sent_q - COPY_COUNT_W'(exe_q.layout.copy[0].regs) :
+                      copy_sent_q;
+  assign copy_reg = copy.base + vreg_t'(copy_index);
+  assign copy_scratch = scratch_base(32'(copy_slot)) + preg_t'(copy_index);
+
+  // Send copies, then in-place reshuffles, then the instruction to the sequencer and LSU together
   always_comb begin
     insn_o = exe_q.vinsn;
     insn_o.iid = alloc_iid;
-    insn_o.src_layout = spec_tags[exe_q.vinsn.vs2.base];
+    insn_o.src_layout = exe_q.layout.copy[0].valid ? exe_q.layout.copy[0].layout :
+                        spec_tags[vreg_t'(exe_q.vinsn.vs2.base)];
     insn_o.dst_layout = dst_layout;
-    if (reshuffle_valid) begin
+    if (copy_valid) begin
       insn_o = '0;
       insn_o.iid = alloc_iid;
       insn_o.unit = UNIT_XLANE;
       insn_o.op = XLN_RESHUFFLE;
       insn_o.vd.valid = 1'b1;
-      insn_o.vd.base = reshuffle_reg;
+      insn_o.vd.base = copy_scratch;
+      insn_o.vd.eew = ew_e'(copy.layout[1:0]);
+      insn_o.vd.mask_layout = (copy.layout == LAYOUT_MASK);
+      insn_o.vs2.valid = 1'b1;
+      insn_o.vs2.base = preg_t'(copy_reg);
+      insn_o.vs2.eew = ew_e'(spec_tags[copy_reg][1:0]);
+      insn_o.vs2.mask_layout = (spec_tags[copy_reg] == LAYOUT_MASK);
+      insn_o.vm = 1'b1;
+      insn_o.sew = ew_e'(copy.layout[1:0]);
+      insn_o.vl = (copy.layout == LAYOUT_MASK) ? vl_t'(VLEN) : vl_t'(VLENB) >> copy.layout[1:0];
+      insn_o.evl = insn_o.vl;
+      insn_o.src_layout = spec_tags[copy_reg];
+      insn_o.dst_layout = copy.layout;
+    end else if (reshuffle_valid) begin
+      insn_o = '0;
+      insn_o.iid = alloc_iid;
+      insn_o.unit = UNIT_XLANE;
+      insn_o.op = XLN_RESHUFFLE;
+      insn_o.vd.valid = 1'b1;
+      insn_o.vd.base = preg_t'(reshuffle_reg);
       insn_o.vd.eew = ew_e'(reshuffle_to[1:0]);
       insn_o.vd.mask_layout = (reshuffle_to == LAYOUT_MASK);
       insn_o.vs2.valid = 1'b1;
-      insn_o.vs2.base = reshuffle_reg;
+      insn_o.vs2.base = preg_t'(reshuffle_reg);
       insn_o.vs2.eew = ew_e'(reshuffle_from[1:0]);
       insn_o.vs2.mask_layout = (reshuffle_from == LAYOUT_MASK);
       insn_o.vm = 1'b1;
@@ -263,17 +313,23 @@ module spw_dispatch
     mem_o.mask_layout = spec_tags[0];
   end
 
-  assign insn_valid_o = exe_seq && alloc_ready && (reshuffle_valid || !exe_q.is_mem || mem_ready_i);
-  assign mem_valid_o = exe_seq && alloc_ready && !reshuffle_valid && exe_q.is_mem && insn_ready_i;
-  assign send_reshuffle = insn_valid_o && insn_ready_i && reshuffle_valid;
-  assign send_insn = insn_valid_o && insn_ready_i && !reshuffle_valid;
+  assign insn_valid_o = exe_seq && alloc_ready
+      && (copy_valid || reshuffle_valid || !exe_q.is_mem || mem_ready_i);
+  assign mem_valid_o = exe_seq && alloc_ready && !copy_valid && !reshuffle_valid && exe_q.is_mem
+      && insn_ready_i;
+  assign send_copy = insn_valid_o && insn_ready_i && copy_valid;
+  assign send_reshuffle = insn_valid_o && insn_ready_i && !copy_valid && reshuffle_valid;
+  assign send_insn = insn_valid_o && insn_ready_i && !copy_valid && !reshuffle_valid;
   assign exe_fire = exe_valid_q && alloc_ready && (!exe_seq || send_insn);
 
-  // Report-queue entry of the instruction or reshuffle being placed
+  // Report-queue entry of the instruction, copy or reshuffle being placed. A copy leaves every
+  // tag alone, because scratch registers have none.
   always_comb begin
     alloc_entry = '0;
     alloc_entry.tag = exe_q.tag;
-    if (send_reshuffle) begin
+    if (send_copy) begin
+      alloc_entry.internal = 1'b1;
+    end else if (send_reshuffle) begin
       alloc_entry.internal   = 1'b1;
       alloc_entry.dst_valid  = 1'b1;
       alloc_entry.dst_base   = reshuffle_reg;
@@ -302,7 +358,7 @@ module spw_dispatch
     end
   end
 
-  assign alloc_valid = send_reshuffle || exe_fire;
+  assign alloc_valid = send_copy || send_reshuffle || exe_fire;
 
   spw_report_queue u_report_queue (
       .clk_i(clk_i),
@@ -345,6 +401,16 @@ module spw_dispatch
   seq_is_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dec_valid_q && decoded.kind != KIND_ILLEGAL |-> dec_legal && dec_supported);
+  if (SCRATCH_SLOT_REGS < MAX_LMUL) begin : g_scratch_check
+    $error("a scratch slot must hold an LMUL=8 group");
+  end
+  copy_within_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    copy_valid |-> copy.valid && copy_index < COPY_COUNT_W'(copy.regs)
+    && copy_index < COPY_COUNT_W'(SCRATCH_SLOT_REGS));
+  copy_source_architectural :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    copy_valid |-> 32'(copy.base) + 32'(copy_index) < NUM_VREGS);
   csr_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dec_move && decoded.kind == KIND_CSR |-> all_reported && !exe_valid_q);

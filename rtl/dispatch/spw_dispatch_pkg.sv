@@ -88,8 +88,21 @@ package spw_dispatch_pkg;
   typedef logic [NUM_VREGS-1:0] vreg_mask_t;
   typedef layout_e [NUM_VREGS-1:0] layout_table_t;
 
+  // Copy of one source group into a scratch slot
+  typedef struct packed {
+    logic valid;
+    vreg_t base;
+    logic [3:0] regs;
+    layout_e layout;
+  } copy_req_t;
+
+  localparam int unsigned NUM_COPY_SLOTS = 2;
+  localparam int unsigned COPY_COUNT_W = $clog2(NUM_COPY_SLOTS * MAX_LMUL + 1);
+
   // Layout bookkeeping of one instruction, prepared before the tag stage
   typedef struct packed {
+    copy_req_t [NUM_COPY_SLOTS-1:0] copy;
+    logic [COPY_COUNT_W-1:0] copy_total;
     vreg_mask_t want;
     layout_table_t want_layout;
     vreg_mask_t uniform;
@@ -158,6 +171,11 @@ package spw_dispatch_pkg;
   // Layout of an element width code
   function automatic layout_e ew_layout(input ew_e ew);
     return layout_e'({1'b0, ew});
+  endfunction
+
+  // First register of a scratch slot
+  function automatic preg_t scratch_base(input int unsigned slot);
+    return preg_t'(NUM_VREGS + slot * SCRATCH_SLOT_REGS);
   endfunction
 
   // Registers of a group as a mask

@@ -298,10 +298,10 @@ package spw_if_pkg;
   // Dispatch to sequencer
   // ---------------------------------------------------------------------------
 
-  // Register operand: base register, element width of its layout and group size
+  // Register operand: physical base register, element width of its layout and group size
   typedef struct packed {
     logic valid;
-    vreg_t base;
+    preg_t base;
     ew_e eew;
     logic mask_layout;
     logic [1:0] emul_log2;

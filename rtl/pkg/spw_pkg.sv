@@ -8,6 +8,7 @@ package spw_pkg;
     int unsigned elen;
     int unsigned num_lanes;
     int unsigned num_vregs;
+    int unsigned num_scratch_vregs;
     int unsigned window_depth;
     int unsigned lane_queue_depth;
     int unsigned read_slots;
@@ -26,6 +27,7 @@ package spw_pkg;
       elen: 64,
       num_lanes: 4,
       num_vregs: 32,
+      num_scratch_vregs: 16,
       window_depth: 32,
       lane_queue_depth: 8,
       read_slots: 32,
@@ -45,12 +47,17 @@ package spw_pkg;
   localparam int unsigned ELEN = SpwDefaultCfg.elen;
   localparam int unsigned NUM_LANES = SpwDefaultCfg.num_lanes;
   localparam int unsigned NUM_VREGS = SpwDefaultCfg.num_vregs;
+  // Hidden scratch registers follow v31, in two copy slots of up to one LMUL=8 group each
+  localparam int unsigned NUM_SCRATCH_VREGS = SpwDefaultCfg.num_scratch_vregs;
+  localparam int unsigned NUM_PREGS = NUM_VREGS + NUM_SCRATCH_VREGS;
+  localparam int unsigned PREG_W = $clog2(NUM_PREGS);
+  localparam int unsigned SCRATCH_SLOT_REGS = NUM_SCRATCH_VREGS / 2;
   localparam int unsigned LANE_WORD_W = ELEN;
   localparam int unsigned LANE_WORD_BYTES = LANE_WORD_W / 8;
   localparam int unsigned EG_W = NUM_LANES * LANE_WORD_W;
   localparam int unsigned EG_BYTES = EG_W / 8;
   localparam int unsigned WORDS_PER_REG = VLEN / EG_W;
-  localparam int unsigned NUM_WORDS = NUM_VREGS * WORDS_PER_REG;
+  localparam int unsigned NUM_WORDS = NUM_PREGS * WORDS_PER_REG;
   localparam int unsigned WORD_IDX_W = $clog2(NUM_WORDS);
   localparam int unsigned LANE_REG_W = VLEN / NUM_LANES;
   localparam int unsigned NUM_BANKS = 4;
@@ -91,6 +98,7 @@ package spw_pkg;
   typedef logic [LANE_WORD_BYTES-1:0] lane_be_t;
   typedef logic [XLEN-1:0] xlen_t;
   typedef logic [4:0] vreg_t;
+  typedef logic [PREG_W-1:0] preg_t;
 
   // Element width code, SEW = 8 << code
   typedef enum logic [1:0] {

@@ -50,7 +50,7 @@ package spw_seq_pkg;
   } uop_state_t;
 
   // Words of one register group
-  function automatic word_idx_t base_word(input vreg_t r);
+  function automatic word_idx_t base_word(input preg_t r);
     return word_idx_t'(r) << WORD_SHIFT;
   endfunction
 
