@@ -21,7 +21,8 @@ The unit is a two-stage pipeline in front of a 32-entry report queue.
    * - ``spw_decode_stage``
      - Decode stage: ``spw_decode`` (encoding to operand shapes),
        ``spw_legality`` (groups, overlaps, vtype and vstart rules),
-       ``spw_vset_exec`` (``vsetvl*``), scalar operands and layout needs
+       ``spw_vset_exec`` (``vsetvl*``), scalar operands, layout needs and
+       scratch copies
    * - ``spw_csr_file``
      - Speculative and committed ``vtype``, ``vl`` and ``vstart``, the
        forwarded CSRs and the flag accrual
@@ -105,9 +106,9 @@ scalar is NaN-box checked at SEW. A ``vsetvl*`` updates the speculative
 checked against them. Every instruction that leaves the stage as a legal
 vector instruction sets the speculative ``vstart`` to 0.
 
-In the tag stage the instruction first sends the reshuffles it needs, one per
-cycle, and then itself. Each of them takes the next iid and a report-queue
-entry. An instruction that does not enter the sequencer (an illegal one, a
+In the tag stage the instruction first sends the copies and reshuffles it
+needs, one per cycle, and then itself. Each of them takes the next iid and a
+report-queue entry. An instruction that does not enter the sequencer (an illegal one, a
 ``vsetvl*`` or a CSR access) takes its entry without a handshake and is
 complete at once. A memory instruction is sent to the sequencer and the LSU
 in the same cycle, and only when both are ready.
@@ -350,8 +351,8 @@ because their unit does not execute them yet:
 Sequencer and LSU fields
 ------------------------
 
-``insn_o`` carries the decoded operands with the element width and group
-size of each. Masks set ``mask_layout``, and a fractional group has
+``insn_o`` carries the decoded operands with the physical base register,
+element width and group size of each. Masks set ``mask_layout``, and a fractional group has
 ``emul_log2`` = 0. ``vfmerge.vfm`` and ``vfmv.v.f`` go to the integer unit as
 ``INT_MERGE`` and ``INT_MV`` with the checked scalar. ``vl`` and ``vstart``
 are the speculative values at decode, and ``evl`` depends on the class.
@@ -369,7 +370,7 @@ are the speculative values at decode, and ``evl`` depends on the class.
      - NREG * 512 / SEW
    * - ``vlm.v``, ``vsm.v``
      - ceil(``vl`` / 8)
-   * - Reshuffle
+   * - Reshuffle and copy
      - 512 / EEW of the target layout, 512 for the mask layout
 
 ``mem_o`` has the data ``eew`` and ``emul_log2`` of the access, ``nf``,
@@ -384,10 +385,11 @@ Layout tags
 Every architectural register has a tag (``LAYOUT_E8`` to ``LAYOUT_E64`` or
 ``LAYOUT_MASK``), all ``LAYOUT_E8`` after reset. The speculative tags change
 when an instruction or reshuffle is sent, and the committed tags when that
-entry receives permission. Before an instruction, the tag stage sends a
-reshuffle (``XLN_RESHUFFLE``, ``vd`` = ``vs2`` = the register,
-``src_layout`` the old tag, ``dst_layout`` the needed one) for each register,
-lowest number first, that needs one.
+entry receives permission. Before an instruction, and after its scratch
+copies, the tag stage sends a reshuffle (``XLN_RESHUFFLE``, ``vd`` = ``vs2`` =
+the register, ``src_layout`` the old tag, ``dst_layout`` the needed one) for
+each register, lowest number first, that needs one. A copied source group
+takes no part in these rules.
 
 * A register that the FMA, FPU or integer unit reads at another width than
   its tag, with ``v0`` needing the mask layout when the instruction is
@@ -414,40 +416,74 @@ layout holds four register bytes, and the LSU fills the disabled bits of a
 written lane byte with ones, so only the e8 layout keeps the prestart and tail
 bytes that share a lane byte with the body.
 
+Scratch copies
+--------------
+
+Some legal instructions need one register in two layouts at once. A source
+can overlap a partly written destination of another width (``vwadd.vv v8,
+v9, v10`` at ``vl`` below VLMAX), a narrow source can lie inside a wide source
+(``vnsra.wv v8, v18, v19``) or in the highest register of a widening
+accumulator (``vfwmacc.vv v14, v15, v16``), and a masked instruction can also
+read ``v0`` as data (``vmerge.vvm v16, v20, v0, v0``). Dispatch serves these
+by copying one source group into hidden scratch registers and pointing that
+operand at the copy.
+
+The register file holds 16 scratch registers after ``v31``
+(``num_scratch_vregs`` in ``spw_cfg_t``), in two slots of eight. Software
+cannot name them. Decode works with 5-bit architectural numbers, and from the
+tag stage on every operand base is a 6-bit physical register number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Registers
+     - Holds
+   * - 0
+     - v32 to v39
+     - The copy of ``vs2``, also read as ``vs1`` when both name the same group
+       in the same layout
+   * - 1
+     - v40 to v47
+     - The copy of ``vs1``
+
+Decode first collects the fixed uses of a lane instruction: ``v0`` in the
+mask layout when it is masked, and the partly written destination registers
+and the accumulator in the destination layout. A fixed use is never moved,
+because the lanes take the mask from their ``v0`` shadow and write the
+destination in place. A source group is copied when one of its registers has
+a fixed use in another layout. When ``vs1`` and ``vs2`` overlap in different
+layouts and neither must move, the group with fewer registers is copied, and
+``vs1`` on a tie. The instruction's ``vs2`` or ``vs1`` base then names the
+first register of its slot.
+
+In the tag stage the copies are sent first, one register per cycle, slot 0
+before slot 1 and lowest register first. Each is an ``XLN_RESHUFFLE`` with
+``vs2`` the architectural register, ``src_layout`` its current tag, ``vd`` the
+scratch register and ``dst_layout`` the layout the source needs. A copy is
+sent even when the two layouts are equal. The in-place reshuffles of the
+remaining uses follow, and then the instruction. A copy takes an iid and an
+internal report-queue entry like a reshuffle, so the core never sees it.
+Scratch registers have no tag, so a copy changes no tag and a discarded copy
+only leaves stale scratch contents. The sequencer orders a copy like any
+other entry, which covers the write-after-read against readers of the
+previous copy in the same slot.
+
+Two slots of eight are enough, because only ``vs2`` and ``vs1`` can move and
+neither spans more than eight registers. They are also needed.
+``vmseq.vv v8, v8, v0, v0.t`` at e8 and m8 reads ``v8`` to ``v15`` under the
+mask destination ``v8`` and ``v0`` to ``v7`` under the mask, so it sends 16
+copies. The fixed uses never disagree with each other, because a masked
+instruction may write ``v0`` only when its destination is a mask, so once the
+clashing sources are copied every remaining use of a register wants the same
+layout.
+
 Known weaknesses
 ----------------
 
-* A register needed in two layouts by one instruction gets one reshuffle, to
-  the layout of the first source in the order ``vs2``, ``vs1``, accumulator,
-  ``v0`` as a mask, destination. The other use then reads or writes it in the
-  wrong arrangement. Every case is legal under section 5.2 of the
-  specification, and none hangs.
-
-  * A partly written destination that overlaps a source of another EEW
-    (``vwadd.vv v8, v9, v10`` at ``vl`` below VLMAX with ``v9`` tagged 16,
-    or ``vmadc.vv v24, v23, v24``). The tail bytes of the destination can be
-    left in the old arrangement. The top-level test ``random_mem`` (seed 32)
-    fails on it.
-  * A ``.wv`` instruction, widening or narrowing, whose narrow source lies
-    inside its wide source (``vwadd.wv v4, v4, v6`` at e32, m2, or
-    ``vnsra.wv v8, v18, v19``). The overlapped elements of ``vs1`` are read
-    in the wide arrangement, and the result is wrong. The top-level tests
-    ``illegal_encodings`` (seed 7), ``random_int`` (seed 12) and
-    ``random_mixed`` (seed 42) fail on it.
-  * A widening multiply-add whose narrow source lies in the highest register
-    of its accumulator (``vfwmacc.vv v14, v15, v16`` at e16). The accumulator
-    elements in ``v15`` are read in the e16 arrangement, and the result is
-    wrong. The top-level test ``widening_overlap`` fails on it.
-  * A masked instruction that also reads ``v0`` as data
-    (``vmerge.vvm v16, v20, v0, v0`` or ``vminu.vx v26, v0, a0, v0.t``).
-    ``v0`` takes the data layout, so the mask bits are taken from the wrong
-    positions. The top-level tests ``random_int`` (seed 11), ``random_fp``
-    (seeds 21 and 22), ``random_mem`` (seed 31) and ``random_mixed`` (seed
-    41) fail on it.
-
-  Tags alone cannot give one register two arrangements at once. A fix needs
-  a scratch register that a reshuffle can copy into, or a conversion in the
-  operand path of the lanes.
+* Each copy is a cross-lane entry of its own, and the permute unit runs one
+  entry at a time, so an instruction with copies waits about one permute
+  pass per copied register.
 * Loads reshuffle a differently tagged destination even when they overwrite
   it completely, which costs one reshuffle per register.
 * Timing at 400 MHz is estimated only. Yosys and ABC mapped the unit alone
@@ -475,7 +511,10 @@ improperly NaN-boxed scalars, reserved rounding modes), the legal widening
 overlap in the highest register, design-review cases DR-05, DR-07 and DR-08,
 memory traps with discard and the ``vstart`` record, the ``vstart`` field of
 illegal and resumed reports, the trim hook, 32 iids in flight, every CSR,
-layout tags and reshuffles including the restore after a discard, ``vmv.s.x``
+layout tags and reshuffles including the restore after a discard, scratch
+copies for a source under a partly written destination, a narrow source in a
+widening accumulator, ``v0`` as data and mask, two full slots and a shared
+copy, ``vmv.s.x``
 and ``vmv.x.s`` at e64 on a group copied by ``vmv4r.v`` with an e16 tag, the
 layout of ``vlm.v``, and pipelined traffic with backpressure everywhere. A
 monitor checks the ``vstart`` field of every report in every part.

@@ -253,8 +253,11 @@ Data layout
 
 A register of 512 bits is two element groups (EGs) of 256 bits. Each lane
 holds 128 bits of every register as two 64-bit words, and word ``w`` of a
-register in every lane forms EG ``w``. Register word ``n = 2r + w`` sits in
-bank ``(n + n div 4 + n div 16) mod 4`` at row ``n div 4``.
+register in every lane forms EG ``w``. The register file holds the 32
+architectural registers and 16 hidden scratch registers (v32 to v47), so a
+physical register number ``r`` has 6 bits and a word number 7 bits. Register
+word ``n = 2r + w`` sits in bank ``(n + n div 4 + n div 16) mod 4`` at row
+``n div 4``, for 24 rows per bank.
 
 Elements are striped across lanes by their element width ``e``. In EG ``w``
 of a register group, with ``N = 256 / e`` elements per EG, element
@@ -267,6 +270,9 @@ Each register carries a layout tag (8, 16, 32, 64 or mask), kept by dispatch.
 An instruction that reads a register in the lanes with an element width other
 than its tag, or that partly writes a register whose tag differs, is preceded
 by a reshuffle of that register, an internal instruction without a report.
+When an instruction needs one register in two layouts at once, dispatch
+first copies one source group into a scratch slot with copy reshuffles, also
+internal, and the instruction reads that operand from the copy.
 Every load reshuffles its destination when the tag differs, whatever ``vl``
 and the mask are. A ``vlm.v`` whose ``evl``, ``vstart`` or base address is not
 a multiple of four bytes is loaded in the 8-bit layout instead of the mask
@@ -296,10 +302,12 @@ Dispatch to sequencer and LSU
 memory, in program order, over a valid/ready handshake. Memory instructions
 also go to the LSU as ``mem_insn_t`` in the same cycle, and dispatch sends an
 instruction only when both can accept it. Each operand (``vopnd_t``) gives its
-base register, element width, mask layout flag and group size as a log2 of
-registers (fractional groups use one register). ``vl``, ``vstart`` and
-``evl`` are in elements of the destination (or of the memory access), and the
-first micro-op masks elements below ``vstart``.
+physical base register, element width, mask layout flag and group size as a
+log2 of registers (fractional groups use one register). ``mem_insn_t`` keeps
+5-bit architectural register numbers, because memory operands are never
+copied. ``vl``, ``vstart`` and ``evl`` are in elements of the destination (or
+of the memory access), and the first micro-op masks elements below
+``vstart``.
 
 .. list-table:: vinsn_t flags
    :header-rows: 1
@@ -321,7 +329,8 @@ first micro-op masks elements below ``vstart``.
    * - ``mask_dst``
      - The result is a mask (compares, ``vmadc``, ``vmsbc``, mask logicals)
    * - ``src_layout``, ``dst_layout``
-     - Reshuffle: the tag it converts from and to
+     - Reshuffle: the layout it converts from and to. An in-place reshuffle
+       has ``vd`` equal to ``vs2``, and a copy has ``vd`` in a scratch slot.
 
 Lane micro-ops
 ~~~~~~~~~~~~~~

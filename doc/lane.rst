@@ -71,8 +71,10 @@ The port types are defined in ``spw_if_pkg``.
 Register file
 -------------
 
-``spw_lane_vrf`` stores 64 words of 64 bits in four flop banks of 16 rows.
-Word ``n = 2r + w`` of register ``r`` sits in bank
+``spw_lane_vrf`` stores 96 words of 64 bits in four flop banks of 24 rows,
+two words for each of the 32 architectural and 16 scratch registers. The lane
+does not tell them apart. Word ``n = 2r + w`` of physical register ``r`` sits
+in bank
 ``(n + n div 4 + n div 16) mod 4`` at row ``n div 4``, as computed by
 ``spw_pkg::word_bank`` and ``spw_pkg::word_row``. Each bank has one read port,
 whose data is registered, and one write port with byte enables. A read and a
@@ -331,9 +333,10 @@ merge, move, sign injection, classify and the six compares, with NaN and
 other special scalars, so both ports feed the mask accumulator. The FMA port
 runs plain and widening multiplies by plus or minus one, whose results are
 exact, so the model can predict them and their flags bit for bit. Bank
-conflicts occur between collectors and within one micro-op, and v0 is written
-by every port. The second phase resets the lanes with micro-ops in flight and
-writes in the first cycle after the reset ends.
+conflicts occur between collectors and within one micro-op, operands and
+raw accesses reach every row including the scratch registers, and v0 is
+written by every port. The second phase resets the lanes with micro-ops in
+flight and writes in the first cycle after the reset ends.
 
 Rounded FP arithmetic is not checked by this test, because it needs an FP
 reference, and the FP units have their own tests. You can run the test

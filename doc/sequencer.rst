@@ -175,7 +175,9 @@ Hazard rule
 -----------
 
 Progress is kept in absolute register words, where word ``2r + w`` is EG
-``w`` of register ``r``. For every live entry the scoreboard keeps two word
+``w`` of physical register ``r``. Registers 32 to 47 are the scratch copies
+that dispatch inserts, so every word mask has 96 bits and a copy is ordered
+like any other entry. For every live entry the scoreboard keeps two word
 masks.
 
 .. list-table::
@@ -436,6 +438,9 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
    * - ``dr01_reshuffle``
      - A reshuffle entry of v8 waits for an older FPU reader and is waited for
        by a younger FMA reader and a load.
+   * - ``scratch_copy``
+     - A copy of v8 into v32 waits for the producer of v8, a reader of v32
+       waits for the copy, and a second copy into v32 waits for that reader.
    * - ``dr02_read_progress``
      - With FMA operand reads delayed by 25 cycles, the load into v8 is
        granted only after the lanes have reported the read.
@@ -467,11 +472,12 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
      - 600 random instructions each over v0 to v15 with mixed SEW and LMUL,
        widening, narrowing, extension, compares, mask logicals, masked
        operations, plain, indexed and whole-register loads and stores,
-       slides, reshuffles, reductions, ``vstart`` and ``vl`` = 0, with
+       slides, reshuffles, copies into scratch registers and lane reads of
+       them, reductions, ``vstart`` and ``vl`` = 0, with
        different delays, backpressure, permission rates, discards and
        stores cut short.
 
-The last run passed all 16 tests. The chaining latency was 2 cycles and both
+The last run passed all 17 tests. The chaining latency was 2 cycles and both
 SGEMM loops kept the FMA port busy in 100% of the cycles. These figures come
 from the unit testbench with ideal lanes and LSU, and the top-level targets
 are measured separately.

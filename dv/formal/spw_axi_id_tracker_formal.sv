@@ -16,6 +16,7 @@ module spw_axi_id_tracker_formal
     elen: 64,
     num_lanes: 4,
     num_vregs: 32,
+    num_scratch_vregs: 16,
     window_depth: 32,
     lane_queue_depth: 8,
     read_slots: 4,

@@ -25,6 +25,7 @@ module spw_scoreboard_formal
     elen: 64,
     num_lanes: 2,
     num_vregs: 2,
+    num_scratch_vregs: 0,
     window_depth: 4,
     lane_queue_depth: 8,
     read_slots: 32,

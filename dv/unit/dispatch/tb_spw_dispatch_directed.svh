@@ -615,10 +615,107 @@
           && sent_log[first].insn.src_layout == LAYOUT_E64 && sent_log[first].insn.sew == EW64,
           "vmv.x.s reads v9 from its e64 layout");
 
-    // The unsolved overlap case must not hang
+    // Partly written destination over a narrower source: copy vs2 first
     setvl(5, 16, 0, vl);
+    first = sent_log.size();
     run1(opv(6'b110001, 1'b1, 5'd9, 5'd10, MVV, 5'd8), result);
     check(result.status == RPT_DONE, "vwadd.vv v8, v9, v10 at vl < VLMAX completes");
+    check(sent_log.size() > first + 1 && sent_log[first].insn.op == XLN_RESHUFFLE
+          && sent_log[first].insn.vs2.base == 9 && sent_log[first].insn.vd.base == NUM_VREGS
+          && sent_log[first].insn.dst_layout == LAYOUT_E16,
+          "vwadd.vv copies v9 into the first scratch register at e16");
+    if (sent_log.size() > first + 1) begin
+      check(sent_log[sent_log.size() - 1].insn.vs2.base == NUM_VREGS
+            && sent_log[sent_log.size() - 1].insn.vs1.base == 10
+            && sent_log[sent_log.size() - 1].insn.vd.base == 8,
+            "vwadd.vv reads vs2 from the copy and writes v8 in place");
+      check(sent_log[sent_log.size() - 2].insn.op == XLN_RESHUFFLE
+            && sent_log[sent_log.size() - 2].insn.vd.base == sent_log[sent_log.size() - 2].insn.vs2.base,
+            "in-place reshuffles follow the copy");
+    end
+
+    // Narrow source in the highest accumulator register: copy vs1
+    first = sent_log.size();
+    run1(opv(6'b111100, 1'b1, 5'd16, 5'd15, FVV, 5'd14), result);
+    check(result.status == RPT_DONE, "vfwmacc.vv v14, v15, v16 at e16 completes");
+    check(sent_log.size() > first + 1 && sent_log[first].insn.op == XLN_RESHUFFLE
+          && sent_log[first].insn.vs2.base == 15
+          && sent_log[first].insn.vd.base == NUM_VREGS + SCRATCH_SLOT_REGS
+          && sent_log[first].insn.dst_layout == LAYOUT_E16,
+          "vfwmacc.vv copies v15 into the second scratch slot");
+    check(sent_log[sent_log.size() - 1].insn.vs1.base == NUM_VREGS + SCRATCH_SLOT_REGS
+          && sent_log[sent_log.size() - 1].insn.vs2.base == 16
+          && sent_log[sent_log.size() - 1].insn.vd.base == 14,
+          "vfwmacc.vv reads vs1 from the copy");
+
+    // v0 as data and as the mask: copy the data operand, v0 itself takes the mask layout
+    setvl(64, 8, 0, vl);
+    run1(vadd_vv(0, 1, 2), result);
+    first = sent_log.size();
+    run1(opv(6'b010111, 1'b0, 5'd20, 5'd0, IVV, 5'd16), result);
+    check(result.status == RPT_DONE, "vmerge.vvm v16, v20, v0, v0 completes");
+    check(sent_log.size() > first + 1 && sent_log[first].insn.op == XLN_RESHUFFLE
+          && sent_log[first].insn.vs2.base == 0
+          && sent_log[first].insn.vd.base == NUM_VREGS + SCRATCH_SLOT_REGS
+          && sent_log[first].insn.dst_layout == LAYOUT_E8,
+          "vmerge.vvm copies v0 at e8");
+    check(sent_log[sent_log.size() - 1].insn.vs1.base == NUM_VREGS + SCRATCH_SLOT_REGS
+          && sent_log[sent_log.size() - 1].insn.vs2.base == 20,
+          "vmerge.vvm reads vs1 from the copy");
+    begin
+      bit mask_reshuffle;
+      mask_reshuffle = 1'b0;
+      for (int i = first + 1; i < sent_log.size() - 1; i++) begin
+        if (sent_log[i].insn.vd.base == 0 && sent_log[i].insn.dst_layout == LAYOUT_MASK) begin
+          mask_reshuffle = 1'b1;
+        end
+      end
+      check(mask_reshuffle, "v0 is reshuffled to the mask layout after its copy");
+    end
+
+    // Both sources clash at LMUL 8: sixteen copies, one per register
+    setvl(512, 8, 3, vl);
+    first = sent_log.size();
+    run1(opv(6'b011000, 1'b0, 5'd8, 5'd0, IVV, 5'd8), result);
+    check(result.status == RPT_DONE, "vmseq.vv v8, v8, v0, v0.t at m8 completes");
+    check(sent_log.size() > first + 16, "vmseq.vv v8, v8, v0, v0.t sends sixteen copies");
+    if (sent_log.size() > first + 16) begin
+      bit in_order;
+      in_order = 1'b1;
+      for (int k = 0; k < 16; k++) begin
+        if (!(sent_log[first + k].insn.op == XLN_RESHUFFLE
+              && int'(sent_log[first + k].insn.vs2.base) == ((k < 8) ? 8 + k : k - 8)
+              && int'(sent_log[first + k].insn.vd.base) == NUM_VREGS + k)) begin
+          in_order = 1'b0;
+        end
+      end
+      check(in_order, "copies run v8 to v15 into slot 0, then v0 to v7 into slot 1");
+      check(sent_log[sent_log.size() - 1].insn.vs2.base == NUM_VREGS
+            && sent_log[sent_log.size() - 1].insn.vs1.base == NUM_VREGS + SCRATCH_SLOT_REGS
+            && sent_log[sent_log.size() - 1].insn.vd.base == 8,
+            "vmseq.vv reads both sources from scratch");
+    end
+
+    // Identical sources share one copy
+    first = sent_log.size();
+    run1(opv(6'b000000, 1'b0, 5'd0, 5'd0, IVV, 5'd16), result);
+    check(result.status == RPT_DONE, "vadd.vv v16, v0, v0, v0.t at m8 completes");
+    begin
+      int copies;
+      copies = 0;
+      for (int i = first; i < sent_log.size(); i++) begin
+        if (sent_log[i].insn.op == XLN_RESHUFFLE && sent_log[i].insn.vd.base >= NUM_VREGS) begin
+          copies++;
+        end
+      end
+      check(copies == 8, "vadd.vv v16, v0, v0, v0.t copies v0 to v7 once");
+    end
+    check(sent_log[sent_log.size() - 1].insn.vs2.base == NUM_VREGS
+          && sent_log[sent_log.size() - 1].insn.vs1.base == NUM_VREGS,
+          "both sources of vadd.vv read the shared copy");
+
+    // Copies are internal entries and never reach the core
+    check(reports.size() == 1, "one report for an instruction with copies");
 
     // A discard restores the speculative tags
     setvl(16, 32, 0, vl);

@@ -191,7 +191,7 @@ module tb_spw_lane;
   endfunction
 
   function automatic int unsigned rand_group(input int unsigned size);
-    return $urandom_range(32 / size - 1) * size;
+    return $urandom_range(NUM_PREGS / size - 1) * size;
   endfunction
 
   function automatic int unsigned rand_lmul(input int unsigned max_lmul);
@@ -403,7 +403,7 @@ module tb_spw_lane;
     vs1 = rand_group(lmul);
     vs2 = rand_group(lmul);
     if (compare) begin
-      do begin vd = $urandom_range(31);
+      do begin vd = $urandom_range(NUM_PREGS - 1);
           end while ((overlap(vd, 1, vs1, lmul) && vd != vs1 && !base.scalar_op) ||
                      (overlap(vd, 1, vs2, lmul) && vd != vs2));
     end else begin
@@ -479,7 +479,7 @@ module tb_spw_lane;
       vs1 = rand_group(lmul);
       vs2 = rand_group(lmul);
       do begin
-        vd = $urandom_range(31);
+        vd = $urandom_range(NUM_PREGS - 1);
       end while ((overlap(
           vd, 1, vs1, lmul
       ) && vd != vs1 && form == 0) || (overlap(
@@ -549,9 +549,9 @@ module tb_spw_lane;
       sew = $urandom_range(3);
       lmul = 1;
       masked = 1'b0;
-      vd = $urandom_range(31);
-      vs1 = $urandom_range(31);
-      vs2 = $urandom_range(31);
+      vd = $urandom_range(NUM_PREGS - 1);
+      vs1 = $urandom_range(NUM_PREGS - 1);
+      vs2 = $urandom_range(NUM_PREGS - 1);
       vlmax = VLEN;
     end
 

@@ -107,7 +107,7 @@ module tb_spw_sequencer;
   function automatic vopnd_t opnd(int base, int eew, int emul_log2, bit mask_layout = 0);
     vopnd_t o;
     o.valid = 1'b1;
-    o.base = vreg_t'(base);
+    o.base = preg_t'(base);
     o.eew = ew_e'(eew);
     o.mask_layout = mask_layout;
     o.emul_log2 = 2'(emul_log2);
@@ -275,7 +275,7 @@ module tb_spw_sequencer;
         while (v.vs1.valid && overlap(
             vd, 0, int'(v.vs1.base), emul
         ))
-        v.vs1.base = vreg_t'(aligned(emul, 0));
+        v.vs1.base = preg_t'(aligned(emul, 0));
         v.mask_dst = 1'b1;
         name = "compare";
       end else begin
@@ -311,7 +311,7 @@ module tb_spw_sequencer;
         end
         name = "mem";
       end
-      if (unit == UNIT_LOAD && !v.vm && v.vd.base == 0) v.vd.base = vreg_t'(aligned(emul, 1));
+      if (unit == UNIT_LOAD && !v.vm && v.vd.base == 0) v.vd.base = preg_t'(aligned(emul, 1));
     end else if (kind < 88) begin
       // Cross-lane operation
       emul  = (lmul < 0) ? 0 : lmul;
@@ -340,6 +340,10 @@ module tb_spw_sequencer;
           v.vd = opnd(r, sew, 0);
           v.vs2 = opnd(r, sew, 0);
           name = "reshuffle";
+          if (model.chance(50)) begin
+            v.vd = opnd(NUM_VREGS + model.rand_range(0, NUM_SCRATCH_VREGS - 1), sew, 0);
+            name = "copy";
+          end
         end
         2: begin
           v.op  = uop_code_t'(XLN_RED);
@@ -378,6 +382,12 @@ module tb_spw_sequencer;
       );
       v.vm = 1'b0;
       name = "masked";
+    end
+
+    // Read a scratch group now and then, as after a copy
+    if (v.unit inside {UNIT_FMA, UNIT_FPU, UNIT_INT} && v.vs2.valid && !v.narrow
+        && v.vs2.emul_log2 == v.vd.emul_log2 && model.chance(15)) begin
+      v.vs2.base = preg_t'(NUM_VREGS + SCRATCH_SLOT_REGS * model.rand_range(0, 1));
     end
 
     // Pick vl and vstart
@@ -594,6 +604,43 @@ module tb_spw_sequencer;
   endtask
 
   // Load waits for the reader's bank read, not its issue
+  // Copies into scratch registers ordered like any other window entry
+  task automatic test_scratch_copy();
+    bit ok;
+    vinsn_t v;
+    model.knobs = default_knobs();
+    model.prog.delete();
+    add(lane_op(UNIT_INT, 0, 0, 8, 9, 10, 64), "vadd v8 e8");
+    v = blank(UNIT_XLANE, 2, 16);
+    v.op = uop_code_t'(XLN_RESHUFFLE);
+    v.vd = opnd(NUM_VREGS, 2, 0);
+    v.vs2 = opnd(8, 0, 0);
+    add(v, "copy v8 into the first scratch register");
+    add(lane_op(UNIT_FPU, 2, 0, 12, NUM_VREGS, NUM_VREGS, 16), "vfadd reads the copy");
+    v.vs2 = opnd(9, 0, 0);
+    add(v, "copy v9 over the first copy");
+    add(lane_op(UNIT_FMA, 2, 0, 14, NUM_VREGS, 4, 16), "vfmul reads the second copy");
+    $display("RUN  scratch_copy");
+    run_program("scratch_copy", ok);
+    if (!(model.prog[1].first_issue_cycle > model.prog[0].last_write_cycle)) begin
+      model.fail("copy started before vadd wrote v8");
+      ok = 1'b0;
+    end
+    if (!(model.prog[2].first_issue_cycle > model.prog[1].last_write_cycle)) begin
+      model.fail("reader of the copy issued before the copy was written");
+      ok = 1'b0;
+    end
+    if (!(model.prog[3].first_issue_cycle > model.read_cycle[2])) begin
+      model.fail("second copy started before the older reader read the first");
+      ok = 1'b0;
+    end
+    if (!(model.prog[4].first_issue_cycle > model.prog[3].last_write_cycle)) begin
+      model.fail("reader of the second copy issued before it was written");
+      ok = 1'b0;
+    end
+    report("scratch_copy", ok, "");
+  endtask
+
   task automatic test_dr02();
     bit ok;
     model.knobs = quiet_knobs();
@@ -852,6 +899,7 @@ module tb_spw_sequencer;
     $display("Sequencer unit tests");
     if (selected("chaining")) test_chaining();
     if (selected("dr01")) test_dr01();
+    if (selected("scratch_copy")) test_scratch_copy();
     if (selected("dr02")) test_dr02();
     if (selected("dr03")) test_dr03();
     if (selected("dr04")) test_dr04();
