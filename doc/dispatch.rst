@@ -68,6 +68,13 @@ unit does with them.
      - out, in, out
      - 1, 1, ``mem_insn_t``
      - Memory instructions to the LSU, in the same cycle as ``insn_o``
+   * - ``mem_in_dispatch_o``, ``stores_in_dispatch_o``
+     - out, out
+     - 1, 2
+     - Whether a memory instruction is in the issue handshake, the decode
+       stage or the tag stage, and how many of them are stores, for the
+       drain and the store count in trap control. The handshake cycle and
+       decode go by the major opcode only.
    * - ``mem_report_valid_i``, ``mem_report_i``
      - in
      - 1, ``mem_report_t``

@@ -227,18 +227,41 @@ Memory accesses that meet on one address are ordered as follows.
 An SLVERR or DECERR response sets the error record and ``err_irq_o``. An error
 read beat leaves its destination elements undisturbed, an error write is lost,
 and every other transaction completes normally. Only the first error is
-recorded. Later ones set the overflow bit.
+recorded, and every later one sets the overflow bit, so no error goes
+unnoticed. When a read error and a write error arrive in the same cycle, the
+read error is taken as the first.
 
 Drain and store count
 ---------------------
 
-``drain_ack_o`` is high while ``drain_req_i`` is high, no memory instruction
-is pending inside the block and no AXI transaction is outstanding. New memory
-instructions issued while ``drain_req_i`` is high are accepted and clear
-``drain_ack_o`` until they finish, so the core stops issuing them first.
-``store_count_o`` counts the vector store instructions that have been
-accepted and have not yet received every write response, and drops for a
-discarded store when it is discarded.
+A vector load or store is pending from the cycle of its issue handshake until
+it finishes. A load finishes once its read data has returned and has been
+written to the register file, and a store once it has been reported and has
+received every write response. A discarded instruction stops being pending
+once its outstanding reads have returned. An instruction with the LOAD-FP or
+STORE-FP major opcode that turns out to be illegal can be pending until it is
+reported.
+
+``drain_ack_o`` is high in cycle t+1 only if ``drain_req_i`` is high in
+cycles t and t+1, no memory instruction is pending in cycle t and no AXI
+transaction is outstanding in cycle t. It rises a few cycles after that holds,
+once the lanes have acknowledged the last register write of the loads, and it
+falls in the same cycle as ``drain_req_i``. When it rises, every AXI error of
+the drained instructions is already in the error record.
+
+You can keep issuing memory instructions while ``drain_req_i`` is high. They
+are accepted, and one whose issue handshake is in cycle t holds ``drain_ack_o``
+low from cycle t+1 until it finishes. An acknowledge that is high in the cycle
+of the handshake was formed in the cycle before, so it covers only the older
+instructions. To order a scalar access behind every vector access, the core
+therefore stops issuing vector memory instructions, raises ``drain_req_i`` and
+waits for ``drain_ack_o``.
+
+``store_count_o`` in cycle t+1 is the number of vector stores pending in cycle
+t. A store issued in cycle t is therefore counted from cycle t+1. A store
+discarded behind a trap leaves the count at the latest three cycles after the
+handshake of the trap report. The count never exceeds 19 (16 in the LSU and 3
+in dispatch).
 
 Reset
 -----
@@ -395,7 +418,9 @@ Cross-lane instructions go to the permute unit whole, once every word they
 read has been written, every older reader and writer of their destination has
 finished, and they hold permission. The permute unit writes its destination
 in ascending word order and pulses ``done`` with the number of words it wrote.
-Scalar results go straight to dispatch.
+Scalar results go straight to dispatch. A ``vmv<nr>r.v`` resumed with
+``vstart`` above zero writes every word of its group, with the byte enables of
+the elements below ``vstart`` low, so those elements stay undisturbed.
 
 The sequencer grants the EG writes of a load, and requests the data reads
 of a store, for the EGs from the one holding element ``vstart`` to the one
@@ -430,7 +455,10 @@ fault-only-first trim and passes the report to dispatch. The LSU sets
 ``trim`` on every fault-only-first report. Trap control turns a trap past
 element 0 into a clean report with ``new_vl`` set to the faulting element, and
 clears ``trim`` otherwise. The LSU also sends AXI error events, its idle state
-and its store count.
+and its store count. Dispatch adds whether a memory instruction is in its
+stages (``mem_in_dispatch``) and how many of them are stores
+(``stores_in_dispatch``), counting an instruction from the cycle of its issue
+handshake until the LSU accepts it.
 
 Reduction order
 ~~~~~~~~~~~~~~~

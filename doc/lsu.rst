@@ -218,13 +218,24 @@ alone. ``mem_ready_o``, ``rd_ready_o``, ``ldw_ready_o``, ``RREADY`` and
 AXI errors
 ----------
 
-Every SLVERR or DECERR beat or response produces one ``err_valid_o`` event
-with the direction, the response, the instruction's tag and the block's
-physical address. An error read beat leaves its elements undisturbed, because
-its bytes get low enables. An error write is lost. Every other transaction
-completes normally. Events pass through a four-entry queue, so a read error
-and a write error in the same cycle are both reported. An event that finds the
-queue full is dropped and sets the overflow bit of the next event.
+Every SLVERR or DECERR beat or response produces an ``err_valid_o`` event in
+the next cycle, with the direction, the response, the instruction's tag and
+the block's physical address. An error read beat leaves its elements
+undisturbed, because its bytes get low enables. An error write is lost. Every
+other transaction completes normally.
+
+At most one read error and one write error arrive per cycle. When both arrive
+together, they leave as one event that carries the read error with
+``overflow`` set. The record in ``spw_trap_ctrl`` then takes the read error as
+the first and the write error as a later one. It would keep no more of two
+separate events, so no error is lost and no queue is needed. An event also
+holds ``idle_o`` low in its cycle, which keeps a drain acknowledge from
+overtaking an error.
+
+An error therefore reaches the record two cycles after its response arrives
+on ``R`` or ``B``. A clear in cycle c takes effect at the end of that cycle,
+so the record after it holds the first error whose response arrived in cycle
+c-1 or later.
 
 Trap and drain control
 ----------------------
@@ -241,9 +252,19 @@ Trap and drain control
    * - ``err_irq_o``
      - High while the record is valid, until ``err_clear_i``
    * - ``drain_ack_o``
-     - ``drain_req_i`` and LSU idle, registered, and gated with the current ``drain_req_i`` so that it falls in the cycle the request falls. The LSU is idle when its queue is empty and no AXI transaction or lane access is outstanding
+     - ``drain_req_i``, LSU idle and no memory instruction in dispatch, registered, and gated with the current ``drain_req_i`` so that it falls in the cycle the request falls. The LSU is idle when its queue is empty, no AXI transaction or lane access is outstanding and no error event is in flight
    * - ``store_count_o``
-     - Store instructions held and neither discarded nor done, registered
+     - Store instructions held by the LSU and neither discarded nor done, plus the stores in dispatch, registered
+
+The LSU sees a memory instruction only a few cycles after its issue
+handshake, when it leaves dispatch. Dispatch therefore also reports the memory
+instructions in its decode and tag stages and in the cycle of the handshake
+(``mem_in_dispatch_i``), with the number of stores among them
+(``stores_in_dispatch_i``). The decode stage and the handshake cycle go by the
+major opcode alone, which keeps the decoder out of this path, so an illegal
+load or store counts until it reaches the tag stage. An instruction is counted
+by dispatch up to the cycle of the LSU handshake and by the LSU from the next
+cycle, so it is never missed or counted twice.
 
 Ordering model
 --------------
@@ -327,7 +348,11 @@ register are compared at the end of each test, and every report is checked
 against the reference outcome. The bus monitor checks that every AXI request
 gets exactly one response, that outstanding counts stay within 32 and 16 and
 return to zero, and that two reads of one block are never outstanding
-together.
+together. In every test it also checks that ``drain_ack_o`` is never high
+while an AXI transaction is outstanding or an instruction was in the dispatch
+model in the cycle before. The dispatch model holds each instruction for a set
+number of cycles before the LSU handshake (none outside ``drain_dispatch``) and
+drives the dispatch inputs of ``spw_trap_ctrl``.
 
 .. list-table::
    :header-rows: 1
@@ -350,6 +375,10 @@ together.
      - ``vlm.v`` in the e8 layout with tail, prestart, error and page-fault boundaries inside a lane byte of the mask layout
    * - ``drain_handshake``
      - Drain acknowledge only when idle, store count
+   * - ``drain_dispatch``
+     - Two stores and two loads, each accepted while the drain is acknowledged and held in dispatch for three cycles. The acknowledge must stay low from the cycle after the handshake until the instruction finishes, and the store count must include a store over the same cycles
+   * - ``axi_error_burst``
+     - Single-beat store errors between long load error bursts, so that read and write errors arrive in the same cycle at least six times, with a clear in the middle. Every error response must appear in an event. Before the clear the record must hold the first error on the bus, and after it the first error from the cycle before the clear onwards
    * - ``random_gentle``, ``random_stress_a``, ``random_stress_b``
      - About 300 random instructions each, with backpressure on every channel, cross-ID reordering, errors, faults and discards
    * - ``reset_mid_traffic``
@@ -357,9 +386,15 @@ together.
    * - ``copy_rate``
      - LMUL=8 ``vle32.v`` and ``vse32.v`` copy at a fixed 30-cycle latency
 
-All 16 tests pass. The copy moves 32,768 bytes in 1,118 cycles, which is
+All 18 tests pass. The copy moves 32,768 bytes in 1,118 cycles, which is
 91.6% of 32 bytes per cycle against the target of 80%. The AXI ID tracker is
 proved with SymbiYosys at four read IDs (``make formal-axi_id_tracker``).
+
+Both ``drain_dispatch`` and ``axi_error_burst`` were also run against the
+earlier LSU, which queued error events, and a trap control that ignored
+dispatch. The first failed because the acknowledge stayed high and the store
+count was zero while the store was in dispatch. The second failed because the
+record after the clear held an error that had arrived before it.
 
 The random tests take a seed offset (``+seed_offset=N``) for longer sweeps
 outside CI. A sweep of 25 offsets found one hang, on masked misaligned
@@ -396,8 +431,5 @@ Known limitations
   and that meets an error beat sets the bytes of that beat which share a lane
   byte with the body to 1, where the reference model leaves them undisturbed.
   Dispatch avoids this only if it also sends such loads in the e8 layout.
-* ``drain_ack_o`` and ``store_count_o`` see an instruction only once it has
-  reached the LSU, a few cycles after issue. A memory instruction issued just
-  before or during a drain request is not counted until then.
 * The fault search over 512 mask bits and the 64-bit ``tval`` add each take
   one pipeline stage, but no timing run has been made on the LSU yet.

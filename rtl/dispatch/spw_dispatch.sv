@@ -26,6 +26,8 @@ module spw_dispatch
     output logic mem_valid_o,
     input logic mem_ready_i,
     output mem_insn_t mem_o,
+    output logic mem_in_dispatch_o,
+    output logic [1:0] stores_in_dispatch_o,
 
     // Results
     input logic mem_report_valid_i,
@@ -268,6 +270,24 @@ module spw_dispatch
   assign send_reshuffle = insn_valid_o && insn_ready_i && reshuffle_valid;
   assign send_insn = insn_valid_o && insn_ready_i && !reshuffle_valid;
   assign exe_fire = exe_valid_q && alloc_ready && (!exe_seq || send_insn);
+
+  // Count memory instructions not yet in the LSU
+  // The handshake cycle and decode use the major opcode only, which keeps the decoder off this
+  // path. An illegal load or store therefore counts until it leaves decode.
+  logic [2:0] mem_stage;
+  logic [2:0] store_stage;
+
+  assign mem_stage[0] = issue_fire && !drop
+      && (issue_i.insn[6:0] == OPC_LOAD_FP || issue_i.insn[6:0] == OPC_STORE_FP);
+  assign store_stage[0] = issue_fire && !drop && (issue_i.insn[6:0] == OPC_STORE_FP);
+  assign mem_stage[1] = dec_valid_q
+      && (dec_q.insn[6:0] == OPC_LOAD_FP || dec_q.insn[6:0] == OPC_STORE_FP);
+  assign store_stage[1] = dec_valid_q && (dec_q.insn[6:0] == OPC_STORE_FP);
+  assign mem_stage[2] = exe_seq && exe_q.is_mem;
+  assign store_stage[2] = exe_seq && exe_q.is_mem && exe_q.mem.is_store;
+
+  assign mem_in_dispatch_o = |mem_stage;
+  assign stores_in_dispatch_o = 2'(store_stage[0]) + 2'(store_stage[1]) + 2'(store_stage[2]);
 
   // Report-queue entry of the instruction or reshuffle being placed
   always_comb begin

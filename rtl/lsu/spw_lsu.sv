@@ -420,59 +420,13 @@ module spw_lsu
   // Errors and status
   // ---------------------------------------------------------------------------
 
-  // Queue error events, since a read and a write error can arrive together
-  // An event that finds the queue full is dropped and marks the next event as
-  // overflow, which is all the error record keeps of later errors.
-  localparam int unsigned ErrDepth = 4;
-  localparam int unsigned ErrIdxW = $clog2(ErrDepth);
-
-  err_record_t [ErrDepth-1:0] err_queue_q;
-  logic [ErrIdxW-1:0] err_head_q;
-  logic [ErrIdxW-1:0] err_tail_q;
-  logic [ErrIdxW:0] err_count_q;
-  logic err_lost_q;
-  logic err_pop;
-  logic [ErrIdxW:0] err_room;
-  logic load_err_take;
-  logic store_err_take;
-
-  assign err_pop = (err_count_q != '0);
-  assign err_room = (ErrIdxW + 1)'(ErrDepth) - err_count_q + (ErrIdxW + 1)'(err_pop);
-  assign load_err_take = load_err_valid && (err_room != '0);
-  assign store_err_take = store_err_valid && (err_room > (ErrIdxW + 1)'(load_err_take));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_head_q  <= '0;
-      err_tail_q  <= '0;
-      err_count_q <= '0;
-      err_lost_q  <= 1'b0;
-    end else begin
-      err_head_q <= err_head_q + ErrIdxW'(err_pop);
-      err_tail_q <= err_tail_q + ErrIdxW'(load_err_take) + ErrIdxW'(store_err_take);
-      err_count_q <= err_count_q + (ErrIdxW + 1)'(load_err_take)
-          + (ErrIdxW + 1)'(store_err_take) - (ErrIdxW + 1)'(err_pop);
-      if ((load_err_valid && !load_err_take) || (store_err_valid && !store_err_take)) begin
-        err_lost_q <= 1'b1;
-      end else if (err_pop) begin
-        err_lost_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (load_err_take) begin
-      err_queue_q[err_tail_q] <= load_err;
-    end
-    if (store_err_take) begin
-      err_queue_q[err_tail_q+ErrIdxW'(load_err_take)] <= store_err;
-    end
-  end
-
+  // Merge read and write errors
+  // Both in one cycle leave as one event with the read error and overflow set, which the error
+  // record cannot tell apart from two events in a row.
   always_comb begin
-    err_valid_o = err_pop;
-    err_o = err_queue_q[err_head_q];
-    err_o.overflow = err_lost_q;
+    err_valid_o = load_err_valid || store_err_valid;
+    err_o = load_err_valid ? load_err : store_err;
+    err_o.overflow = load_err_valid && store_err_valid;
   end
 
   always_comb begin
@@ -483,7 +437,7 @@ module spw_lsu
     end
   end
 
-  assign idle_o = (count_q == '0) && load_idle && store_idle && lane_rd_idle && (err_count_q == '0);
+  assign idle_o = (count_q == '0) && load_idle && store_idle && lane_rd_idle && !err_valid_o;
 
 `ifndef SYNTHESIS
   // Every request gets exactly one response
@@ -523,6 +477,9 @@ module spw_lsu
   assert property (@(posedge clk_i)
     !rst_ni |-> !mem_ready_o && !rd_ready_o && !ldw_ready_o && !axi_req_o.ar_valid && !axi_req_o.aw_valid
                 && !axi_req_o.w_valid);
+  merged_error_is_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    err_valid_o && err_o.overflow |-> !err_o.is_write);
   store_count_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_count_o <= 6'(QUEUE_DEPTH));
   qmask_t same_iid;

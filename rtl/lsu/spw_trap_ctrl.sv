@@ -19,6 +19,8 @@ module spw_trap_ctrl
     output logic err_irq_o,
 
     input logic lsu_idle_i,
+    input logic mem_in_dispatch_i,
+    input logic [1:0] stores_in_dispatch_i,
     input logic drain_req_i,
     output logic drain_ack_o,
     input logic [5:0] store_count_i,
@@ -32,6 +34,7 @@ module spw_trap_ctrl
   err_record_t err_q;
   err_record_t err_d;
   logic drain_ack_q;
+  logic drain_idle;
   logic [5:0] store_count_q;
 
   // Fault-only-first trim
@@ -99,13 +102,17 @@ module spw_trap_ctrl
   assign err_irq_o = err_q.valid;
 
   // Drain and store count
+  // Memory instructions in dispatch count from their issue handshake, because the LSU sees them
+  // only a few cycles later.
+  assign drain_idle = lsu_idle_i && !mem_in_dispatch_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_ack_q   <= 1'b0;
       store_count_q <= '0;
     end else begin
-      drain_ack_q   <= drain_req_i && lsu_idle_i;
-      store_count_q <= store_count_i;
+      drain_ack_q   <= drain_req_i && drain_idle;
+      store_count_q <= store_count_i + 6'(stores_in_dispatch_i);
     end
   end
 
@@ -129,7 +136,10 @@ module spw_trap_ctrl
   ack_needs_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_ack_o |-> drain_req_i);
   ack_needs_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_ack_o |-> $past(lsu_idle_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_ack_o |-> $past(drain_idle));
+  stores_are_memory :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stores_in_dispatch_i != '0 |-> mem_in_dispatch_i);
 `endif
 
 endmodule

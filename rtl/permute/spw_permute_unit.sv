@@ -215,6 +215,25 @@ module spw_permute_unit
     endcase
   end
 
+  // Keep elements below vstart
+  // A resumed whole-register move has both groups in the SEW layout, where lane byte b of EG g in
+  // lane L holds element g * N + 4 * (b >> log2(SEW / 8)) + L, for N elements per EG.
+  localparam int unsigned EgBytesLog2 = $clog2(EG_BYTES);
+  localparam int unsigned LanesLog2 = $clog2(NUM_LANES);
+
+  lane_be_t [NUM_LANES-1:0] move_be;
+  vl_t [NUM_LANES-1:0][LANE_WORD_BYTES-1:0] move_element;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int b = 0; b < LANE_WORD_BYTES; b++) begin
+        move_element[lane][b] = (vl_t'(wr_issued_q) << (EgBytesLog2 - int'(insn_q.sew)))
+            + (vl_t'(b >> int'(insn_q.sew)) << LanesLog2) + vl_t'(lane);
+        move_be[lane][b] = (move_element[lane][b] >= insn_q.vstart);
+      end
+    end
+  end
+
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       wr_next[lane].iid = insn_q.iid;
@@ -225,7 +244,7 @@ module spw_permute_unit
       end else begin
         wr_next[lane].word = word_idx_t'({insn_q.vd.base, 1'b0}) + word_idx_t'(wr_issued_q);
         wr_next[lane].data = (insn_q.op == XLN_RESHUFFLE) ? reshuffled[lane] : data_head[lane];
-        wr_next[lane].be   = '1;
+        wr_next[lane].be   = (insn_q.op == XLN_MV_NR) ? move_be[lane] : '1;
       end
     end
   end

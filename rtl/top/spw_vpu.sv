@@ -80,6 +80,8 @@ module spw_vpu
   err_record_t lsu_err;
   logic lsu_idle;
   logic [5:0] lsu_store_count;
+  logic mem_in_dispatch;
+  logic [1:0] stores_in_dispatch;
 
   // Sequencer to lanes
   logic fma_uop_valid;
@@ -138,6 +140,8 @@ module spw_vpu
       .mem_valid_o(mem_valid),
       .mem_ready_i(mem_ready),
       .mem_o(mem_insn),
+      .mem_in_dispatch_o(mem_in_dispatch),
+      .stores_in_dispatch_o(stores_in_dispatch),
       .mem_report_valid_i(mem_report_valid),
       .mem_report_i(mem_report),
       .complete_valid_i(complete_valid),
@@ -270,6 +274,8 @@ module spw_vpu
       .err_clear_i(err_clear),
       .err_irq_o(err_irq_o),
       .lsu_idle_i(lsu_idle),
+      .mem_in_dispatch_i(mem_in_dispatch),
+      .stores_in_dispatch_i(stores_in_dispatch),
       .drain_req_i(drain_req_i),
       .drain_ack_o(drain_ack_o),
       .store_count_i(lsu_store_count),

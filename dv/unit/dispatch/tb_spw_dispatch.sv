@@ -55,6 +55,8 @@ module tb_spw_dispatch;
       .mem_valid_o(mem_valid),
       .mem_ready_i(mem_ready),
       .mem_o(mem),
+      .mem_in_dispatch_o(),
+      .stores_in_dispatch_o(),
       .mem_report_valid_i(mem_report_valid),
       .mem_report_i(mem_report),
       .complete_valid_i(complete_valid),

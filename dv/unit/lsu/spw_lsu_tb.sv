@@ -59,6 +59,8 @@ module spw_lsu_tb;
   logic drain_req;
   logic drain_ack;
   logic [5:0] store_count;
+  logic mem_in_dispatch;
+  logic [1:0] stores_in_dispatch;
 
   spw_lsu u_lsu (
       .clk_i(clk),
@@ -111,6 +113,8 @@ module spw_lsu_tb;
       .err_clear_i(err_clear),
       .err_irq_o(err_irq),
       .lsu_idle_i(lsu_idle),
+      .mem_in_dispatch_i(mem_in_dispatch),
+      .stores_in_dispatch_i(stores_in_dispatch),
       .drain_req_i(drain_req),
       .drain_ack_o(drain_ack),
       .store_count_i(lsu_store_count),
@@ -281,6 +285,7 @@ module spw_lsu_tb;
     bit trap_handled;
     bit [NUM_WORDS-1:0] written;
     bit [NUM_WORDS-1:0] read_done;
+    longint unsigned accept_cycle;
     longint unsigned issue_cycle;
   } insn_t;
 
@@ -463,6 +468,17 @@ module spw_lsu_tb;
   int unsigned grant_stall_pct = 0;
   int unsigned discard_delay = 1;
 
+  // Dispatch holds an accepted instruction for dispatch_delay cycles before the LSU sees it
+  int unsigned dispatch_delay = 0;
+  int unsigned dispatch_wait;
+  bit dispatch_held;
+  mem_insn_t dispatch_insn;
+  logic dispatch_busy;
+  logic dispatch_store;
+
+  assign mem_in_dispatch = dispatch_busy || mem_valid;
+  assign stores_in_dispatch = 2'(dispatch_busy && dispatch_store) + 2'(mem_valid && mem_insn.is_store);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       mem_valid <= 1'b0;
@@ -478,7 +494,11 @@ module spw_lsu_tb;
         lane_write_last[l] = 0;
       end
       grant_busy = 1'b0;
-      read_busy  = 1'b0;
+      read_busy = 1'b0;
+      dispatch_held = 1'b0;
+      dispatch_wait = 0;
+      dispatch_busy  <= 1'b0;
+      dispatch_store <= 1'b0;
     end else begin
       lane_report_t [NUM_LANES-1:0] next_report;
       iid_mask_t next_permit;
@@ -596,6 +616,16 @@ module spw_lsu_tb;
               next_iid = (next_iid + WINDOW_DEPTH - 1) % WINDOW_DEPTH;
               mem_valid <= 1'b0;
             end
+            if (dispatch_held) begin
+              int waiting;
+              waiting = iid_owner[dispatch_insn.iid];
+              pending.push_front(insns[waiting].spec);
+              insns[waiting].state = ST_DISCARDED;
+              iid_owner[dispatch_insn.iid] = -1;
+              next_iid = (next_iid + WINDOW_DEPTH - 1) % WINDOW_DEPTH;
+              dispatch_held = 1'b0;
+              dispatch_wait = 0;
+            end
             for (int w = window.size() - 1; w > pos; w--) begin
               pending.push_front(insns[window[w]].spec);
             end
@@ -653,7 +683,8 @@ module spw_lsu_tb;
         end
       end
 
-      if (err_valid) err_events++;
+      // A merged event carries a read and a write error
+      if (err_valid) err_events += err.overflow ? 2 : 1;
 
       // Grant handshake and lane writes
       if (ldw_valid && ldw_ready) begin
@@ -783,7 +814,16 @@ module spw_lsu_tb;
         mem_valid <= 1'b0;
       end
       if (!(mem_valid && !mem_ready)) begin
-        if (!issue_stop && trap_wait == 0 && pending.size() > 0 && window.size() < MaxWindow
+        if (dispatch_held) begin
+          if (dispatch_wait > 1) begin
+            dispatch_wait--;
+          end else begin
+            dispatch_held = 1'b0;
+            dispatch_wait = 0;
+            mem_valid <= 1'b1;
+            mem_insn  <= dispatch_insn;
+          end
+        end else if (!issue_stop && trap_wait == 0 && pending.size() > 0 && window.size() < MaxWindow
             && iid_owner[next_iid] < 0) begin
           insn_t fresh;
           fresh.spec = pending.pop_front();
@@ -797,6 +837,7 @@ module spw_lsu_tb;
           fresh.trap_handled = 1'b0;
           fresh.written = '0;
           fresh.read_done = '0;
+          fresh.accept_cycle = cycle;
           fresh.iid = next_iid;
           fresh.spec.m.iid = iid_t'(next_iid);
           fresh.spec.m.tag = tag_t'(seq_tag++);
@@ -807,10 +848,18 @@ module spw_lsu_tb;
           insns.push_back(fresh);
           iid_owner[next_iid] = insns.size() - 1;
           next_iid = (next_iid + 1) % WINDOW_DEPTH;
-          mem_valid <= 1'b1;
-          mem_insn  <= fresh.spec.m;
+          if (dispatch_delay == 0) begin
+            mem_valid <= 1'b1;
+            mem_insn  <= fresh.spec.m;
+          end else begin
+            dispatch_held = 1'b1;
+            dispatch_wait = dispatch_delay;
+            dispatch_insn = fresh.spec.m;
+          end
         end
       end
+      dispatch_busy <= dispatch_held;
+      dispatch_store <= dispatch_held && dispatch_insn.is_store;
 
       permit <= next_permit;
       discard <= next_discard;
@@ -830,6 +879,7 @@ module spw_lsu_tb;
   // ---------------------------------------------------------------------------
 
   longint unsigned ar_block[READ_SLOTS];
+  longint unsigned aw_block[WRITE_SLOTS];
   bit [READ_SLOTS-1:0] ar_busy;
   int unsigned reads_out;
   int unsigned writes_out;
@@ -852,13 +902,49 @@ module spw_lsu_tb;
     end
   end
 
+  // Error responses as seen on the bus, with the cycle they arrived in
+  typedef struct {
+    longint unsigned cycle;
+    bit is_write;
+    logic [1:0] resp;
+    longint unsigned addr;
+  } bus_error_t;
+
+  bus_error_t bus_errors[$];
+  longint unsigned bus_cycle;
+  int unsigned both_error_cycles;
+  logic in_dispatch_q;
+
   // Every request gets exactly one response, and same-block reads never overlap
   always @(posedge clk) begin
     if (!rst_n) begin
       ar_busy = '0;
       reads_out = 0;
       writes_out = 0;
+      in_dispatch_q <= 1'b0;
     end else begin
+      // Check that a drain acknowledge finds nothing issued still pending
+      if (drain_ack && (in_dispatch_q || reads_out != 0 || writes_out != 0)) begin
+        fail($sformatf(
+             "drain acknowledged in cycle %0d with %0d reads and %0d writes outstanding%s",
+             bus_cycle,
+             reads_out,
+             writes_out,
+             in_dispatch_q ? " and an instruction in dispatch" : ""
+             ));
+      end
+      in_dispatch_q <= mem_in_dispatch;
+
+      // Log error responses, the read first when both arrive together
+      if (axi_resp.r_valid && axi_req.r_ready && axi_resp.r.resp[1]) begin
+        bus_errors.push_back('{bus_cycle, 1'b0, axi_resp.r.resp, ar_block[axi_resp.r.id] << 5});
+      end
+      if (axi_resp.b_valid && axi_req.b_ready && axi_resp.b.resp[1]) begin
+        bus_errors.push_back('{bus_cycle, 1'b1, axi_resp.b.resp, aw_block[axi_resp.b.id] << 5});
+        if (axi_resp.r_valid && axi_req.r_ready && axi_resp.r.resp[1]) both_error_cycles++;
+      end
+      bus_cycle++;
+
       if (axi_resp.r_valid && axi_req.r_ready) begin
         if (!ar_busy[axi_resp.r.id]) fail($sformatf("read data for idle ID %0d", axi_resp.r.id));
         ar_busy[axi_resp.r.id] = 1'b0;
@@ -878,7 +964,10 @@ module spw_lsu_tb;
         reads_out++;
         if (axi_req.ar.len != 0 || axi_req.ar.size != 5) fail("read is not a single 32-byte beat");
       end
-      if (axi_req.aw_valid && axi_resp.aw_ready) writes_out++;
+      if (axi_req.aw_valid && axi_resp.aw_ready) begin
+        aw_block[axi_req.aw.id] = longint'(axi_req.aw.addr) >> 5;
+        writes_out++;
+      end
       if (axi_resp.b_valid && axi_req.b_ready) writes_out--;
       if (reads_out > max_reads) max_reads = reads_out;
       if (writes_out > max_writes) max_writes = writes_out;
@@ -920,6 +1009,8 @@ module spw_lsu_tb;
     last_store_cycle = 0;
     max_reads = 0;
     max_writes = 0;
+    bus_errors.delete();
+    both_error_cycles = 0;
     cycle = 0;
     errors_before = u_mem.error_count;
     stall_queue = 0;
@@ -1408,6 +1499,195 @@ module spw_lsu_tb;
     finish_test();
   endtask
 
+  // Wait for the drain acknowledge with the request held
+  task automatic wait_drain_ack(input int unsigned limit, input string what);
+    int unsigned waited;
+    waited = 0;
+    while (!drain_ack && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!drain_ack) fail(what);
+  endtask
+
+  // Check that a load or store in dispatch holds off the drain and that a store is counted
+  task automatic test_drain_dispatch();
+    start_test("drain_dispatch");
+    reset_all();
+    init_registers();
+    u_mem.set_fixed_latency(20);
+    dispatch_delay = 3;
+    @(negedge clk);
+    drain_req = 1'b1;
+    wait_drain_ack(10, "idle block did not acknowledge the drain");
+
+    for (int n = 0; n < 4; n++) begin
+      int index;
+      int unsigned waited;
+      bit is_store;
+      string kind;
+      is_store = (n % 2 == 0);
+      kind = is_store ? "store" : "load";
+      index = insns.size();
+      if (is_store) begin
+        pending.push_back(make(1'b1, MEM_UNIT, EW32, 24, 2, RegionBase + 64'h0400 + 64'(n * 256), 32
+                          ));
+      end else begin
+        pending.push_back(make(1'b0, MEM_UNIT, EW16, 16, 2, RegionBase + 64'h0800 + 64'(n * 256), 64
+                          ));
+      end
+
+      // Find the cycle of the issue handshake, in which the acknowledge may still be high
+      while (insns.size() == index) @(negedge clk);
+      $display("  %s accepted in cycle %0d with drain_ack %0d", kind, insns[index].accept_cycle,
+               drain_ack);
+
+      // Check every later cycle up to the end of the instruction
+      waited = 0;
+      forever begin
+        @(negedge clk);
+        waited++;
+        if (insns[index].state == ST_RETIRED && reads_out == 0 && writes_out == 0) break;
+        if (drain_ack) begin
+          fail($sformatf("drain acknowledged %0d cycles after the %s was accepted", waited, kind));
+        end
+        if (is_store && store_count == 0) begin
+          fail($sformatf("store count is zero %0d cycles after the store was accepted", waited));
+        end
+        if (waited > 2000) begin
+          fail("instruction did not finish");
+          break;
+        end
+      end
+      $display("  finished after %0d cycles", waited);
+      wait_drain_ack(20, "drain not acknowledged again after the instruction finished");
+      if (store_count != 0) fail($sformatf("store count %0d with the block drained", store_count));
+    end
+
+    drain_req = 1'b0;
+    dispatch_delay = 0;
+    run_and_check();
+    finish_test();
+  endtask
+
+  // Errors the record must reflect after a clear in cycle first_cycle, up to last_cycle
+  function automatic void expect_record(input longint unsigned first_cycle,
+                                        input longint unsigned last_cycle,
+                                        output int unsigned count, output bus_error_t first);
+    count = 0;
+    first = '{0, 1'b0, 2'b00, 0};
+    foreach (bus_errors[i]) begin
+      if (bus_errors[i].cycle + 1 >= first_cycle && bus_errors[i].cycle <= last_cycle) begin
+        if (count == 0) first = bus_errors[i];
+        count++;
+      end
+    end
+  endfunction
+
+  // Tag of the instruction that touches a block
+  function automatic int tag_of_block(input longint unsigned block_addr, input bit is_write);
+    foreach (insns[n]) begin
+      spec_t s;
+      s = insns[n].spec;
+      if (s.m.is_store != is_write) continue;
+      for (int unsigned i = s.m.vstart; i < s.m.evl; i++) begin
+        if ((physical(s.m.base + 64'(i * ebytes(s))) & ~longint'(31)) == block_addr) begin
+          return int'(s.m.tag);
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic check_record(input longint unsigned first_cycle, input longint unsigned last_cycle,
+                              input string when);
+    int unsigned count;
+    bus_error_t  first;
+    expect_record(first_cycle, last_cycle, count, first);
+    if (err_record.valid != (count != 0) || err_irq != (count != 0)) begin
+      fail($sformatf("%s: record valid %0d, expected %0d", when, err_record.valid, count != 0));
+      return;
+    end
+    if (count == 0) return;
+    if (err_record.overflow != (count > 1)) begin
+      fail($sformatf("%s: overflow %0d after %0d errors", when, err_record.overflow, count));
+    end
+    if (err_record.is_write != first.is_write || err_record.resp != first.resp
+        || longint'(err_record.addr) != first.addr) begin
+      fail($sformatf(
+           "%s: record holds %s %0d at %h, expected %s %0d at %h from cycle %0d",
+           when,
+           err_record.is_write ? "write" : "read",
+           err_record.resp,
+           err_record.addr,
+           first.is_write ? "write" : "read",
+           first.resp,
+           first.addr,
+           first.cycle
+           ));
+    end
+    if (int'(err_record.tag) != tag_of_block(first.addr, first.is_write)) begin
+      fail($sformatf(
+           "%s: record tag %0d, expected %0d",
+           when,
+           err_record.tag,
+           tag_of_block(
+               first.addr, first.is_write
+           )
+           ));
+    end
+  endtask
+
+  // Read and write errors in the same cycles, with a clear in the middle
+  task automatic test_error_burst();
+    longint unsigned clear_cycle;
+    int unsigned waited;
+    start_test("axi_error_burst");
+    reset_all();
+    init_registers();
+    u_mem.set_fixed_latency(30);
+    u_mem.add_error_range(physical(RegionBase), physical(RegionBase + 64'h0fff), 2'b10);
+    u_mem.add_error_range(physical(RegionBase + 64'h2000), physical(RegionBase + 64'h2fff), 2'b11);
+
+    // Single-beat stores between long loads, so that B and R errors keep arriving together
+    for (int i = 0; i < 4; i++) begin
+      pending.push_back(make(1'b0, MEM_UNIT, EW8, 8, 8, RegionBase + 64'(i * 512), 512));
+      for (int j = 0; j < 3; j++) begin
+        pending.push_back(
+            make(1'b1, MEM_UNIT, EW32, 24 + j, 1, RegionBase + 64'h2000 + 64'((i * 3 + j) * 32), 8
+            ));
+      end
+    end
+
+    // Clear the record once several cycles have carried both errors
+    waited = 0;
+    while (both_error_cycles < 3 && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (both_error_cycles < 3) fail("read and write errors never arrived in the same cycle");
+    clear_cycle = bus_cycle;
+    check_record(0, clear_cycle - 2, "before the clear");
+    err_clear = 1'b1;
+    @(negedge clk);
+    err_clear = 1'b0;
+
+    run_and_check();
+    $display("  %0d error responses, %0d cycles with both a read and a write error",
+             bus_errors.size(), both_error_cycles);
+    if (both_error_cycles < 6) begin
+      fail($sformatf("only %0d cycles with both errors", both_error_cycles));
+    end
+    check_record(clear_cycle, bus_cycle, "after the clear");
+    @(negedge clk);
+    err_clear = 1'b1;
+    @(negedge clk);
+    err_clear = 1'b0;
+    @(negedge clk);
+    if (err_irq || err_record.valid) fail("error record still valid after the last clear");
+    finish_test();
+  endtask
+
   task automatic test_random(input string name, input int unsigned count, input int unsigned seed,
                              input bit stress);
     start_test(name);
@@ -1507,6 +1787,8 @@ module spw_lsu_tb;
     if (selected("errors")) test_axi_errors();
     if (selected("mask_bytes")) test_mask_load_bytes();
     if (selected("drain")) test_drain();
+    if (selected("drain_dispatch")) test_drain_dispatch();
+    if (selected("error_burst")) test_error_burst();
     if (selected("random")) begin
       test_random("random_gentle", 300, 11, 1'b0);
       test_random("random_stress_a", 300, 23, 1'b1);
