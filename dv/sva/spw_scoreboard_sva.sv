@@ -1,0 +1,177 @@
+// Scoreboard hazard checks
+
+module spw_scoreboard_sva
+  import spw_pkg::*;
+#(
+    parameter spw_cfg_t Cfg = SpwDefaultCfg,
+    parameter int unsigned NumClear = 4,
+    parameter int unsigned NumQuery = 7,
+    parameter int unsigned Words = (Cfg.num_vregs + Cfg.num_scratch_vregs) * Cfg.vlen
+        / (Cfg.num_lanes * Cfg.elen),
+    localparam int unsigned Entries = Cfg.window_depth,
+    localparam int unsigned IdW = $clog2(Entries)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic alloc_valid_i,
+    input logic [IdW-1:0] alloc_id_i,
+    input logic [Words-1:0] alloc_access_i,
+    input logic [Words-1:0] alloc_write_i,
+    input logic [Words-1:0] alloc_read_i,
+    input logic [NumClear-1:0] write_clear_valid_i,
+    input logic [NumClear-1:0][IdW-1:0] write_clear_id_i,
+    input logic [NumClear-1:0][Words-1:0] write_clear_words_i,
+    input logic [NumClear-1:0] read_clear_valid_i,
+    input logic [NumClear-1:0][IdW-1:0] read_clear_id_i,
+    input logic [NumClear-1:0][Words-1:0] read_clear_words_i,
+    input logic [Entries-1:0] drop_i,
+    input logic [NumQuery-1:0][Entries-1:0] query_i,
+    input logic [NumQuery-1:0][Words-1:0] query_write_o,
+    input logic [NumQuery-1:0][Words-1:0] query_read_o
+);
+
+  // Reference window
+  logic [Entries-1:0] live_q;
+  logic [Entries-1:0][Entries-1:0] older_q;
+  logic [Entries-1:0][Words-1:0] access_q;
+  logic [Entries-1:0][Words-1:0] write_q;
+  logic [Entries-1:0][Words-1:0] write_pending_q;
+  logic [Entries-1:0][Words-1:0] read_pending_q;
+  logic [Entries-1:0][Words-1:0] write_pending;
+  logic [Entries-1:0][Words-1:0] read_pending;
+
+  // Apply this cycle's clears
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      write_pending[e] = write_pending_q[e];
+      read_pending[e]  = read_pending_q[e];
+      for (int c = 0; c < NumClear; c++) begin
+        if (write_clear_valid_i[c] && write_clear_id_i[c] == IdW'(e)) begin
+          write_pending[e] &= ~write_clear_words_i[c];
+        end
+        if (read_clear_valid_i[c] && read_clear_id_i[c] == IdW'(e)) begin
+          read_pending[e] &= ~read_clear_words_i[c];
+        end
+      end
+    end
+  end
+
+  // Track allocation order and pending words
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+      older_q <= '0;
+      access_q <= '0;
+      write_q <= '0;
+      write_pending_q <= '0;
+      read_pending_q <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        write_pending_q[e] <= drop_i[e] ? '0 : write_pending[e];
+        read_pending_q[e]  <= drop_i[e] ? '0 : read_pending[e];
+        if (drop_i[e]) begin
+          live_q[e] <= 1'b0;
+        end
+      end
+      if (alloc_valid_i) begin
+        live_q[alloc_id_i] <= 1'b1;
+        access_q[alloc_id_i] <= alloc_access_i;
+        write_q[alloc_id_i] <= alloc_write_i;
+        write_pending_q[alloc_id_i] <= alloc_write_i;
+        read_pending_q[alloc_id_i] <= alloc_read_i;
+        for (int e = 0; e < Entries; e++) begin
+          older_q[e][alloc_id_i] <= live_q[e] && !drop_i[e];
+          older_q[alloc_id_i][e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Decode each query and gather what its older entries hold
+  logic [NumQuery-1:0][IdW-1:0] query_entry;
+  logic [NumQuery-1:0] query_checked;
+  logic [NumQuery-1:0][Words-1:0] older_writes;
+  logic [NumQuery-1:0][Words-1:0] older_reads;
+
+  always_comb begin
+    for (int q = 0; q < NumQuery; q++) begin
+      query_entry[q] = '0;
+      for (int e = 0; e < Entries; e++) begin
+        if (query_i[q][e]) begin
+          query_entry[q] = IdW'(e);
+        end
+      end
+
+      // Check only queries of a live entry that is not dropped or allocated in this cycle,
+      // because a stream can keep querying an entry that has left the window and ignore the answer.
+      query_checked[q] = (query_i[q] != '0) && ((query_i[q] & (~live_q | drop_i)) == '0)
+          && !(alloc_valid_i && query_i[q][alloc_id_i]);
+      older_writes[q] = '0;
+      older_reads[q] = '0;
+      for (int e = 0; e < Entries; e++) begin
+        if (older_q[e][query_entry[q]] && live_q[e] && !drop_i[e]) begin
+          older_writes[q] |= write_pending[e];
+          older_reads[q] |= read_pending[e];
+        end
+      end
+    end
+  end
+
+  // Check the proof's assumptions. Drops and clears of a free entry are allowed, because the
+  // sequencer drops every free entry and retires lane reads of a draining store. Neither
+  // changes the scoreboard.
+  alloc_into_free_entry :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i |-> !live_q[alloc_id_i] || drop_i[alloc_id_i]);
+  alloc_access_is_union :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i |-> (alloc_write_i | alloc_read_i) == alloc_access_i);
+
+  // Report every pending older access
+  for (genvar q = 0; q < NumQuery; q++) begin : g_query_check
+    for (genvar e = 0; e < Entries; e++) begin : g_older
+      older_write_reported :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        query_checked[q] && older_q[e][query_entry[q]] && live_q[e] && !drop_i[e] |->
+          (access_q[query_entry[q]] & write_pending[e] & ~query_write_o[q]) == '0);
+      older_read_reported :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        query_checked[q] && older_q[e][query_entry[q]] && live_q[e] && !drop_i[e] |->
+          (write_q[query_entry[q]] & read_pending[e] & ~query_read_o[q]) == '0);
+    end
+
+    // Report nothing else
+    write_hazard_is_older :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      query_checked[q] |-> (query_write_o[q] & ~older_writes[q]) == '0);
+    read_hazard_is_older :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      query_checked[q] |-> (query_read_o[q] & ~older_reads[q]) == '0);
+  end
+
+endmodule
+
+bind spw_scoreboard spw_scoreboard_sva #(
+    .Cfg(Cfg),
+    .NumClear(NumClear),
+    .NumQuery(NumQuery),
+    .Words(Words)
+) u_scoreboard_sva (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .alloc_valid_i(alloc_valid_i),
+    .alloc_id_i(alloc_id_i),
+    .alloc_access_i(alloc_access_i),
+    .alloc_write_i(alloc_write_i),
+    .alloc_read_i(alloc_read_i),
+    .write_clear_valid_i(write_clear_valid_i),
+    .write_clear_id_i(write_clear_id_i),
+    .write_clear_words_i(write_clear_words_i),
+    .read_clear_valid_i(read_clear_valid_i),
+    .read_clear_id_i(read_clear_id_i),
+    .read_clear_words_i(read_clear_words_i),
+    .drop_i(drop_i),
+    .query_i(query_i),
+    .query_write_o(query_write_o),
+    .query_read_o(query_read_o)
+);
