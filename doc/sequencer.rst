@@ -153,8 +153,11 @@ Loads and stores each have their own read stream, and the two share
 ``lsu_rd`` with the older request first. The lane streams keep their three
 oldest candidates in registers and the memory streams their two oldest, so
 they move from the last micro-op of one instruction to the first micro-op of
-the next without a gap. Only one cross-lane instruction is in the permute unit at
-a time, and the next one is sent once the previous has completed.
+the next without a gap. Every stream takes its heads from ``spw_seq_heads``,
+which registers the oldest candidates and offers the oldest one that is still
+waiting and is not already being issued. Only one cross-lane instruction is in
+the permute unit at a time, and the next one is sent once the previous has
+completed.
 
 A load's write grants also wait until the load's own mask and index reads
 have been reported, because the destination of an indexed load may overlap

@@ -27,12 +27,6 @@ module spw_seq_mem_read
 
   localparam int unsigned NumHeads = 2;
 
-  logic [NumHeads-1:0] pick_valid;
-  iid_t [NumHeads-1:0] pick_id;
-  logic [NumHeads-1:0] head_valid_q;
-  iid_t [NumHeads-1:0] head_id_q;
-  entry_t [NumHeads-1:0] head_entry_q;
-
   logic gen_valid_q;
   iid_t gen_iid_q;
   entry_t gen_entry_q;
@@ -45,46 +39,28 @@ module spw_seq_mem_read
   mem_read_t next_read;
   word_idx_t read_word;
   logic next_valid;
-  logic next_head;
+  iid_t next_iid;
+  entry_t next_entry;
 
-  spw_seq_pick #(
-      .Entries(WINDOW_DEPTH),
-      .NumPick(NumHeads)
-  ) u_pick (
-      .cand_i (cand_i),
-      .start_i(start_i),
-      .valid_o(pick_valid),
-      .id_o   (pick_id)
+  spw_seq_heads #(
+      .NumHeads(NumHeads)
+  ) u_heads (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cand_i      (cand_i),
+      .start_i     (start_i),
+      .entry_i     (entry_i),
+      .stop_i      (stop_i),
+      .busy_valid_i(gen_valid_q),
+      .busy_iid_i  (gen_iid_q),
+      // Head valid bits are not needed here
+      // verilator lint_off PINCONNECTEMPTY
+      .head_valid_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .next_valid_o(next_valid),
+      .next_iid_o  (next_iid),
+      .next_entry_o(next_entry)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q <= '0;
-      head_id_q <= '0;
-    end else begin
-      head_valid_q <= pick_valid;
-      head_id_q <= pick_id;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int h = 0; h < NumHeads; h++) begin
-      head_entry_q[h] <= entry_i[pick_id[h]];
-    end
-  end
-
-  // Pick the oldest waiting head other than the current one
-  always_comb begin
-    next_valid = 1'b0;
-    next_head  = 1'b0;
-    for (int h = NumHeads - 1; h >= 0; h--) begin
-      if (head_valid_q[h] && cand_i[head_id_q[h]] && !stop_i[head_id_q[h]]
-          && !(gen_valid_q && (head_id_q[h] == gen_iid_q))) begin
-        next_valid = 1'b1;
-        next_head  = 1'(h);
-      end
-    end
-  end
 
   assign next_read = next_mem_read(gen_entry_q, gen_read_q);
   assign read_word = mem_read_word(gen_entry_q, gen_read_q);
@@ -110,9 +86,9 @@ module spw_seq_mem_read
       gen_read_d = next_read;
     end else if ((req_take_i || !gen_valid_q) && next_valid) begin
       gen_valid_d = 1'b1;
-      gen_iid_d   = head_id_q[next_head];
-      gen_entry_d = head_entry_q[next_head];
-      gen_read_d  = first_mem_read(head_entry_q[next_head]);
+      gen_iid_d   = next_iid;
+      gen_entry_d = next_entry;
+      gen_read_d  = first_mem_read(next_entry);
     end else if (req_take_i) begin
       gen_valid_d = 1'b0;
     end

@@ -221,13 +221,9 @@ module spw_seq_mem_stream
   end
 
   // Load write grants
-  logic [NumHeads-1:0] pick_valid;
-  iid_t [NumHeads-1:0] pick_id;
-  logic [NumHeads-1:0] head_valid_q;
-  iid_t [NumHeads-1:0] head_id_q;
-  entry_t [NumHeads-1:0] head_entry_q;
   logic next_valid;
-  logic next_head;
+  iid_t next_iid;
+  entry_t next_entry;
 
   logic grant_valid_q;
   iid_t grant_iid_q;
@@ -246,43 +242,25 @@ module spw_seq_mem_stream
   record_t grant_record;
   logic write_retire;
 
-  spw_seq_pick #(
-      .Entries(WINDOW_DEPTH),
-      .NumPick(NumHeads)
-  ) u_pick (
-      .cand_i (load_write_cand_i),
-      .start_i(start_i),
-      .valid_o(pick_valid),
-      .id_o   (pick_id)
+  spw_seq_heads #(
+      .NumHeads(NumHeads)
+  ) u_heads (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cand_i      (load_write_cand_i),
+      .start_i     (start_i),
+      .entry_i     (entry_i),
+      .stop_i      (discard_i),
+      .busy_valid_i(grant_valid_q),
+      .busy_iid_i  (grant_iid_q),
+      // Head valid bits are not needed here
+      // verilator lint_off PINCONNECTEMPTY
+      .head_valid_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .next_valid_o(next_valid),
+      .next_iid_o  (next_iid),
+      .next_entry_o(next_entry)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q <= '0;
-      head_id_q <= '0;
-    end else begin
-      head_valid_q <= pick_valid;
-      head_id_q <= pick_id;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int h = 0; h < NumHeads; h++) begin
-      head_entry_q[h] <= entry_i[pick_id[h]];
-    end
-  end
-
-  always_comb begin
-    next_valid = 1'b0;
-    next_head  = 1'b0;
-    for (int h = NumHeads - 1; h >= 0; h--) begin
-      if (head_valid_q[h] && load_write_cand_i[head_id_q[h]] && !discard_i[head_id_q[h]]
-          && !(grant_valid_q && (head_id_q[h] == grant_iid_q))) begin
-        next_valid = 1'b1;
-        next_head  = 1'(h);
-      end
-    end
-  end
 
   assign grant_word = base_word(grant_entry_q.insn.vd.base) + word_idx_t'(grant_eg_q);
   assign grant_last = (grant_eg_q == grant_entry_q.last_eg);
@@ -306,9 +284,9 @@ module spw_seq_mem_stream
       grant_eg_d = grant_eg_q + 1'b1;
     end else if ((grant_issue || !grant_valid_q) && next_valid) begin
       grant_valid_d = 1'b1;
-      grant_iid_d = head_id_q[next_head];
-      grant_entry_d = head_entry_q[next_head];
-      grant_eg_d = head_entry_q[next_head].first_eg;
+      grant_iid_d = next_iid;
+      grant_entry_d = next_entry;
+      grant_eg_d = next_entry.first_eg;
     end else if (grant_issue) begin
       grant_valid_d = 1'b0;
     end

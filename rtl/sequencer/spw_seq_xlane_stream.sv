@@ -36,13 +36,13 @@ module spw_seq_xlane_stream
     output iid_t finish_iid_o
 );
 
+  localparam int unsigned NumHeads = 1;
   localparam int unsigned WordCountW = EG_IDX_W + 1;
 
-  logic head_valid_q;
-  iid_t head_id_q;
-  entry_t head_entry_q;
-  logic [0:0] pick_valid;
-  iid_t [0:0] pick_id;
+  logic [NumHeads-1:0] head_valid;
+  logic head_ready;
+  iid_t head_id;
+  entry_t head_entry;
   alloc_words_t head_words;
   word_mask_t unused_words;
   logic send;
@@ -56,35 +56,29 @@ module spw_seq_xlane_stream
   logic write_retire;
   logic finish;
 
-  spw_seq_pick #(
-      .Entries(WINDOW_DEPTH),
-      .NumPick(1)
-  ) u_pick (
-      .cand_i (cand_i),
-      .start_i(start_i),
-      .valid_o(pick_valid),
-      .id_o   (pick_id)
+  // Leave the busy port idle, because an instruction is sent whole from the head
+  spw_seq_heads #(
+      .NumHeads(NumHeads)
+  ) u_heads (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cand_i      (cand_i),
+      .start_i     (start_i),
+      .entry_i     (entry_i),
+      .stop_i      (discard_i),
+      .busy_valid_i(1'b0),
+      .busy_iid_i  ('0),
+      .head_valid_o(head_valid),
+      .next_valid_o(head_ready),
+      .next_iid_o  (head_id),
+      .next_entry_o(head_entry)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-      head_id_q <= '0;
-    end else begin
-      head_valid_q <= pick_valid[0];
-      head_id_q <= pick_id[0];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    head_entry_q <= entry_i[pick_id[0]];
-  end
-
   // Send once the whole instruction is free of hazards
-  assign head_words = entry_words(head_entry_q);
+  assign head_words = entry_words(head_entry);
   assign unused_words = head_words.read;
-  assign query_o = head_valid_q ? (iid_mask_t'(1) << head_id_q) : '0;
-  assign send = head_valid_q && cand_i[head_id_q] && !discard_i[head_id_q] && permit_i[head_id_q]
+  assign query_o = head_valid[0] ? (iid_mask_t'(1) << head_id) : '0;
+  assign send = head_ready && permit_i[head_id]
       && !active_q && !xln_valid_o && !(|(pend_write_i & head_words.access))
       && !(|(pend_read_i & head_words.write));
 
@@ -100,12 +94,12 @@ module spw_seq_xlane_stream
 
   always_ff @(posedge clk_i) begin
     if (send) begin
-      xln_o <= head_entry_q.insn;
+      xln_o <= head_entry.insn;
     end
   end
 
   assign send_valid_o = send;
-  assign send_iid_o   = head_id_q;
+  assign send_iid_o   = head_id;
 
   // Count the words written by the instruction in the permute unit
   spw_seq_report_count #(
@@ -156,7 +150,7 @@ module spw_seq_xlane_stream
 
 `ifndef SYNTHESIS
   send_with_permission :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> permit_i[head_id_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> permit_i[head_id]);
   done_for_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     xln_done_valid_i |-> active_q && !done_seen_q && xln_done_iid_i == active_iid_q);
