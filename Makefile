@@ -80,8 +80,9 @@ $(FORMAL_JOBS): formal-%:
 	@echo "formal: proving $*"
 	sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby
 
-# Mutants of the units whose own tests pass
-MUTANT_UNITS ?= fp_add fma
+# Mutants of the units whose own tests pass, failing on any row that is not killed or waived
+MUTANT_UNITS ?= dispatch sequencer lsu lane fp_add fma
+MUTANT_JOBS ?= 4
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --units $(MUTANT_UNITS) --work $(BUILD)/mutants --jobs 4
+	python3 dv/mutants/run.py --units $(MUTANT_UNITS) --work $(BUILD)/mutants --jobs $(MUTANT_JOBS)

@@ -13,4 +13,5 @@ test-dispatch:
 		-Mdir $(DISPATCH_BUILD)/obj -Idv/unit/dispatch $(VLT_WAIVERS) dv/unit/dispatch/tb_dispatch.vlt \
 		$(DISPATCH_SOURCES)
 	@echo "test-dispatch: running directed tests and the encoding sweep"
-	$(DISPATCH_BUILD)/obj/Vtb_spw_dispatch +verilator+rand+reset+2 +verilator+seed+7
+	$(DISPATCH_BUILD)/obj/Vtb_spw_dispatch +verilator+rand+reset+2 +verilator+seed+7 \
+		$(if $(STOP_ON_FAIL),+stop_on_fail)

@@ -33,5 +33,6 @@ test-fma:
 	  $(VLT_WAIVERS) -f rtl/pkg/pkg.f -f rtl/fpu/fma.f dv/unit/fma/tb_fma_unit.sv > $(FMA_BUILD)/build.log
 	@echo "test-fma: running"
 	@set -o pipefail; $(FMA_BUILD)/obj/Vtb_fma_unit +manifest=$(FMA_BUILD)/manifest.txt \
-	  +seed=$(FMA_SEED) +verilator+rand+reset+2 +verilator+seed+$(FMA_SEED) +verilator+quiet | grep -v 'Verilog \$$finish$$' | tee $(FMA_BUILD)/run.log
+	  +seed=$(FMA_SEED) +verilator+rand+reset+2 +verilator+seed+$(FMA_SEED) +verilator+quiet \
+	  $(if $(STOP_ON_FAIL),+stop_on_fail) | grep -v 'Verilog \$$finish$$' | tee $(FMA_BUILD)/run.log
 	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(FMA_BUILD)/run.log

@@ -24,4 +24,5 @@ test-fp_add:
 	$(VERILATOR) --binary -j 0 --assert --timing --top-module tb_fp_add -Mdir $(FP_ADD_BUILD)/obj -o tb_fp_add \
 	  $(VLT_WAIVERS) -f rtl/pkg/pkg.f -f rtl/fpu/fp_add.f dv/unit/fp_add/tb_fp_add.sv > $(FP_ADD_BUILD)/build.log
 	@echo "fp_add: running"
-	$(FP_ADD_BUILD)/obj/tb_fp_add +verilator+rand+reset+2 +verilator+seed+11 +vecdir=$(FP_ADD_VECTORS)
+	$(FP_ADD_BUILD)/obj/tb_fp_add +verilator+rand+reset+2 +verilator+seed+11 +vecdir=$(FP_ADD_VECTORS) \
+	  $(if $(STOP_ON_FAIL),+stop_on_fail)

@@ -16,4 +16,5 @@ test-lane:
 		$(VLT_WAIVERS) $(LANE_SOURCES) > $(LANE_BUILD)/build.log 2>&1 \
 		|| { tail -20 $(LANE_BUILD)/build.log; exit 1; }
 	@echo "test-lane: running four lanes on a fixed seed"
-	$(LANE_BUILD)/obj/Vtb_spw_lane +verilator+rand+reset+2 +verilator+seed+11
+	$(LANE_BUILD)/obj/Vtb_spw_lane +verilator+rand+reset+2 +verilator+seed+11 \
+		$(if $(STOP_ON_FAIL),+stop_on_fail)

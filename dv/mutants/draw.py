@@ -93,9 +93,10 @@ def main():
     args = parser.parse_args()
 
     table = Path(args.table)
+    header = "id\tunit\tfile\tline\told\tnew\ttest"
     if table.exists():
         print(f"draw: {table} exists, later draws only add rows; remove nothing")
-        existing = table.read_text().splitlines()[1:]
+        header, *existing = table.read_text().splitlines()
     else:
         existing = []
     taken = {tuple(row.split("\t")[1:4]) for row in existing}
@@ -123,11 +124,18 @@ def main():
         new = mutate(text)
         if new is None:
             continue
-        rows.append("\t".join([f"M{next_id:02d}", unit, name, number, text.strip(), new.strip(),
-                               UNITS[unit][2]]))
+        fields = [f"M{next_id:02d}", unit, name, number, text.strip(), new.strip(), UNITS[unit][2]]
+        columns = header.split("\t")
+        fields += [""] * (len(columns) - len(fields))
+
+        # Record the rank of a line that occurs more than once in its file
+        same = [index for index, line in enumerate(Path(name).read_text().splitlines(), 1)
+                if line.strip() == text.strip()]
+        if len(same) > 1 and "occurrence" in columns:
+            fields[columns.index("occurrence")] = str(same.index(int(number)) + 1)
+        rows.append("\t".join(fields))
         next_id += 1
 
-    header = "id\tunit\tfile\tline\told\tnew\ttest"
     table.write_text(header + "\n" + "\n".join(rows) + "\n")
     print(f"draw: wrote {len(rows)} rows to {table}")
     return 0

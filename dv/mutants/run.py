@@ -1,33 +1,95 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the table to a copy of the tree and run its test."""
+"""Mutant runner."""
 import argparse
+import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
-KILL = re.compile(r"(^|\s)[1-9][0-9]* failed|Assertion failed|%Fatal|watchdog", re.I | re.M)
 COPY = ["Makefile", "rtl", "dv", "syn", "include"]
+
+# Unoptimized C++ builds several times faster, which outweighs the slower simulation here
+MAKE_ARGS = ["BUILD=build", "STOP_ON_FAIL=1", "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+
+# Each unit test target echoes this line once its testbench has built
+RUN_STARTED = re.compile(r"^(test-)?[\w-]+: running\b.*$", re.M)
+
+# Failure reports of the unit testbenches, searched only after the run started
+FAILURE_REPORTS = [
+    ("failure report", re.compile(r"^[0-9]+ passed, [1-9][0-9]* failed\s*$", re.M)),
+    ("watchdog", re.compile(r"^.*\b(timeout|timed out|watchdog)\b.*$", re.I | re.M)),
+    ("assertion", re.compile(r"^(\[[0-9]+\] )?%Error: .*Assertion failed.*$", re.M)),
+]
+
+# Start the slowest tests first to shorten the tail
+SLOWEST_FIRST = ["test-lane", "test-fma", "test-sequencer"]
+
+
+def read_table(path):
+    lines = Path(path).read_text().splitlines()
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
 def apply(root, row):
     path = root / row["file"]
+    if not path.exists():
+        return False
     lines = path.read_text().splitlines(keepends=True)
     wanted = int(row["line"]) - 1
     matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
     if not matches:
         return False
-    index = min(matches, key=lambda i: abs(i - wanted))
+
+    # Pick a repeated line by its rank in the file, which survives inserted lines above it
+    occurrence = row.get("occurrence", "").strip()
+    if occurrence:
+        if int(occurrence) > len(matches):
+            return False
+        index = matches[int(occurrence) - 1]
+    else:
+        index = min(matches, key=lambda i: abs(i - wanted))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     return True
 
 
-def run_one(row, work, timeout):
-    root = work / row["id"]
+def classify(returncode, log):
+    if returncode == 0:
+        return "survived", ""
+    started = RUN_STARTED.search(log)
+    if not started:
+        return "no kill (build error)", ""
+    run_log = log[started.end():]
+    for kind, pattern in FAILURE_REPORTS:
+        match = pattern.search(run_log)
+        if match:
+            return f"killed ({kind})", match.group(0).strip()
+    return "no kill (crash without a failure report)", ""
+
+
+def run_command(command, root, timeout):
+    # Drop the settings of a calling make, so its variables never reach the copy
+    env = {key: value for key, value in os.environ.items()
+           if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    process = subprocess.Popen(command, cwd=root, stdout=subprocess.PIPE, env=env,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        log, _ = process.communicate(timeout=timeout)
+        return process.returncode, log, False
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        log, _ = process.communicate()
+        return None, log, True
+
+
+def prepare(root, row):
     if root.exists():
         shutil.rmtree(root)
     root.mkdir(parents=True)
@@ -37,49 +99,107 @@ def run_one(row, work, timeout):
             shutil.copytree(source, root / name, ignore=shutil.ignore_patterns("build"))
         elif source.exists():
             shutil.copy(source, root / name)
-    if not apply(root, row):
-        return row, "line gone", ""
-    try:
-        result = subprocess.run(["make", row["test"], "BUILD=build"], cwd=root, capture_output=True,
-                                text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return row, "no kill (wall-clock time-out)", ""
-    log = result.stdout + result.stderr
+
+    # Keep the unmutated file beside the copy for an equivalence check
+    if row.get("file"):
+        gold = root / "gold" / row["file"]
+        gold.parent.mkdir(parents=True)
+        shutil.copy(root / row["file"], gold)
+        return apply(root, row)
+    return True
+
+
+def run_one(row, work, timeout):
+    root = work / row["id"]
+    if not prepare(root, row):
+        return row, "line gone", "", 0.0
+
+    start = time.monotonic()
+    command = ["make", row["test"]] + MAKE_ARGS
+    returncode, log, timed_out = run_command(command, root, timeout)
+    elapsed = time.monotonic() - start
     (root / "mutant.log").write_text(log)
-    if result.returncode == 0:
-        return row, "survived", log
-    if KILL.search(log):
-        return row, "killed", log
-    return row, "no kill (build error or crash)", log
+
+    if timed_out:
+        return row, "no kill (wall-clock time-out)", "", elapsed
+    outcome, evidence = classify(returncode, log)
+    return row, outcome, evidence, elapsed
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--units", nargs="+", required=True)
+    parser.add_argument("--ids", nargs="+", help="run only these rows")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--no-baseline", action="store_true",
+                        help="skip the runs of the unmutated tree")
     args = parser.parse_args()
 
-    lines = Path(args.table).read_text().splitlines()
-    header = lines[0].split("\t")
-    rows = [dict(zip(header, line.split("\t"))) for line in lines[1:] if line]
-    rows = [row for row in rows if row["unit"] in args.units]
-    waived = {row["id"] for row in rows if row.get("waiver")}
-    print(f"mutants: running {len(rows)} mutants of units {' '.join(args.units)}")
+    table = read_table(args.table)
+    waived = [row["id"] for row in table if row.get("waiver", "").strip()]
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} rows waived ({' '.join(waived)}), at most two may be")
+        return 1
+
+    rows = [row for row in table if row["unit"] in args.units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         print("mutants: no mutant selected")
         return 1
 
+    # Run every test once on the unmutated tree with the same switches, so a kill means something
+    tests = sorted({row["test"] for row in rows})
+    baselines = [] if args.no_baseline else [
+        {"id": f"baseline-{test}", "unit": "", "file": "", "line": "", "test": test}
+        for test in tests]
+    print(f"mutants: running {len(rows)} mutants of units {' '.join(args.units)} "
+          f"and {len(baselines)} unmutated baselines, {args.jobs} at a time", flush=True)
+
+    jobs = baselines + rows
+    jobs.sort(key=lambda row: SLOWEST_FIRST.index(row["test"])
+              if row["test"] in SLOWEST_FIRST else len(SLOWEST_FIRST))
     work = Path(args.work)
-    failures = 0
+    outcomes = {}
+    start = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, _log in pool.map(lambda r: run_one(r, work, args.timeout), rows):
-            print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} -> {outcome}")
-            if outcome != "killed" and row["id"] not in waived:
-                failures += 1
-    print(f"{len(rows) - failures} passed, {failures} failed")
+        runs = [pool.submit(run_one, row, work, args.timeout) for row in jobs]
+        for run in as_completed(runs):
+            row, outcome, evidence, elapsed = run.result()
+            outcomes[row["id"]] = (outcome, evidence)
+            detail = f": {evidence}" if evidence else ""
+            where = f"{row['file']}:{row['line']}" if row["file"] else "unmutated"
+            print(f"mutants: {row['id']} {row['test']} {where} -> {outcome} after {elapsed:.0f} s"
+                  f"{detail}", flush=True)
+
+    # A failing baseline voids every kill of its test
+    failures = 0
+    print("mutants: verdicts")
+    for row in baselines:
+        if outcomes[row["id"]][0] != "survived":
+            failures += 1
+            print(f"mutants: {row['id']} FAILED, so its test decides no row")
+    for row in sorted(rows, key=lambda row: row["id"]):
+        outcome, _evidence = outcomes[row["id"]]
+        waiver = row.get("waiver", "").strip()
+        baseline = outcomes.get(f"baseline-{row['test']}", ("survived", ""))[0]
+        if baseline != "survived":
+            verdict = "undecided, because the unmutated test fails"
+        elif outcome.startswith("killed"):
+            verdict = outcome
+        elif waiver and outcome == "survived":
+            verdict = f"waived ({waiver})"
+        else:
+            verdict = outcome
+        if not (verdict.startswith("killed") or verdict.startswith("waived")):
+            failures += 1
+        print(f"mutants: {row['id']} {row['unit']} {row['test']} -> {verdict}")
+    minutes = (time.monotonic() - start) / 60
+    print(f"mutants: finished in {minutes:.1f} minutes")
+    print(f"{len(jobs) - failures} passed, {failures} failed")
     return 1 if failures else 0
 
 

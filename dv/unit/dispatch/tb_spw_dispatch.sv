@@ -86,6 +86,17 @@ module tb_spw_dispatch;
     end
   endtask
 
+  // Stop at the first failure under +stop_on_fail
+  bit stop_on_fail;
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(posedge clk) begin
+    if (stop_on_fail && failed != 0) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "dispatch: stopped at the first failure");
+    end
+  end
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -544,6 +555,8 @@ module tb_spw_dispatch;
     run_directed();
     $display("dispatch: encoding sweep");
     run_sweep();
+    test_reshuffle_commit();
+    test_conversion_frm();
     check(stray_vstart_count == 0, $sformatf(
           "%0d reports without a memory trap carried a nonzero vstart", stray_vstart_count));
     $display("%0d passed, %0d failed", passed, failed);

@@ -738,6 +738,42 @@
     drain("after the tag tests");
   endtask
 
+  // A reshuffle that has permission commits its tag, so a later discard keeps it
+  task automatic test_reshuffle_commit();
+    report_t result;
+    int vl;
+    int first;
+    $display("dispatch: committed reshuffle tags across a discard");
+    reset_dut();
+    wait_cycles(2);
+    setvl(16, 32, 0, vl);
+    first = sent_log.size();
+    run1(vadd_vv(26, 25, 25), result);
+    check(sent_log.size() == first + 2 && sent_log[first].insn.unit == UNIT_XLANE
+          && sent_log[first].insn.op == XLN_RESHUFFLE && sent_log[first].insn.vd.base == 25,
+          "vadd at e32 reshuffles v25");
+    drain("before the discard");
+
+    // Discard behind a faulting load
+    clear_reports();
+    next_mem_fault = 1'b1;
+    next_mem_report = '0;
+    next_mem_report.trap = 1'b1;
+    next_mem_report.cause = CAUSE_LOAD_ACCESS;
+    max_delay = 12;
+    issue(vle(32, 20));
+    issue(vadd_vv(24, 22, 22));
+    wait_reports(1, "faulting load before vadd");
+    wait_cycles(20);
+    max_delay = 4;
+
+    first = sent_log.size();
+    run1(vadd_vv(26, 25, 25), result);
+    check(sent_log.size() == first + 1 && sent_log[first].insn.unit != UNIT_XLANE,
+          "committed e32 tag of v25 kept after a discard");
+    drain("after the committed tag test");
+  endtask
+
   // Forwarded CSRs
   task automatic test_csr();
     report_t result;
@@ -864,4 +900,30 @@
     test_reshuffle();
     test_csr();
     test_traffic();
+  endtask
+
+  // Compare the decode verdict of every conversion with the model under each rounding mode
+  task automatic test_conversion_frm();
+    report_t result;
+    int vl;
+    logic [31:0] word;
+    logic [63:0] vtype_value;
+    bit ref_legal;
+    $display("dispatch: conversion verdicts under reserved rounding modes");
+    for (int sew = 16; sew <= 32; sew *= 2) begin
+      setvl(4, sew, 0, vl);
+      vtype_value = (sew == 16) ? 64'h08 : 64'h10;
+      for (int frm_value = 0; frm_value < 8; frm_value++) begin
+        csr_write(CSR_FRM, xlen_t'(frm_value));
+        for (int code = 0; code < 32; code++) begin
+          word = opv(6'b010010, 1'b1, 5'd8, 5'd16, FVV, 5'(code));
+          run1(word, result);
+          ref_legal = spw_ref_pkg::legal(word, vtype_value, vl, 0, 3'(frm_value));
+          check(probe_insn == word && probe_legal == ref_legal, $sformatf(
+                "conversion %08h at e%0d frm %0d: check says %0d, reference %0d", word, sew,
+                frm_value, probe_legal, ref_legal));
+        end
+      end
+    end
+    csr_write(CSR_FRM, 0);
   endtask

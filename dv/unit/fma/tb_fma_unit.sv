@@ -402,6 +402,17 @@ module tb_fma_unit;
     end
   endtask
 
+  // Stop at the first failure under +stop_on_fail
+  bit stop_on_fail;
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(posedge clk) begin
+    if (stop_on_fail && total_failed() != 0) begin
+      $display("%0d passed, %0d failed", total_passed(), total_failed());
+      $fatal(1, "fma: stopped at the first failure");
+    end
+  end
+
   initial begin
     string manifest;
     int seed;

@@ -87,6 +87,22 @@ module tb_fp_add;
     end
   end
 
+  // Stop at the first failure under +stop_on_fail
+  bit stop_on_fail;
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(posedge clk) begin
+    if (stop_on_fail) begin
+      int unsigned failures;
+      failures = total_failed;
+      for (int unsigned id = 0; id < num_cases; id++) failures += case_failed[id];
+      if (failures != 0) begin
+        $display("%0d passed, %0d failed", total_passed, failures);
+        $fatal(1, "fp_add: stopped at the first failure");
+      end
+    end
+  end
+
   task automatic check_word(input expect_t exp);
     int unsigned id = int'(exp.case_id);
     int unsigned width = int'(exp.dst_width);

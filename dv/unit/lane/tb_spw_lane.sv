@@ -1009,6 +1009,86 @@ module tb_spw_lane;
     end
   end
 
+  // Check that outputs stay idle in reset
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+        if (lsu_rd_data_valid[lane] || xln_rd_data_valid[lane] || report[lane] != '0) begin
+          error($sformatf("lane %0d drives a valid output or report in reset", lane));
+        end
+      end
+    end
+  end
+
+  // Record issue and completion cycles on lane 0 for the paired read test
+  int unsigned probe_uop_issue;
+  int unsigned probe_uop_done;
+  int unsigned probe_read_issue;
+  int unsigned probe_read_done;
+
+  always @(posedge clk) begin
+    if (int_valid) probe_uop_issue = cycle;
+    if (report[0].read_done[PORT_INT]) probe_uop_done = cycle;
+    if (lsu_rd_valid || xln_rd_valid) probe_read_issue = cycle;
+    if (lsu_rd_data_valid[0] || xln_rd_data_valid[0]) probe_read_done = cycle;
+  end
+
+  // A plain micro-op reads no upper vs2 word, so a raw read of that word in the same cycle
+  // finds its bank free. Each must then take exactly as long as when it runs alone.
+  task automatic run_paired_reads(input int unsigned trials);
+    foreach (active_ports[i]) issue_percent[active_ports[i]] = 100;
+    for (int unsigned trial = 0; trial < trials; trial++) begin
+      uop_t uop;
+      int unsigned source;
+      int unsigned alone_uop;
+      int unsigned alone_read;
+      int unsigned paired_uop;
+      int unsigned paired_read;
+
+      // Build vadd.vx at e64 on word 0 of a random source register
+      source = $urandom_range(31);
+      uop = '0;
+      uop.op = uop_code_t'(INT_ADD);
+      uop.sew = ew_e'(3);
+      uop.vs2_word = word_idx_t'(2 * source);
+      uop.vd_word = word_idx_t'(2 * ((source + 1 + $urandom_range(29)) % 32));
+      uop.rd_vs1 = 1'b1;
+      uop.rd_vs2 = 1'b1;
+      uop.scalar_op = 1'b1;
+      uop.scalar = rand_scalar(1'b0);
+      uop.vl = vl_t'(VLEN / 64);
+
+      // Time each alone, then both in one cycle
+      push_uop(PORT_INT, uop);
+      next_insn++;
+      wait_drained();
+      alone_uop = probe_uop_done - probe_uop_issue;
+      add_raw_read(2 * source + 1);
+      wait_drained();
+      alone_read = probe_read_done - probe_read_issue;
+      push_uop(PORT_INT, uop);
+      next_insn++;
+      add_raw_read(2 * source + 1);
+      wait_drained();
+      paired_uop  = probe_uop_done - probe_uop_issue;
+      paired_read = probe_read_done - probe_read_issue;
+      if (paired_uop != alone_uop || paired_read != alone_read) begin
+        error($sformatf(
+              "v%0d word 0 micro-op and word 1 read took %0d and %0d cycles together, %0d and %0d alone",
+              source,
+              paired_uop,
+              paired_read,
+              alone_uop,
+              alone_read
+              ));
+      end else begin
+        passed++;
+      end
+    end
+    $display("phase 3: %0d paired operand reads done, %0d checks passed, %0d failed", trials,
+             passed, failed);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -1144,6 +1224,10 @@ module tb_spw_lane;
     sweep_registers("phase 2");
     check_counts("phase 2");
 
+    $display("phase 3: paired operand reads on free banks");
+    run_paired_reads(16);
+    sweep_registers("phase 3");
+
     $display("coverage: %0d masked instructions, %0d same-bank operand pairs", masked_hits,
              conflict_hits);
     $display("coverage: SEW 8/16/32/64 instructions %0d/%0d/%0d/%0d", sew_hits[0], sew_hits[1],
@@ -1164,6 +1248,17 @@ module tb_spw_lane;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "lane test failed");
     $finish;
+  end
+
+  // Stop at the first failure under +stop_on_fail
+  bit stop_on_fail;
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(posedge clk) begin
+    if (stop_on_fail && failed != 0) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "lane: stopped at the first failure");
+    end
   end
 
   // Watchdog

@@ -1768,6 +1768,48 @@ module spw_lsu_tb;
     finish_test();
   endtask
 
+  // Stop at the first failure under +stop_on_fail
+  bit stop_on_fail;
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(posedge clk) begin
+    if (stop_on_fail && (test_errors != 0 || failed != 0)) begin
+      $display("test %s: FAIL (%0d errors)", test_name, test_errors);
+      $display("%0d passed, %0d failed", passed, failed + (test_errors != 0 ? 1 : 0));
+      $fatal(1, "spw_lsu_tb: stopped at the first failure");
+    end
+  end
+
+  // Stores discarded with their data already buffered, followed by enough stores to reuse every
+  // queue entry. Dispatch discards late, so the younger stores read their data before they go.
+  task automatic test_discarded_store_data();
+    longint unsigned seeds[4] = '{64'h2545_f491_4f6c_dd1d, 64'd1, 64'd2, 64'd3};
+    foreach (seeds[run]) begin
+      start_test($sformatf("discarded_store_data_%0d", run));
+      reset_all();
+      init_registers();
+      u_mem.set_seed(seeds[run]);
+      u_mem.set_latency(1, 12);
+      u_mem.set_backpressure(0, 0, 0, 0, 0);
+      u_mem.set_reorder(1'b1);
+      u_tlb.set_seed(seeds[run] + 1);
+      u_tlb.set_latency(1);
+      u_tlb.set_backpressure(20);
+      discard_delay = 12;
+      u_tlb.set_fault((RegionBase >> 12) + 1, 1);
+      pending.push_back(make(1'b0, MEM_UNIT, EW8, 8, 2, RegionBase + 64'hfc0, 128));
+      for (int i = 0; i < 24; i++) begin
+        pending.push_back(
+            make(1'b1, MEM_UNIT, EW8, 16 + 2 * (i % 8), 2, RegionBase + 64'h2000 + 64'(i * 128), 128
+            ));
+      end
+      run_and_check();
+      discard_delay = 1;
+      u_tlb.set_backpressure(0);
+      finish_test();
+    end
+  endtask
+
   string only = "";
   int unsigned seed_offset = 0;
 
@@ -1796,6 +1838,7 @@ module spw_lsu_tb;
     end
     if (selected("reset")) test_reset_mid_traffic();
     if (selected("rate")) test_copy_rate();
+    if (selected("discarded_store_data")) test_discarded_store_data();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "spw_lsu_tb: failures");
     $finish;

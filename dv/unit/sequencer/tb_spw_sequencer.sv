@@ -887,6 +887,17 @@ module tb_spw_sequencer;
     report("reset_mid_traffic", ok, $sformatf("(%0d cycles after the reset)", model.cyc));
   endtask
 
+  // Stop after the first failed test under +stop_on_fail
+  bit stop_on_fail;
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(posedge clk) begin
+    if (stop_on_fail && tests_failed != 0) begin
+      $display("%0d passed, %0d failed", tests_passed, tests_failed);
+      $fatal(1, "sequencer: stopped at the first failure");
+    end
+  end
+
   initial begin
     model = new();
     void'($value$plusargs("trace_iid=%d", model.trace_iid));
