@@ -51,11 +51,11 @@ fails every test. Known failures are read from
        byte the vector stores wrote
    * - ``sw_replay_<program>``
      - The reports, final registers and stored bytes of ``spw_vpu`` with
-       Spike's, for the same program
+       Spike's and with ``ref_model``, for the same program
 
-The three testbenches are built in parallel at the start. The replay
-testbench contains the whole design, so its build takes most of the run
-time.
+The three testbenches are built in parallel at the start. The replay runs
+in the top-level testbench ``tb_top``, which contains the whole design, so
+its build takes most of the run time.
 
 Estimate sweep
 --------------
@@ -113,15 +113,18 @@ The reference testbench (``tb_sw_ref``) steps ``ref_model`` through the
 trace with a flat memory initialized from the image and identity
 translation.
 
-The replay testbench (``tb_sw_replay``) instantiates ``spw_vpu`` with the
-core, TLB and AXI memory models of ``dv/tb``. The image is written to memory
-behind the TLB model's mapping, and the AXI model runs with random latency
-and cross-ID reordering. The core model issues the trace with its operands
-and up to 32 instructions unreported, and four ``vs8r.v`` instructions store
-every register to a dump area at the end. The testbench then checks every
-report (status done, and the scalar result where Spike wrote one), drains
-the block, and compares the dump and every stored byte with Spike. A program
-that is not fully reported within 200,000 cycles fails as a hang.
+The replay runs the test ``spike_trace`` of the top-level testbench
+(``tb_top``) with ``+trace=FILE``, the same harness that runs the Spike
+programs of ``make test-top``. It zeroes every register, writes the image to
+memory behind the TLB model's mapping and runs the AXI model with random
+latency and cross-ID reordering. The core model issues the trace with its
+operands and up to 32 instructions unreported, and four ``vs8r.v``
+instructions store every register at the end. Every report is checked
+against ``ref_model`` and must be clean, with Spike's scalar result where
+Spike wrote one. The testbench then drains the block and compares the
+stored registers and every stored byte with Spike. A program whose reports
+stop for 20,000 cycles fails as a hang. The top-level verification document
+describes the testbench itself.
 
 Test programs
 -------------

@@ -267,6 +267,18 @@ exists, so its tests are listed below as not yet runnable.
      - ``vfwmacc``, ``vfwnmsac`` and ``vfwmul`` with FP16 subnormal inputs into FP32 accumulators in all five rounding modes, with the flags read back
      - requirements corner case
      - run
+   * - ``layout_*``
+     - One instruction that needs one register in two layouts: ``vwadd.vv v8,v9,v10`` at e16 ``vl`` = 24 with an undisturbed tail, ``vnsrl.wi v8,v8,0`` at a partial ``vl``, masked ``vmseq.vv v8,v8,v9``, ``vmadc.vv v24,v23,v24``, ``vwadd.wv v4,v4,v6`` at e32 m2, ``vnsra.wv v8,v18,v19``, ``vfwmacc.vv v14,v15,v16`` at e16, ``vmerge.vvm v16,v20,v0,v0``, ``vminu.vx v26,v0,a0,v0.t`` and ``vfwsub.wv v6,v0,v9,v0.t``
+     - every class of two-layout operand found so far
+     - run
+   * - ``vmvnr_vstart``
+     - ``vmv2r.v`` resumed at ``vstart`` = 5, whose elements below ``vstart`` must stay undisturbed
+     - whole-register move with ``vstart``
+     - run
+   * - ``random_mem32_vmadc``, ``random_mixed41_vfrsub``, ``random_mixed42_vfwadd``, ``reset_mid3_vnsrl``
+     - The shortest sequences that failed in ``random_mem`` seed 32, ``random_mixed`` seeds 41 and 42 and ``reset_mid_traffic`` seed 3 before the two-layout fix, each a ``vsetvli`` and one instruction after the register load, with the seed of the stream it came from
+     - regression of the random failures
+     - run
    * - ``vfredosum_nan``
      - ``vfredosum`` with NaNs at random positions and ``vl`` not a multiple of four
      - requirements corner case
@@ -338,7 +350,7 @@ Design-review findings
      - run
    * - R2-1
      - ``widening_overlap``: ``vwadd.vv v8,v9,v10`` class of cases, a partly written destination overlapping a source of another width (here ``vfwmacc.vv v14,v15,v16``)
-     - run, fails (known failure)
+     - run
    * - R2-2
      - A ``vluxei32.v v8,(a0),v8`` at e8 faulting at element 5 and resumed, which must read its remaining indices correctly
      - not yet runnable (indexed loads)
@@ -411,18 +423,24 @@ run on Spike with ``--log-commits``. Spike comes from the PyPI package
 package ``device-tree-compiler``. The programs run bare-metal from
 ``0x80000000`` and end through ``tohost``.
 
-``dv/tb/spike_replay.py`` builds a program, runs it and follows the scalar
-registers through the commit log. Every vector instruction, and every CSR
-instruction on a CSR the core forwards, is written to a replay file with the
-values of its ``rs1``, ``rs2`` and ``frs1`` registers at that point and the
-scalar register Spike wrote, if any. The file also holds the program's memory
-image and Spike's final vector registers. The test ``spike_NAME`` zeroes every
-register as Spike starts, preloads the image at the same virtual addresses,
-replays the stream through the core model and checks:
+``run_top.sh`` builds each program and runs ``dv/sw/spike_trace.py`` on it,
+the same script that the software reference flow uses (see the software flow
+document). The trace holds every vector instruction, and every CSR
+instruction on a CSR the core forwards, with the values of its ``rs1``,
+``rs2`` and ``frs1`` registers at that point and the scalar register Spike
+wrote, if any. It also holds the program's memory image, Spike's final vector
+registers and the last value of every byte that a vector store wrote. The
+test ``spike_NAME`` zeroes every register as Spike starts, preloads the image
+at the same virtual addresses, replays the stream through the core model with
+reordering across AXI IDs and checks:
 
 * every report against the reference model, as in every other test;
+* that every report is clean, because Spike completed every instruction;
 * every scalar result against the register Spike wrote;
-* every final vector register against Spike's.
+* every final vector register and every stored byte against Spike's.
+
+The test ``spike_trace`` replays the trace named by ``+trace=FILE``. The
+software reference flow runs its own programs through it.
 
 Two programs are in the list. ``saxpy.S`` is a strip-mined FP32 SAXPY followed
 by FP16 products accumulated into FP32 with the widening forms, a compare, a
@@ -477,8 +495,9 @@ so check the log of your own run for the current state.
 
 The directed tests of the real path, CSRs, ``vsetvl*``, scalar moves, traps
 with resume, AXI errors, drain, every runnable design-review test, the
-FP16-subnormal widening FMA, all measurement tests and both Spike programs
-pass. The failing tests are listed below.
+FP16-subnormal widening FMA, the two-layout and reduced random cases, all
+random streams, all measurement tests and both Spike programs pass. Two
+measurements miss their targets, as listed below.
 
 Known issues
 ------------
@@ -492,14 +511,8 @@ failures and does not fail on them.
 
    * - Issue
      - Test
-   * - ``vwadd.wv v4, v4, v6`` at e32 m2, a legal overlap of vs1 with the top of the destination group, leaves v4 different from the model from element 1 on
-     - ``illegal_encodings``
-   * - ``vfwmacc.vv v14, v15, v16`` at e16 m1, a legal overlap of vs2 with the top of the destination group, leaves v15 different from the model
-     - ``widening_overlap``
    * - ``vlm.v`` at ``vl`` = 16 sets mask bits 16 to 31 to ones in some runs. The interface document promises an undisturbed tail, and the specification allows either, so the design and its documents must be brought into line
      - ``mem_traps``, ``random_mem``
-   * - Register data differs from the model in the random streams. The first divergence has not yet been isolated between the design and the model, because a checkpoint after every instruction takes too long on these streams (use ``+trace_every=N`` with a larger N)
-     - ``random_int``, ``random_fp``, ``random_mem``, ``random_mixed``, ``reset_mid_traffic``
    * - SGEMM ``vfmacc.vf`` FMA busy is 86.7% against the 90% target
      - ``perf_sgemm``
    * - The LMUL=8 copy reaches 76.1% of 32 bytes per cycle against the 80% target
@@ -510,8 +523,186 @@ failures and does not fail on them.
 Finding the first difference
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Add ``+trace_every=N`` to a run to store every register after each N
-instructions of the test stream. When the test fails, it prints the first
-checkpoint at which the block and the model differ and the instruction just
-before it. Run it with N = 1 on directed tests. Random streams are long, so
-start there with a larger N and narrow down.
+Add ``+locate`` to a run to find the first instruction after which the block
+and the model differ. The core model then issues one stream instruction at a
+time. After each report the testbench raises ``drain_req_i`` until
+``drain_ack_o`` and waits another 100 cycles so that the lanes finish their
+writes. It then compares every byte that either memory has written, stores
+every register with four ``vs8r.v`` into an area of its own and compares that
+area with the model's registers. At the first difference it prints
+``LOCATE`` lines and stops the stream:
+
+* the instruction, its scalar operands and the model's ``vtype`` and ``vl``
+  after it;
+* every differing register, with its first differing element at the model's
+  SEW and the observed and expected bytes (most significant first), and the
+  list of differing elements;
+* the differing memory bytes (physical addresses);
+* the last ten stream instructions with their status, SEW, ``vl`` and
+  ``vstart``.
+
+Only registers written by a whole-register load since the start of the test
+or the last reset are compared, because the others hold what reset left. The
+registers are not stored while ``vstart`` is nonzero after a trap, so the
+resumed instruction still starts at its ``vstart``. They are compared after
+the next instruction instead.
+
+The locator sees what one instruction does to architectural state: a wrong
+layout conversion, a wrong element, tail or mask policy, a wrong store or a
+lost trap. It cannot see a fault that needs two instructions in flight
+together, because it changes the timing completely. Chaining, hazards
+between the streams, full queues and discards of younger instructions never
+occur under it, so such a bug may disappear. Note also that its register
+dump is itself a store, which reads each register through the layout tag,
+so it sees a register as the store path does. When ``+locate`` finds no
+difference in a failing test, the failure depends on timing. Reduce the
+stream with plain runs instead.
+
+Two more options help to cut a failing stream down:
+
+* ``+list_stream`` prints every instruction of the test program as a
+  ``STREAM`` line with its position, encoding, operands and text.
+* ``+keep=FILE`` runs only the positions listed in ``FILE``, one number or
+  range (``a-b``) per line, with the same seed, memory, faults and register
+  contents. Keep the first four positions (the register load) and the last
+  four (the final checkpoint), or nothing is compared.
+
+``+trace_every=N`` stores every register after each N instructions of the
+stream while the core model keeps issuing at its normal rate. When the test
+fails, it prints the first checkpoint at which the block and the model differ
+and the instruction just before it.
+
+Formal properties in simulation
+-------------------------------
+
+``make formal`` proves the scoreboard at two registers and two lanes and the
+AXI ID tracker at four read IDs. The harnesses in ``dv/formal`` use immediate
+assertions, because Yosys takes no other form. Each of their assertions is
+also written as a concurrent assertion in a bind module, so that the
+Verilator runs check it at full size on real traffic. You find the bind
+modules in ``dv/sva``, one per bound module. Each rebuilds the harness's
+reference state from the ports of the module it is bound to.
+
+.. list-table:: Harness assertions and their simulation form
+   :header-rows: 1
+
+   * - Property
+     - Harness line
+     - Assertion
+     - Run by
+   * - Every pending older write to a word that the queried entry touches is reported
+     - ``spw_scoreboard_formal.sv`` 173
+     - ``spw_scoreboard_sva``: ``older_write_reported``
+     - ``test-sequencer``, ``test-top``
+   * - Every pending older read of a word that the queried entry writes is reported
+     - ``spw_scoreboard_formal.sv`` 174
+     - ``spw_scoreboard_sva``: ``older_read_reported``
+     - ``test-sequencer``, ``test-top``
+   * - A reported write is a pending write of an older entry
+     - ``spw_scoreboard_formal.sv`` 179
+     - ``spw_scoreboard_sva``: ``write_hazard_is_older``
+     - ``test-sequencer``, ``test-top``
+   * - A reported read is a pending read of an older entry
+     - ``spw_scoreboard_formal.sv`` 180
+     - ``spw_scoreboard_sva``: ``read_hazard_is_older``
+     - ``test-sequencer``, ``test-top``
+   * - No ID has more than one request outstanding
+     - ``spw_axi_id_tracker_formal.sv`` 100
+     - ``spw_axi_id_tracker_sva``: ``id_outstanding_once``
+     - ``test-lsu``, ``test-top``
+   * - ``busy_o`` shows the IDs with a request outstanding and no others
+     - ``spw_axi_id_tracker_formal.sv`` 101
+     - ``spw_axi_id_tracker_sva``: ``busy_matches_outstanding``
+     - ``test-lsu``, ``test-top``
+   * - ``error_o`` is never asserted
+     - ``spw_axi_id_tracker_formal.sv`` 103
+     - ``spw_axi_id_tracker_sva``: ``tracker_no_error``
+     - ``test-lsu``, ``test-top``
+   * - The count equals the number of busy IDs
+     - ``spw_axi_id_tracker_formal.sv`` 104
+     - ``spw_axi_id_tracker``: ``count_matches_busy`` (in the RTL)
+     - ``test-lsu``, ``test-top``
+   * - ``free_valid_o`` is high if and only if the count is below the number of IDs
+     - ``spw_axi_id_tracker_formal.sv`` 105
+     - ``spw_axi_id_tracker_sva``: ``free_valid_matches_count``
+     - ``test-lsu``, ``test-top``
+   * - ``free_id_o`` names an idle ID
+     - ``spw_axi_id_tracker_formal.sv`` 106
+     - ``spw_axi_id_tracker_sva``: ``free_id_idle``
+     - ``test-lsu``, ``test-top``
+
+The design has one ID tracker, for the write IDs of the store path, so the
+simulations check the tracker at 16 write IDs while the proof runs it at four
+read IDs. ``test-sw`` builds the same ``tb_top`` from ``dv/tb/tb.f``, so its
+replays carry the bind modules too, but it has not yet been run with them.
+
+The harness assumptions about the environment are checked as well where the
+design keeps them. Allocation into a free entry (``alloc_into_free_entry``),
+allocation masks whose access words are the union of the read and write words
+(``alloc_access_is_union``), requests on ``free_id_o`` only
+(``request_takes_free_id``) and responses on outstanding IDs only
+(``response_to_outstanding_id``) are simulation assertions. Three harness
+assumptions do not hold in the sequencer and are handled differently:
+
+* The sequencer drops every free entry in every cycle. A drop of an entry that
+  holds nothing changes neither the scoreboard nor its reference, so it is
+  allowed.
+* Lane reads of a store that was discarded still retire while its entry
+  drains, and their clears reach an entry that is no longer live. These
+  clears change nothing either, and they are allowed.
+* A stream head can keep querying an entry that has left the window and then
+  ignores the answer. The hazard assertions check a query only when it names
+  a live entry that is neither dropped nor allocated in that cycle.
+
+Each assertion was shown to fire by a one-line fault in a copy of the RTL,
+built into the unit testbench that runs it.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+
+   * - Fault
+     - Testbench
+     - Assertion that fails first
+   * - New write row built from the new entry's write words instead of its access words
+     - ``test-sequencer``
+     - ``older_write_reported``
+   * - New read row built from the new entry's read words instead of its write words
+     - ``test-sequencer``
+     - ``older_read_reported``
+   * - Write row of a reused entry not cleared at allocation
+     - ``test-sequencer``
+     - ``write_hazard_is_older``
+   * - Read row of a reused entry not cleared at allocation
+     - ``test-sequencer``
+     - ``read_hazard_is_older``
+   * - ID 0 always offered as free
+     - ``test-lsu``
+     - ``free_id_idle``, then ``id_outstanding_once``
+   * - A response does not clear its busy bit
+     - ``test-lsu``
+     - ``busy_matches_outstanding``, with ``count_matches_busy`` in the same cycle
+   * - ``error_o`` raised by a request on an idle ID
+     - ``test-lsu``
+     - ``tracker_no_error``, with the store path's ``ids_consistent`` in the same cycle
+   * - A response does not decrement the count
+     - ``test-lsu``
+     - ``count_matches_busy``
+   * - ``free_valid_o`` high only while ID 0 is free
+     - ``test-lsu``
+     - ``free_valid_matches_count``
+   * - ``free_id_o`` one above the lowest free ID
+     - ``test-lsu``
+     - ``free_id_idle``
+
+Note that ``id_outstanding_once`` cannot fail first. A second request on one
+ID needs ``free_id_o`` to name a busy ID, which ``free_id_idle`` reports a
+cycle or more before.
+
+With the bind modules built in, ``test-sequencer`` passes its 17 tests and
+``test-lsu`` its 16. At the top level, ``smoke``, ``reset_first_cycle``,
+``reset_mid_traffic`` (seed 4), ``mem_traps``, ``axi_errors``, ``drain``,
+``dr06_slow_translation``, ``dr07_flush``, ``dr08_effective_length``,
+``dr13_unreported``, ``perf_chain``, ``perf_copy``, ``random_mem`` (seed 31)
+and ``random_mixed`` (seed 42) pass with no bind assertion failing. The rest
+of the top-level list has not been run with the current design and the bind
+modules.

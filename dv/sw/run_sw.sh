@@ -85,13 +85,12 @@ sweep_build=$!
   dv/sw/spw_sw_trace_pkg.sv dv/sw/tb_sw_ref.sv \
   -Mdir "$build/ref/obj" -o tb_sw_ref >"$build/logs/build_ref.log" 2>&1 &
 ref_build=$!
-design=$(awk -f "$flatten" rtl/spw_vpu.f | awk '!seen[$0]++')
+# The replay runs in the top-level testbench, which also steps the reference model
+sources=$(awk -f "$flatten" rtl/spw_vpu.f dv/ref/ref.f dv/tb/tb.f | awk '!seen[$0]++')
 # shellcheck disable=SC2086
-"$verilator" --binary -j 0 --assert "${quick_build[@]}" --top-module tb_sw_replay \
-  rtl/lint/verilator.vlt dv/tb/tb.vlt \
-  $design dv/tb/spw_tb_pkg.sv dv/tb/spw_axi_mem_bfm.sv dv/tb/spw_tlb_bfm.sv \
-  dv/tb/spw_core_bfm.sv dv/sw/spw_sw_trace_pkg.sv dv/sw/tb_sw_replay.sv \
-  -Mdir "$build/replay/obj" -o tb_sw_replay >"$build/logs/build_replay.log" 2>&1 &
+"$verilator" --binary -j 0 --assert "${quick_build[@]}" --top-module tb_top \
+  rtl/lint/verilator.vlt $sources \
+  -Mdir "$build/replay/obj" >"$build/logs/build_replay.log" 2>&1 &
 replay_build=$!
 
 # Run the estimate sweep on Spike
@@ -179,10 +178,10 @@ for program in "${replayed[@]}"; do
   elif [ "${trace_ok[$program]}" = 0 ]; then
     result "$name" fail "(no Spike trace)"
   else
-    timeout 300 "$build/replay/obj/tb_sw_replay" +trace="$build/programs/$program.trace" \
-      "${sim_args[@]}" >"$build/logs/$name.log" 2>&1
-    grep -E "^(tb_|  MISMATCH|%Error)" "$build/logs/$name.log" | sed -n 1,25p
-    if grep -q "^1 passed, 0 failed" "$build/logs/$name.log"; then
+    timeout 300 "$build/replay/obj/Vtb_top" +test=spike_trace +seed=5 \
+      +trace="$build/programs/$program.trace" "${sim_args[@]}" >"$build/logs/$name.log" 2>&1
+    grep -E "^(  [0-9]+ |  MISMATCH|%Error)" "$build/logs/$name.log" | sed -n 1,25p
+    if grep -q "^TEST PASSED" "$build/logs/$name.log"; then
       result "$name" pass ""
     else
       result "$name" fail "(see $build/logs/$name.log)"

@@ -50,16 +50,23 @@ if ! "$verilator" --binary -j 0 --assert --top-module tb_top -Mdir "$build/obj" 
   exit 1
 fi
 
-# Run the Spike programs and extract their vector streams
+# Run the Spike programs and take their vector traces
 mkdir -p "$build/spike"
+spike=${SPIKE:-$(command -v spike)}
 for source in dv/tests/cases/spike/*.S; do
   name=$(basename "$source" .S)
-  if python3 dv/tb/spike_replay.py --source "$source" --link dv/tests/cases/spike/link.ld \
-    --out "$build/spike/$name.replay" >"$build/spike/$name.log" 2>&1; then
+  rm -f "$build/spike/$name.trace"
+  if [ -z "$spike" ]; then
+    echo "test-top: no Spike, so $name cannot be traced"
+  elif riscv64-unknown-elf-gcc -march=rv64gcv_zvfh -mabi=lp64d -nostdlib -nostartfiles \
+    -T dv/tests/cases/spike/link.ld "$source" -o "$build/spike/$name.elf" \
+    >"$build/spike/$name.log" 2>&1 &&
+    python3 dv/sw/spike_trace.py --spike "$spike" --elf "$build/spike/$name.elf" \
+      --out "$build/spike/$name.trace" >>"$build/spike/$name.log" 2>&1; then
     tail -1 "$build/spike/$name.log"
   else
     echo "test-top: Spike run of $name failed (see $build/spike/$name.log)"
-    rm -f "$build/spike/$name.replay"
+    rm -f "$build/spike/$name.trace"
   fi
 done
 

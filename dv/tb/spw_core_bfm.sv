@@ -12,7 +12,10 @@
 //   set_extra_flushes(with_report, stray_pct)
 //                                  also pulse flush in the trap report's own cycle, and at random
 //                                  times outside a trap, both of which the block must ignore
+//   set_single_step(on)            issue a stream instruction only against a step credit
+//   grant_step()                   allow one more stream instruction in single-step mode
 //   finished()                     every instruction issued and reported
+//   quiet()                        nothing presented, in flight, injected or waiting for flush
 // Each report handshake appends its instruction and report to retired[], which the checker drains.
 
 module spw_core_bfm
@@ -52,6 +55,8 @@ module spw_core_bfm
   bit issue_in_reset = 1'b0;
   bit flush_with_report = 1'b0;
   int unsigned stray_flush_pct = 0;
+  bit single_step = 1'b0;
+  int unsigned step_credit = 0;
   longint unsigned rng_state = 64'hbb67_ae85_84ca_a73b;
 
   // Program and progress
@@ -129,6 +134,15 @@ module spw_core_bfm
     stray_flush_pct   = stray_pct;
   endfunction
 
+  function automatic void set_single_step(bit on);
+    single_step = on;
+    step_credit = 0;
+  endfunction
+
+  function automatic void grant_step();
+    step_credit++;
+  endfunction
+
   function automatic void load(tb_program_t instructions);
     stream = instructions;
     injected.delete();
@@ -144,6 +158,10 @@ module spw_core_bfm
   function automatic bit finished();
     return pc >= stream.size() && injected.size() == 0 && inflight.size() == 0
         && state == CoreRun && !issue_valid_q;
+  endfunction
+
+  function automatic bit quiet();
+    return injected.size() == 0 && inflight.size() == 0 && state == CoreRun && !issue_valid_q;
   endfunction
 
   function automatic issue_t to_issue(tb_insn_t entry, tag_t tag);
@@ -279,7 +297,8 @@ module spw_core_bfm
             current_index = -1;
             issue_valid_q <= 1'b1;
             issue_q <= to_issue(current_entry, next_tag);
-          end else if (pc < stream.size()) begin
+          end else if (pc < stream.size() && (!single_step || step_credit > 0)) begin
+            if (single_step) step_credit--;
             current_entry = stream[pc];
             current_index = pc;
             issue_valid_q <= 1'b1;

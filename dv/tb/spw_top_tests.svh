@@ -109,10 +109,12 @@
     repeat (3) @(negedge clk);
     model.reset();
     model_mem.copy_from(u_mem.store);
+    forget_registers();
     add_prologue(second);
     second.push_back(gen.set_vtype(16, 32, 0));
     add_random(second, 150, 40, 20, 40, 50);
     add_dump(second);
+    second = shaped(second);
     u_core.load(second);
     u_core.set_issue_in_reset(1'b1);
     @(negedge clk);
@@ -729,6 +731,121 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Sequences cut from failing random streams, run with the seed of the stream so the
+  // registers start from the same data
+  // ---------------------------------------------------------------------------
+
+  task automatic test_reduced(string name);
+    tb_program_t stream;
+    add_prologue(stream);
+    case (name)
+      "random_mem32_vmadc": begin
+        $display("  vmadc.vv v24, v23, v24 at e32 m1 vl=16, from random_mem seed 32");
+        stream.push_back(vsetvli(17, vtypei(32, 0)));
+        stream.push_back(v_op("vmadc.vv", 24, 23, 24));
+      end
+      "random_mixed41_vfrsub": begin
+        $display("  vfrsub.vf v7, v0, fa0, v0.t at e16 m1 vl=17, from random_mixed seed 41");
+        stream.push_back(vsetvli(17, vtypei(16, 0)));
+        stream.push_back(v_op("vfrsub.vf", 7, 0, 64'hffff_ffff_ffff_001d, 1'b1));
+      end
+      "random_mixed42_vfwadd": begin
+        $display("  vfwadd.wv v16, v10, v11 at e32 m1 ta vl=11, from random_mixed seed 42");
+        stream.push_back(vsetvli(11, vtypei(32, 0, 1'b1)));
+        stream.push_back(v_op("vfwadd.wv", 16, 10, 11));
+      end
+      default: begin
+        $display("  vnsrl.wv v16, v24, v0, v0.t at e16 m2 vl=7, from reset_mid_traffic seed 3");
+        stream.push_back(vsetvli(7, vtypei(16, 1)));
+        stream.push_back(v_op("vnsrl.wv", 16, 24, 0, 1'b1));
+      end
+    endcase
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One register needed in two layouts by one instruction
+  // ---------------------------------------------------------------------------
+
+  task automatic test_layout(string name);
+    tb_program_t stream;
+    add_prologue(stream);
+    case (name)
+      "layout_vwadd_vv_tail": begin
+        $display("  vwadd.vv v8, v9, v10 at e16 m1 vl=24, tail undisturbed, v9 written at e16");
+        stream.push_back(gen.set_vtype(24, 16, 0));
+        stream.push_back(v_op("vadd.vi", 9, 9, 1));
+        stream.push_back(v_op("vwadd.vv", 8, 9, 10));
+      end
+      "layout_vnsrl_self": begin
+        $display("  vnsrl.wi v8, v8, 0 at e16 vl=20 after v8 was written at e32");
+        stream.push_back(gen.set_vtype(32, 32, 1));
+        stream.push_back(v_op("vadd.vi", 8, 8, 1));
+        stream.push_back(gen.set_vtype(20, 16, 0));
+        stream.push_back(v_op("vnsrl.wi", 8, 8, 0));
+      end
+      "layout_vmseq_masked": begin
+        $display("  masked vmseq.vv v8, v8, v9 at e32 vl=13 after v8 was written at e32");
+        stream.push_back(gen.set_vtype(13, 32, 0));
+        stream.push_back(v_op("vadd.vi", 8, 8, 1));
+        stream.push_back(v_op("vmseq.vv", 8, 8, 9, 1'b1));
+      end
+      "layout_vmadc_overlap": begin
+        $display("  vmadc.vv v24, v23, v24 at e32 vl=13 after v24 was written at e32");
+        stream.push_back(gen.set_vtype(13, 32, 0));
+        stream.push_back(v_op("vadd.vi", 24, 24, 1));
+        stream.push_back(v_op("vmadc.vv", 24, 23, 24));
+      end
+      "layout_vwadd_wv": begin
+        $display("  vwadd.wv v4, v4, v6 at e32 m2 vl=27 after v6 was written at e32");
+        stream.push_back(gen.set_vtype(27, 32, 1));
+        stream.push_back(v_op("vadd.vi", 6, 6, 1));
+        stream.push_back(v_op("vwadd.wv", 4, 4, 6));
+      end
+      "layout_vnsra_wv": begin
+        $display("  vnsra.wv v8, v18, v19 at e32 after v19 was written at e32");
+        stream.push_back(gen.set_vtype(16, 32, 0));
+        stream.push_back(v_op("vadd.vi", 19, 19, 1));
+        stream.push_back(v_op("vnsra.wv", 8, 18, 19));
+      end
+      "layout_vfwmacc_overlap": begin
+        $display("  vfwmacc.vv v14, v15, v16 at e16 after v15 was written at e16");
+        stream.push_back(gen.set_vtype(32, 16, 0));
+        stream.push_back(v_op("vadd.vi", 15, 15, 1));
+        stream.push_back(v_op("vfwmacc.vv", 14, 15, 16));
+      end
+      "layout_vmerge_v0": begin
+        $display("  vmerge.vvm v16, v20, v0, v0 at e8 with v0 written as a mask");
+        stream.push_back(gen.set_vtype(64, 8, 0));
+        stream.push_back(v_op("vmsltu.vx", 0, 4, 64'h80));
+        stream.push_back(v_op("vmerge.vvm", 16, 20, 0));
+      end
+      "layout_vminu_v0": begin
+        $display("  vminu.vx v26, v0, a0, v0.t at e16 with v0 written as a mask");
+        stream.push_back(gen.set_vtype(32, 16, 0));
+        stream.push_back(v_op("vmsltu.vx", 0, 4, 64'h8000));
+        stream.push_back(v_op("vminu.vx", 26, 0, 64'h4000, 1'b1));
+      end
+      "layout_vfwsub_v0": begin
+        $display("  vfwsub.wv v6, v0, v9, v0.t at e16 with v0 written as a mask");
+        stream.push_back(gen.set_vtype(32, 16, 0));
+        stream.push_back(v_op("vmsltu.vx", 0, 4, 64'h8000));
+        stream.push_back(v_op("vfwsub.wv", 6, 0, 9, 1'b1));
+      end
+      default: begin
+        $display("  vmv2r.v v4, v8 resumed at vstart 5, e32, v4 written at e32 and v8 at e8");
+        stream.push_back(gen.set_vtype(16, 32, 0));
+        stream.push_back(v_op("vadd.vi", 4, 4, 1));
+        stream.push_back(csr_op("csrrwi", CsrVstart, 5));
+        stream.push_back(vmv_nr(2, 4, 8));
+      end
+    endcase
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Performance measurements
   // ---------------------------------------------------------------------------
 
@@ -834,104 +951,111 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // Replay of a program run on Spike
+  // Programs run on Spike and replayed into the block
   // ---------------------------------------------------------------------------
 
-  string spike_expect[$];
-  logic [511:0] spike_vreg[32];
+  localparam int unsigned TraceFirst = 4;
+  spw_sw_trace_pkg::sw_trace spike_run;
   int unsigned spike_checked;
 
-  // Compare scalar results with Spike's register writes, in report order
+  // Spike completed every instruction, so each report must be clean and carry Spike's result
   function automatic void check_spike_result(tb_retired_t record);
-    string expected;
-    logic [63:0] value;
-    if (spike_expect.size() == 0) return;
-    expected = spike_expect.pop_front();
-    if (expected == "-") return;
-    void'($sscanf(expected, "%h", value));
+    spw_sw_trace_pkg::sw_step step;
+    int position;
+    position = record.index - int'(TraceFirst);
+    if (spike_run == null || position < 0 || position >= spike_run.steps.size()) return;
+    step = spike_run.steps[position];
+    if (record.report.status != RPT_DONE) begin
+      mismatch($sformatf("step %0d '%s': status %0d cause %0d tval %h, Spike completed it",
+                         position, record.entry.text, record.report.status, record.report.cause,
+                         record.report.tval));
+      return;
+    end
+    if (step.scalar_kind == spw_sw_trace_pkg::ScalarNone) return;
     spike_checked++;
-    if (!record.report.result_valid || record.report.result != value) begin
-      mismatch($sformatf("'%s': result %h (valid %0d), Spike wrote %h", record.entry.text,
-                         record.report.result, record.report.result_valid, value));
+    if (!record.report.result_valid || record.report.result != step.scalar) begin
+      mismatch($sformatf("step %0d '%s': result %h (valid %0d), Spike wrote %h", position,
+                         record.entry.text, record.report.result, record.report.result_valid,
+                         step.scalar));
     end
   endfunction
 
+  // Replay a trace from spike_trace.py, named by +trace= or found in +replay_dir=
   task automatic test_spike_replay(string program_name);
     tb_program_t stream;
     string directory;
     string path;
-    string kind;
-    int file;
     longint unsigned base;
-    if (!$value$plusargs("replay_dir=%s", directory)) directory = "build/tb/spike";
-    path = {directory, "/", program_name, ".replay"};
+    if (program_name == "") begin
+      if (!$value$plusargs("trace=%s", path)) path = "";
+    end else begin
+      if (!$value$plusargs("replay_dir=%s", directory)) directory = "build/tb/spike";
+      path = {directory, "/", program_name, ".trace"};
+    end
     $display("  replaying %s", path);
-    file = $fopen(path, "r");
-    if (file == 0) begin
-      mismatch($sformatf("cannot open %s", path));
+    spike_run = new();
+    if (path == "" || !spike_run.read(path)) begin
+      mismatch($sformatf("cannot read the trace '%s'", path));
+      spike_run = null;
       return;
     end
+    u_core.set_seed(64'd11);
+    u_mem.set_seed(64'd12);
+    u_tlb.set_seed(64'd13);
+    u_mem.set_reorder(1'b1);
 
     // Zero every register first, as Spike starts
     for (int i = 0; i < 32 * VLENB; i++) preload(InitBase + i, 8'h00);
-    for (int group = 0; group < 4; group++) stream.push_back(vlre(8, 8, group * 8, InitBase + group * 8 * VLENB));
-    while (!$feof(file)) begin
-      int count;
-      count = $fscanf(file, "%s", kind);
-      if (count != 1) break;
-      case (kind)
-        "M": begin
-          longint unsigned addr;
-          int unsigned value;
-          void'($fscanf(file, "%h %h", addr, value));
-          preload(addr, 8'(value));
-        end
-        "I": begin
-          logic [31:0] insn;
-          logic [63:0] rs1;
-          logic [63:0] rs2;
-          logic [63:0] frs1;
-          string result;
-          void'($fscanf(file, "%h %h %h %h %s", insn, rs1, rs2, frs1, result));
-          stream.push_back(raw(insn, rs1, rs2, frs1));
-          spike_expect.push_back(result);
-        end
-        default: begin
-          int index;
-          logic [511:0] value;
-          void'($fscanf(file, "%d %h", index, value));
-          spike_vreg[index] = value;
-        end
-      endcase
+    for (int group = 0; group < 4; group++) begin
+      stream.push_back(vlre(8, 8, group * 8, InitBase + group * 8 * VLENB));
     end
-    $fclose(file);
-    $display("  %0d vector instructions", stream.size() - 4);
-    for (int i = 0; i < 4; i++) spike_expect.push_front("-");
+
+    // Load the program image and its vector stream
+    foreach (spike_run.image[address]) preload(address, spike_run.image[address]);
+    foreach (spike_run.steps[i]) begin
+      stream.push_back(raw(spike_run.steps[i].insn, spike_run.steps[i].rs1, spike_run.steps[i].rs2,
+                           spike_run.steps[i].frs1));
+    end
+    $display("  %0d vector instructions, %0d image bytes", spike_run.steps.size(),
+             spike_run.image.size());
     spike_checked = 0;
     spike_check_enable = 1'b1;
     add_dump(stream);
     run_program(stream);
     spike_check_enable = 1'b0;
+    if (err_irq) mismatch("error interrupt raised");
 
-    // Final registers against Spike
+    // Final registers and stored bytes against Spike
     base = DumpBase + (dump_count - 1) * DumpBytes;
     for (int reg_index = 0; reg_index < 32; reg_index++) begin
       for (int j = 0; j < VLENB; j++) begin
         byte unsigned value;
         value = dut_byte_at(base + reg_index * VLENB + j);
-        if (value != spike_vreg[reg_index][j*8+:8]) begin
+        if (value != spike_run.final_vreg[reg_index][j*8+:8]) begin
           mismatch($sformatf("v%0d byte %0d: %02h, Spike %02h", reg_index, j, value,
-                             spike_vreg[reg_index][j*8+:8]));
+                             spike_run.final_vreg[reg_index][j*8+:8]));
           break;
         end
       end
     end
-    $display("  %0d scalar results compared with Spike", spike_checked);
+    foreach (spike_run.stored[address]) begin
+      if (dut_byte_at(address) != spike_run.stored[address]) begin
+        mismatch($sformatf("memory %h: %02h, Spike %02h", address, dut_byte_at(address),
+                           spike_run.stored[address]));
+      end
+    end
+    $display("  %0d scalar results and %0d stored bytes compared with Spike", spike_checked,
+             spike_run.stored.size());
+    spike_run = null;
   endtask
 
   task automatic wait_program(int unsigned size);
     longint unsigned last_progress;
     longint unsigned last_reports;
+    if (locate_mode) begin
+      locate_program(size);
+      return;
+    end
     last_progress = cycle;
     last_reports = u_core.report_count;
     while (!u_core.finished()) begin
@@ -977,6 +1101,12 @@
       "dr13_unreported": test_dr13();
       "widening_overlap": test_widening_overlap();
       "fwmacc_subnormal": test_fwmacc_subnormal();
+      "layout_vwadd_vv_tail", "layout_vnsrl_self", "layout_vmseq_masked", "layout_vmadc_overlap",
+          "layout_vwadd_wv", "layout_vnsra_wv", "layout_vfwmacc_overlap", "layout_vmerge_v0",
+          "layout_vminu_v0", "layout_vfwsub_v0", "vmvnr_vstart":
+      test_layout(name);
+      "random_mem32_vmadc", "random_mixed41_vfrsub", "random_mixed42_vfwadd", "reset_mid3_vnsrl":
+      test_reduced(name);
       "perf_sgemm": test_perf_sgemm(0);
       "perf_sgemm_wide": test_perf_sgemm(1);
       "perf_sgemm_single": test_perf_sgemm(2);
@@ -984,6 +1114,7 @@
       "perf_copy": test_perf_copy();
       "spike_saxpy": test_spike_replay("saxpy");
       "spike_intmask": test_spike_replay("intmask");
+      "spike_trace": test_spike_replay("");
       default: begin
         $display("unknown test %s", name);
         $fatal(1, "unknown test");

@@ -207,9 +207,264 @@ module tb_top;
       tb_retired_t record;
       record = u_core.retired.pop_front();
       if (check_enable) check_report(record);
-      if (spike_check_enable) check_spike_result(record);
+      if (spike_check_enable && record.index >= 0) check_spike_result(record);
+      note_retired(record);
     end
   end
+
+  // Divergence locator
+  localparam longint unsigned LocateBase = 64'h0000_0000_4000_0000;
+  localparam int unsigned SettleCycles = 100;
+  localparam int unsigned HistoryDepth = 10;
+  bit locate_mode = 1'b0;
+  bit defined_reg[32];
+  string history[$];
+  tb_retired_t last_retired;
+  bit last_retired_valid = 1'b0;
+
+  function automatic void forget_registers();
+    foreach (defined_reg[r]) defined_reg[r] = 1'b0;
+  endfunction
+
+  function automatic int unsigned model_sew();
+    return model.vtype[63] ? 8 : 8 << model.vtype[5:3];
+  endfunction
+
+  // Track what the locator needs from each retired instruction
+  function automatic void note_retired(tb_retired_t record);
+    logic [31:0] insn;
+    insn = record.entry.insn;
+
+    // Mark registers that a whole-register load has set in both the block and the model
+    if (record.report.status == RPT_DONE && insn[6:0] == OpcodeLoadFp && insn[27:26] == 2'b00
+        && insn[25] && insn[24:20] == 5'b01000) begin
+      for (int r = 0; r <= int'(insn[31:29]); r++) defined_reg[(int'(insn[11:7]) + r) % 32] = 1'b1;
+    end
+
+    // Keep a short history of stream instructions with the shape they ran at
+    if (record.index < 0) return;
+    last_retired = record;
+    last_retired_valid = 1'b1;
+    history.push_back($sformatf(
+                      "[%0d] %s (status %0d, e%0d vl %0d vstart %0d after it)",
+                      record.index,
+                      record.entry.text,
+                      record.report.status,
+                      model_sew(),
+                      model.vl,
+                      model.vstart
+                      ));
+    if (history.size() > HistoryDepth) void'(history.pop_front());
+  endfunction
+
+  // Wait until the core model has nothing in flight
+  task automatic wait_core_quiet(output bit ok);
+    longint unsigned start;
+    start = cycle;
+    ok = 1'b1;
+    while (u_core.step_credit > 0 || !u_core.quiet()) begin
+      @(negedge clk);
+      if (cycle - start > HangCycles) begin
+        ok = 1'b0;
+        return;
+      end
+    end
+  endtask
+
+  // Let every store finish through the drain handshake, then give the lanes time to write back
+  task automatic settle(output bit ok);
+    int unsigned waited;
+    waited = 0;
+    drain_req = 1'b1;
+    while (!drain_ack && waited < DrainCycles) begin
+      @(negedge clk);
+      waited++;
+    end
+    ok = drain_ack;
+    @(negedge clk);
+    drain_req = 1'b0;
+    repeat (SettleCycles) @(negedge clk);
+  endtask
+
+  // Print one register that differs, element by element at the model's SEW
+  function automatic void print_register_diff(int reg_index, int unsigned sew);
+    int unsigned bytes;
+    int unsigned count;
+    string elements;
+    bytes = sew / 8;
+    count = 0;
+    elements = "";
+    for (int element = 0; element < VLENB / int'(bytes); element++) begin
+      bit differs;
+      string seen;
+      string want;
+      differs = 1'b0;
+      seen = "";
+      want = "";
+      for (int k = int'(bytes) - 1; k >= 0; k--) begin
+        byte unsigned value;
+        value = dut_byte_at(LocateBase + reg_index * VLENB + element * bytes + k);
+        if (value != model.vreg[reg_index][element*bytes+k]) differs = 1'b1;
+        seen = {seen, $sformatf("%02h", value)};
+        want = {want, $sformatf("%02h", model.vreg[reg_index][element*bytes+k])};
+      end
+      if (!differs) continue;
+      if (count == 0) begin
+        $display("LOCATE   v%0d element %0d (e%0d, bytes %0d to %0d): observed %s, expected %s",
+                 reg_index, element, sew, element * bytes, element * bytes + bytes - 1, seen,
+                 want);
+      end
+      count++;
+      if (count <= 16) elements = {elements, $sformatf(" %0d", element)};
+    end
+    $display("LOCATE   v%0d: %0d elements differ:%s%s", reg_index, count, elements,
+             (count > 16) ? " ..." : "");
+  endfunction
+
+  // Compare memory and, through a dump of every register, the register file with the model
+  task automatic locate_compare(int unsigned step, output bit same);
+    string lines[$];
+    int unsigned bad_memory;
+    int unsigned bad_registers;
+    bit ok;
+    bad_registers = 0;
+    bad_memory = u_mem.store.diff(model_mem, lines, 8);
+
+    // Dump the registers only at vstart 0, so a pending resume is not disturbed
+    if (model.vstart == 0) begin
+      for (int group = 0; group < 4; group++) begin
+        u_core.injected.push_back(vsr(8, group * 8, LocateBase + group * 8 * VLENB));
+      end
+      wait_core_quiet(ok);
+      if (ok) settle(ok);
+      if (!ok) begin
+        mismatch($sformatf("locator: register dump after step %0d did not finish", step));
+        same = 1'b0;
+        return;
+      end
+      for (int r = 0; r < 32; r++) begin
+        if (!defined_reg[r]) continue;
+        for (int j = 0; j < VLENB; j++) begin
+          if (dut_byte_at(LocateBase + r * VLENB + j) != model.vreg[r][j]) begin
+            bad_registers++;
+            break;
+          end
+        end
+      end
+    end
+    same = bad_memory == 0 && bad_registers == 0;
+    if (!same) print_divergence(step, bad_registers, bad_memory, lines);
+
+    // Registers are compared above, so the dump area leaves the memory comparison
+    for (int i = 0; i < 32 * VLENB; i++) begin
+      longint unsigned paddr;
+      void'(u_tlb.map.translate(LocateBase + i, 1'b0, paddr));
+      model_mem.write_byte(paddr, u_mem.store.read_byte(paddr));
+    end
+  endtask
+
+  // Report the first divergence with the instructions that led to it
+  function automatic void print_divergence(int unsigned step, int unsigned bad_registers,
+                                           int unsigned bad_memory, string lines[$]);
+    if (last_retired_valid) begin
+      $display("LOCATE first difference after step %0d, stream[%0d] '%s'", step,
+               last_retired.index, last_retired.entry.text);
+      $display("LOCATE   insn %08h rs1 %h rs2 %h frs1 %h, model e%0d vl %0d vtype %h",
+               last_retired.entry.insn, last_retired.entry.rs1, last_retired.entry.rs2,
+               last_retired.entry.frs1, model_sew(), model.vl, model.vtype);
+    end else begin
+      $display("LOCATE first difference before any stream instruction retired");
+    end
+    for (int r = 0; r < 32; r++) begin
+      bit differs;
+      if (!defined_reg[r] || model.vstart != 0) continue;
+      differs = 1'b0;
+      for (int j = 0; j < VLENB; j++) begin
+        if (dut_byte_at(LocateBase + r * VLENB + j) != model.vreg[r][j]) differs = 1'b1;
+      end
+      if (differs) print_register_diff(r, model_sew());
+    end
+    foreach (lines[i]) $display("LOCATE   %s", lines[i]);
+    if (bad_memory > 8) $display("LOCATE   %0d memory bytes differ in all", bad_memory);
+    $display("LOCATE history, oldest first:");
+    foreach (history[i]) $display("LOCATE   %s", history[i]);
+    mismatch($sformatf("locator: %0d registers and %0d memory bytes differ after step %0d",
+                       bad_registers, bad_memory, step));
+  endfunction
+
+  // Run the loaded stream one instruction at a time, comparing after each
+  task automatic locate_program(int unsigned size);
+    bit ok;
+    bit same;
+    int unsigned step;
+    tb_program_t nothing;
+    step = 0;
+    same = 1'b0;
+    u_core.set_single_step(1'b1);
+    forever begin
+      wait_core_quiet(ok);
+      if (!ok) begin
+        mismatch($sformatf("hang: step %0d did not finish in %0d cycles, %0d of %0d issued", step,
+                           HangCycles, u_core.pc, size));
+        same = 1'b0;
+        break;
+      end
+      settle(ok);
+      if (!ok) begin
+        mismatch($sformatf("drain never acknowledged after step %0d", step));
+        same = 1'b0;
+        break;
+      end
+      locate_compare(step, same);
+      if (!same) begin
+        u_core.load(nothing);
+        break;
+      end
+      if (u_core.pc >= u_core.stream.size()) break;
+      u_core.grant_step();
+      step++;
+    end
+    u_core.set_single_step(1'b0);
+    if (same) $display("LOCATE no difference in %0d steps", step);
+  endtask
+
+  // With +keep=FILE, run only the stream positions listed in it (numbers or ranges a-b), and
+  // with +list_stream, print every instruction of the program
+  function automatic tb_program_t shaped(tb_program_t stream);
+    tb_program_t result;
+    string path;
+    int file;
+    bit keep[int];
+    if ($test$plusargs("list_stream")) begin
+      foreach (stream[i]) begin
+        $display("STREAM %0d %08h %h %h %h %s", i, stream[i].insn, stream[i].rs1, stream[i].rs2,
+                 stream[i].frs1, stream[i].text);
+      end
+    end
+    if (!$value$plusargs("keep=%s", path)) return stream;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      mismatch($sformatf("cannot open %s", path));
+      return stream;
+    end
+    while (!$feof(file)) begin
+      string line;
+      int dash;
+      int first;
+      int last;
+      void'($fgets(line, file));
+      if (line.len() == 0 || line[0] < "0" || line[0] > "9") continue;
+      dash = -1;
+      for (int c = 0; c < line.len(); c++) if (line[c] == "-") dash = c;
+      first = line.atoi();
+      last = (dash > 0) ? line.substr(dash + 1, line.len() - 1).atoi() : first;
+      for (int i = first; i <= last; i++) keep[i] = 1'b1;
+    end
+    $fclose(file);
+    foreach (stream[i]) if (keep.exists(i)) result.push_back(stream[i]);
+    $display("  kept %0d of %0d instructions from %s", result.size(), stream.size(), path);
+    return result;
+  endfunction
 
   // Boundary rules around reset, counting cycles since the release; the edge that first samples
   // the release sees 0
@@ -426,7 +681,7 @@ module tb_top;
 
   // Run a program to its end, then drain and compare
   task automatic run_program(tb_program_t stream, bit compare = 1'b1);
-    stream = traced(stream);
+    stream = traced(shaped(stream));
     u_core.load(stream);
     wait_program(stream.size());
     drain();
@@ -496,6 +751,9 @@ module tb_top;
     model  = new(mem_cb);
     model.reset();
     dump_count = 0;
+    forget_registers();
+    locate_mode = $test$plusargs("locate");
+    if (locate_mode) $display("  locator on: one instruction at a time, compared after each");
     apply_reset();
     repeat (2) @(negedge clk);
   endtask
