@@ -113,7 +113,9 @@ follows.
 The FMA collector has no upper vs2 slot, because the FMA never narrows. A raw
 read entry has one slot. Reads pass through two stages. In the select
 stage, each collector picks, for every bank, the oldest operand that still
-waits for that bank and places it in its request register for the bank. In
+waits for that bank and places it in its request register for the bank. An
+entry that is being written can already claim a bank that no older entry
+waits for, so on idle banks the select stage overlaps the entry write. In
 the arbitration stage, a round-robin arbiter per bank grants one of the five
 request registers, and the bank is read. The word lands in the entry one
 cycle later. Operands of younger entries are read as soon as their bank is
@@ -133,7 +135,9 @@ operands into the issue register and runs a side pipeline beside the unit
 that carries the destination word, the enables and the mask controls. The
 unit results land in a result buffer. The port issues only while the number
 of micro-ops in the issue register, the unit and the result buffer is below
-the buffer depth, so the units never stall.
+the buffer depth, so the units never stall. A result that leaves the unit
+while the buffer is empty goes to the writeback in the same cycle and enters
+the buffer only if its bank is not granted.
 
 .. list-table::
    :header-rows: 1
@@ -291,22 +295,20 @@ input.
 
    * - Cycle
      - Stage
-   * - 0 to 1
-     - Input slice, then the collector entry is written
+   * - 0
+     - Input slice
+   * - 1
+     - Collector entry written, with its select into the request registers
    * - 2
-     - Collector select into the request registers
-   * - 3
      - Bank arbitration and bank read
-   * - 4
+   * - 3
      - Operand written into the entry
-   * - 5
+   * - 4
      - Head leaves the collector (``read_done``) into the issue register, or raw data into the output slice
-   * - 6 to 7
-     - Integer or FP add unit (6 to 10 for the FMA)
-   * - 8
-     - Result buffer write
-   * - 9
-     - Bank write and ``write_done`` into the output slice
+   * - 5 to 6
+     - Integer or FP add unit (5 to 9 for the FMA)
+   * - 7
+     - Bank write and ``write_done`` into the output slice (10 for the FMA)
 
 The collector select and the bank arbitration are one stage each, and the
 integer unit holds one carry-propagate add per stage.

@@ -64,7 +64,7 @@ Sizes
      - One per translated page of a store
      - Once every burst of the page has its write response
    * - Store data buffer
-     - 16 element groups
+     - 32 element groups
      - On the ``rd_valid_i`` handshake of a store data read
      - In order, once every beat that uses the group has left on ``W``
    * - Write slots (``AWID``)
@@ -78,7 +78,11 @@ Sizes
 
 The load buffer holds one 256-bit beat per read slot, and the store data
 buffer one element group per entry. Both are split into four arrays of 64-bit
-words, so no array exceeds 2,048 bits.
+words, so no array exceeds 2,048 bits. A store data group stays in the buffer
+for the lane read round trip, the wait for the rest of its burst and the burst
+itself, which is about 18 cycles at one group per cycle. The buffer therefore
+holds 32 groups, so that a store can fill it while the bursts of the previous
+one leave.
 
 Translation and reports
 -----------------------
@@ -89,7 +93,9 @@ it first checks the special cases in this priority: nothing to do
 built yet. Otherwise it sends one lookup per page from the page of the first
 active byte to the page of the last byte, one per cycle, and records each
 lookup in an item queue. Responses are buffered because the TLB cannot be
-stalled, and every item is resolved in order once its response is there.
+stalled, and every item is resolved in order once its response is there. When
+no response is buffered, the oldest item is resolved in the cycle its response
+arrives.
 
 A clean page becomes a page record for the load or store pipeline. A faulting
 page ends the instruction with a trap at its first active element. The report
@@ -130,7 +136,9 @@ always high, and each returning beat is written into the load buffer at its
 The sequencer grants each element group of a load in order once the load holds
 permission and the group's hazards are clear. The LSU accepts a grant only
 when a raw write credit is free and every block the group needs is back (one
-block, or two when the base is not 32-byte aligned). Grants for element groups
+block, or two when the base is not 32-byte aligned). A beat that arrives in the
+cycle of the grant counts as back, because the load buffer is read one cycle
+later. Grants for element groups
 with no active bytes, for groups past a fault and for instructions the LSU no
 longer holds are accepted at once with all byte enables low. Two cycles later
 the group goes to the lanes through ``spw_unstripe`` with these byte enables:
@@ -357,8 +365,30 @@ together.
    * - ``copy_rate``
      - LMUL=8 ``vle32.v`` and ``vse32.v`` copy at a fixed 30-cycle latency
 
-All 16 tests pass. The copy moves 32,768 bytes in 1,118 cycles, which is
-91.6% of 32 bytes per cycle against the target of 80%. The AXI ID tracker is
+All 16 tests pass. The copy moves 32,768 bytes in 1,086 cycles, which is
+94.3% of 32 bytes per cycle against the target of 80%. At the top level the
+same copy (``perf_copy``, seed 95) reaches 84.6%, because there each store
+data read also goes through the sequencer and a lane collector, and each load
+write waits for the previous store's read of that group. The table accounts
+for the 1,210 cycles from the first read request to the last write beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - Count
+   * - Write beat sent
+     - 1,024
+   * - Start, from the first read request to the first write beat
+     - 68
+   * - No write beat after the start, while the reads wait for a free slot
+     - 118
+
+A read slot is held for about 34 cycles, from its allocation through the read,
+the 30-cycle memory latency and the lane write of its group to its release, so
+32 slots carry at most about 94% of one beat per cycle. The rest of the gaps
+come from load writes that wait for the previous store's read of the same
+group. The AXI ID tracker is
 proved with SymbiYosys at four read IDs (``make formal-axi_id_tracker``).
 
 The random tests take a seed offset (``+seed_offset=N``) for longer sweeps

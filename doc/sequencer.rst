@@ -373,7 +373,11 @@ Completion and discard
      - it has no micro-ops, grants or reads (``vstart >= evl``)
 
 A finished entry no longer holds pending words. One finished entry per cycle
-is reported on ``complete_o`` and its entry becomes free. When ``store_done``
+is reported on ``complete_o`` and its entry becomes free. When no entry is
+waiting to be reported, an FMA, FPU or INT instruction is reported in the
+cycle after its last write retires, without first being marked finished. This
+frees its entry one cycle sooner, which matters because the window, not the
+FMA, sets the pace of the SGEMM loop. When ``store_done``
 arrives, a store's remaining data reads are dropped, so the LSU can end a
 store that faulted without reading all of its data.
 
@@ -475,6 +479,31 @@ The last run passed all 16 tests. The chaining latency was 2 cycles and both
 SGEMM loops kept the FMA port busy in 100% of the cycles. These figures come
 from the unit testbench with ideal lanes and LSU, and the top-level targets
 are measured separately.
+
+At the top level (``perf_sgemm``, seed 91) the FMA port is busy in 93.2% of
+the cycles. The table accounts for every cycle between the first and the
+last ``vfmacc`` micro-op.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - Count
+   * - FMA micro-op issued
+     - 4,096
+   * - First ``vfmacc`` after a load waits for the lane write of its B row
+     - 298
+   * - FMA port out of credits
+     - 0
+   * - Total
+     - 4,394
+
+The waits come from the window, not from the FMA. A load can enter the window
+only once the instruction 32 places before it has completed, and a ``vfmacc``
+entry stays about 14 cycles after its last micro-op. From entry to the issue
+of its first consumer, a load then takes about 44 cycles: 9 to its AXI read,
+30 in memory, 2 to the lane write and 3 to the consumer. Each cycle removed
+from either path lets the loads run further ahead.
 
 Limitations
 -----------

@@ -74,6 +74,10 @@ module spw_lane_fu_port
   wb_entry_t result;
   logic rb_full;
   logic rb_empty;
+  logic rb_bypass;
+  logic rb_push;
+  logic rb_pop;
+  wb_entry_t rb_head;
   logic [$clog2(RbDepth+1)-1:0] rb_count;
 
   // Issue the head against free result buffer space
@@ -206,6 +210,11 @@ module spw_lane_fu_port
     result.vxsat = |(unit_sat_i & out_side.active);
   end
 
+  // Offer a result to the writeback in the cycle it leaves the unit when the buffer is empty
+  assign rb_bypass = rb_empty && pipe_valid_q[Latency-1];
+  assign rb_push = pipe_valid_q[Latency-1] && !(rb_bypass && wb_done_i);
+  assign rb_pop = wb_done_i && !rb_empty;
+
   spw_fifo #(
       .data_t(wb_entry_t),
       .Depth (RbDepth)
@@ -213,16 +222,17 @@ module spw_lane_fu_port
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(1'b0),
-      .push_i (pipe_valid_q[Latency-1]),
+      .push_i (rb_push),
       .data_i (result),
       .full_o (rb_full),
-      .pop_i  (wb_done_i),
-      .data_o (wb_o),
+      .pop_i  (rb_pop),
+      .data_o (rb_head),
       .empty_o(rb_empty),
       .count_o(rb_count)
   );
 
-  assign wb_valid_o = !rb_empty;
+  assign wb_valid_o = !rb_empty || rb_bypass;
+  assign wb_o = rb_empty ? result : rb_head;
 
   // Count issued results not yet written back
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -237,13 +247,12 @@ module spw_lane_fu_port
   unit_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) unit_valid_i == pipe_valid_q[Latency-1]);
   result_space :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pipe_valid_q[Latency-1] |-> !rb_full || wb_done_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rb_push |-> !rb_full || rb_pop);
   reserved_covers_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     reserved_q >= ReservedW'(rb_count) && reserved_q <= ReservedW'(RbDepth));
   done_when_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_done_i |-> !rb_empty);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_done_i |-> wb_valid_o);
 `endif
 
 endmodule

@@ -64,6 +64,12 @@ module spw_operand_collector
   opnd_idx_t [NUM_BANKS-1:0] select_opnd;
   logic [NUM_BANKS-1:0] select_load;
 
+  // Reads of the entry being pushed
+  logic [NUM_BANKS-1:0] push_select_valid;
+  opnd_idx_t [NUM_BANKS-1:0] push_select_opnd;
+  logic [NUM_BANKS-1:0] push_load;
+  logic [NumOperands-1:0] push_taken;
+
   // Pointer advance with wrap
   function automatic entry_idx_t next_entry(input entry_idx_t entry);
     return (entry == entry_idx_t'(Depth - 1)) ? '0 : entry + 1'b1;
@@ -109,6 +115,27 @@ module spw_operand_collector
     end
   end
 
+  // Let the entry being pushed request a bank that no older entry waits for. This saves the
+  // select cycle on an idle bank and keeps the oldest-first order everywhere else.
+  always_comb begin
+    push_taken = '0;
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      push_select_valid[bank] = 1'b0;
+      push_select_opnd[bank]  = '0;
+      for (int o = NumOperands - 1; o >= 0; o--) begin
+        if (push_need_i[o] && (word_bank(push_word_i[o]) == bank_t'(bank))) begin
+          push_select_valid[bank] = 1'b1;
+          push_select_opnd[bank]  = opnd_idx_t'(o);
+        end
+      end
+      push_load[bank] = push_i && push_select_valid[bank] && !select_valid[bank]
+          && (!req_valid_q[bank] || grant_i[bank]);
+      if (push_load[bank]) begin
+        push_taken[push_select_opnd[bank]] = 1'b1;
+      end
+    end
+  end
+
   // Track entries and their operands
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,7 +167,7 @@ module spw_operand_collector
       end
       if (push_i) begin
         valid_q[tail_q] <= 1'b1;
-        need_q[tail_q] <= push_need_i;
+        need_q[tail_q] <= push_need_i & ~push_taken;
         done_q[tail_q] <= ~push_need_i;
         tail_q <= next_entry(tail_q);
       end
@@ -157,7 +184,7 @@ module spw_operand_collector
     end else begin
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
         if (!req_valid_q[bank] || grant_i[bank]) begin
-          req_valid_q[bank] <= select_valid[bank];
+          req_valid_q[bank] <= select_valid[bank] || push_load[bank];
         end
       end
       flight_valid_q <= req_valid_q & grant_i;
@@ -170,6 +197,10 @@ module spw_operand_collector
         req_entry_q[bank] <= select_entry[bank];
         req_opnd_q[bank]  <= select_opnd[bank];
         req_row_q[bank]   <= row_q[select_entry[bank]][select_opnd[bank]];
+      end else if (push_load[bank]) begin
+        req_entry_q[bank] <= tail_q;
+        req_opnd_q[bank]  <= push_select_opnd[bank];
+        req_row_q[bank]   <= word_row(push_word_i[push_select_opnd[bank]]);
       end
       if (req_valid_q[bank] && grant_i[bank]) begin
         flight_entry_q[bank] <= req_entry_q[bank];

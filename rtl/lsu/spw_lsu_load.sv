@@ -393,7 +393,8 @@ module spw_lsu_load
       || (rel_byte_t'({ldw_i.eg, {BLOCK_OFF_W{1'b0}}}) + rel_byte_t'(EG_BYTES) <= gent.byte_lo)
       || (rel_byte_t'({ldw_i.eg, {BLOCK_OFF_W{1'b0}}}) >= grant_byte_end);
 
-  // An element group reads its own block and, when the base is not aligned, the next one
+  // An element group reads its own block and, when the base is not aligned, the next one. A beat
+  // that arrives in this cycle already counts, because the buffer is read one cycle later.
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       rblk_t index;
@@ -402,8 +403,8 @@ module spw_lsu_load
       grant_need[b] = (grant_block[b] >= gent.rblk_lo) && (grant_block[b] < grant_rblk_end)
           && ((b == 0) || (gent.base[BLOCK_OFF_W-1:0] != '0));
       grant_slot[b] = first_slot_q[grant_qidx] + slot_t'(index);
-      grant_ready[b] = !grant_need[b]
-          || ((index < alloc_count_q[grant_qidx]) && slot_back_q[grant_slot[b]]);
+      grant_ready[b] = !grant_need[b] || ((index < alloc_count_q[grant_qidx])
+          && (slot_back_q[grant_slot[b]] || (r_valid_i && (r_slot == grant_slot[b]))));
     end
   end
 

@@ -107,6 +107,9 @@ module spw_lsu_xlate
   tlb_resp_t resp_head;
   logic resp_empty;
   logic resp_full;
+  logic resp_push;
+  logic resp_avail;
+  tlb_resp_t resp_stored;
 
   logic [RecCountW-1:0] load_reserved_q;
   logic [RecCountW-1:0] store_reserved_q;
@@ -272,6 +275,11 @@ module spw_lsu_xlate
       // verilator lint_on PINCONNECTEMPTY
   );
 
+  // Use a response in the cycle it arrives when none is buffered, to save a cycle per lookup
+  assign resp_avail = !resp_empty || tlb_resp_valid_i;
+  assign resp_head  = resp_empty ? tlb_resp_i : resp_stored;
+  assign resp_push  = tlb_resp_valid_i && !(resp_empty && resp_pop);
+
   spw_fifo #(
       .data_t(tlb_resp_t),
       .Depth (ItemDepth)
@@ -279,11 +287,11 @@ module spw_lsu_xlate
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(1'b0),
-      .push_i (tlb_resp_valid_i),
+      .push_i (resp_push),
       .data_i (tlb_resp_i),
       .full_o (resp_full),
-      .pop_i  (resp_pop),
-      .data_o (resp_head),
+      .pop_i  (resp_pop && !resp_empty),
+      .data_o (resp_stored),
       .empty_o(resp_empty),
       // verilator lint_off PINCONNECTEMPTY
       .count_o()
@@ -312,10 +320,10 @@ module spw_lsu_xlate
   logic r2_push;
 
   assign head_faulty = (item_head.kind == ITEM_MISALIGNED)
-      || ((item_head.kind == ITEM_PAGE) && !resp_empty && (resp_head.fault != TLB_OK));
+      || ((item_head.kind == ITEM_PAGE) && resp_avail && (resp_head.fault != TLB_OK));
   assign head_needs_mask = ent_i[item_head.qidx].masked && head_faulty
       && !mask_ready_i[item_head.qidx] && !ent_discarded_i[item_head.qidx];
-  assign item_pop = !item_empty && ((item_head.kind != ITEM_PAGE) || !resp_empty)
+  assign item_pop = !item_empty && ((item_head.kind != ITEM_PAGE) || resp_avail)
       && !head_needs_mask;
   assign resp_pop = item_pop && (item_head.kind == ITEM_PAGE);
 
@@ -528,9 +536,9 @@ module spw_lsu_xlate
   ));
   response_buffer_never_overflows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tlb_resp_valid_i |-> !resp_full || resp_pop);
+    resp_push |-> !resp_full || (resp_pop && !resp_empty));
   response_has_lookup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_pop |-> !resp_empty);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_pop |-> resp_avail);
   records_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(load_reserved_q) <= LOAD_RECS && 32'(store_reserved_q) <= STORE_RECS);

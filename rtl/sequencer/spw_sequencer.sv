@@ -167,6 +167,9 @@ module spw_sequencer
   iid_t mask_turn_q;
   logic complete_pick;
   iid_t complete_iid;
+  logic [NumVec-1:0] fast_finish;
+  logic complete_fast;
+  logic [$clog2(NumVec)-1:0] complete_fast_stream;
 
   // Take instructions into the input stage
   assign in_iid = in_entry_q.insn.iid;
@@ -465,16 +468,38 @@ module spw_sequencer
     end
   end
 
+  // Complete a lane instruction straight from its last write when no other entry waits. Its
+  // reads retired no later than that write, so the entry is finished, and the window entry
+  // is free one cycle sooner.
+  always_comb begin
+    complete_fast = 1'b0;
+    complete_fast_stream = '0;
+    for (int s = NumVec - 1; s >= 0; s--) begin
+      fast_finish[s] = vec_write_retire[s] && vec_write_retire_last[s]
+          && !discard_i[vec_write_retire_iid[s]];
+      if (fast_finish[s]) begin
+        complete_fast = !complete_pick;
+        complete_fast_stream = ($clog2(NumVec))'(s);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       complete_valid_o <= 1'b0;
       complete_o <= '0;
     end else begin
-      complete_valid_o <= complete_pick;
+      complete_valid_o <= complete_pick || complete_fast;
       if (complete_pick) begin
         complete_o.iid <= complete_iid;
         complete_o.fflags <= fflags_q[complete_iid];
         complete_o.vxsat <= vxsat_q[complete_iid];
+      end else if (complete_fast) begin
+        complete_o.iid <= vec_write_retire_iid[complete_fast_stream];
+        complete_o.fflags <= fflags_q[vec_write_retire_iid[complete_fast_stream]]
+            | vec_write_fflags[complete_fast_stream];
+        complete_o.vxsat <= vxsat_q[vec_write_retire_iid[complete_fast_stream]]
+            | vec_write_vxsat[complete_fast_stream];
       end
     end
   end
@@ -485,7 +510,8 @@ module spw_sequencer
       mask_owner_valid_q <= 1'b0;
       mask_owner_q <= '0;
     end else if (mask_owner_valid_q) begin
-      if (finished[mask_owner_q]) begin
+      if (finished[mask_owner_q] || (complete_fast
+          && (vec_write_retire_iid[complete_fast_stream] == mask_owner_q))) begin
         mask_owner_valid_q <= 1'b0;
       end
     end else begin
@@ -572,6 +598,8 @@ module spw_sequencer
       end
       if (complete_pick) begin
         state_q[complete_iid] <= ENTRY_FREE;
+      end else if (complete_fast) begin
+        state_q[vec_write_retire_iid[complete_fast_stream]] <= ENTRY_FREE;
       end
 
       // Open a new entry
@@ -637,6 +665,11 @@ module spw_sequencer
     store_done_valid_i |-> live[store_done_iid_i] && unit_store[store_done_iid_i]);
   complete_for_live_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) complete_pick |-> live[complete_iid]);
+  fast_complete_finished :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete_fast |-> live[vec_write_retire_iid[complete_fast_stream]]
+    && (read_fin_q[vec_write_retire_iid[complete_fast_stream]]
+        || (vec_read_retire[complete_fast_stream] && vec_read_retire_last[complete_fast_stream])));
 `endif
 
 endmodule
