@@ -916,7 +916,7 @@
       for (int frm_value = 0; frm_value < 8; frm_value++) begin
         csr_write(CSR_FRM, xlen_t'(frm_value));
         for (int code = 0; code < 32; code++) begin
-          word = opv(6'b010010, 1'b1, 5'd8, 5'd16, FVV, 5'(code));
+          word = opv(6'b010010, 1'b1, 5'd16, 5'(code), FVV, 5'd8);
           run1(word, result);
           ref_legal = spw_ref_pkg::legal(word, vtype_value, vl, 0, 3'(frm_value));
           check(probe_insn == word && probe_legal == ref_legal, $sformatf(
