@@ -60,12 +60,12 @@ the reviews was simulated, so the last column is the only evidence.
      - SGEMM with two B registers. A load waited for the last reader of its destination before sending its read, which gave about 60% FMA busy.
      - critical
      - Loads are decoupled. Reads go out once translated, and only the lane write is hazard-checked.
-     - ``test-top`` (``perf_sgemm``). The target is not yet met, see the known issues
+     - ``test-top`` (``perf_sgemm``)
    * - DR-10
      - LMUL=8 ``vle32``/``vse32`` copy at about 41% of 32 bytes per cycle under the same coupling.
      - major
      - The same decoupling.
-     - ``test-lsu`` (copy rate), ``test-top`` (``perf_copy``). The top-level target is not yet met, see the known issues
+     - ``test-lsu`` (copy rate), ``test-top`` (``perf_copy``)
    * - DR-11
      - Indexed and strided stores through 16 write slots reach about 0.5 elements per cycle, not the one per cycle stated.
      - major

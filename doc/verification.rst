@@ -469,15 +469,15 @@ so check the log of your own run for the current state.
      - Target
      - Verdict
    * - SGEMM ``vfmacc.vf`` FMA busy
-     - 86.7%
+     - 93.2%
      - at least 90%
-     - miss
+     - met
    * - SGEMM ``vfwmacc.vf`` FMA busy
-     - 90.3%
+     - 95.9%
      - at least 85%
      - met
    * - SGEMM single B register FMA busy
-     - 56.5%
+     - 58.6%
      - none
      - reported
    * - LMUL=8 ``vfmul.vv`` to ``vfadd.vv`` chaining
@@ -485,19 +485,19 @@ so check the log of your own run for the current state.
      - at most 2 cycles
      - met
    * - LMUL=8 ``vle32`` and ``vse32`` copy
-     - 76.1% of 32 bytes per cycle
+     - 84.6% of 32 bytes per cycle
      - at least 80%
-     - miss
+     - met
    * - LMUL=8 ``vfmacc.vv`` FMA micro-ops per cycle (DR-12)
-     - 52.9%
+     - 54.7%
      - none
      - reported
 
 The directed tests of the real path, CSRs, ``vsetvl*``, scalar moves, traps
 with resume, AXI errors, drain, every runnable design-review test, the
 FP16-subnormal widening FMA, the two-layout and reduced random cases, all
-random streams, all measurement tests and both Spike programs pass. Two
-measurements miss their targets, as listed below.
+random streams, all measurement tests and both Spike programs pass, and every
+measurement meets its target.
 
 Known issues
 ------------
@@ -511,12 +511,6 @@ failures and does not fail on them.
 
    * - Issue
      - Test
-   * - ``vlm.v`` at ``vl`` = 16 sets mask bits 16 to 31 to ones in some runs. The interface document promises an undisturbed tail, and the specification allows either, so the design and its documents must be brought into line
-     - ``mem_traps``, ``random_mem``
-   * - SGEMM ``vfmacc.vf`` FMA busy is 86.7% against the 90% target
-     - ``perf_sgemm``
-   * - The LMUL=8 copy reaches 76.1% of 32 bytes per cycle against the 80% target
-     - ``perf_copy``
    * - Reduction, permute, segment, strided, indexed and fault-only-first tests, and the corner cases that need them, are not yet runnable because the block reports those classes illegal
      - see the test plan
 

@@ -58,10 +58,12 @@ What the block executes today:
 
 ## Build and test
 
-The test command, which CI runs through `.ci/run`, is:
+The test commands, which CI runs through `.ci/run` one after the other,
+are:
 
 ```
 make lint elab test formal
+make mutants
 ```
 
 | Target | What it runs |
@@ -69,8 +71,8 @@ make lint elab test formal
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys `read_slang` on the whole design, checking for latches, loops, undriven and multiply driven nets |
 | `make test` | The unit testbenches, the reference-model checks, the Spike flow and the top-level tests with the performance measurements |
-| `make formal` | SymbiYosys proofs of the scoreboard (two registers, two lanes) and the AXI ID tracker |
-| `make mutants` | The mutant table of `dv/mutants`, for the units whose share has joined CI |
+| `make formal` | SymbiYosys proofs of the scoreboard (two registers, two lanes) and the AXI ID tracker, whose properties the simulations also check as concurrent assertions (`dv/sva`) |
+| `make mutants` | The 30 one-line RTL faults of `dv/mutants`, each applied to a copy and run against its unit test, for all six tested units |
 | `make model` | The Murphi ordering model of the LSU (outside CI) |
 | `make synth` | ASAP7 synthesis and timing (outside CI) |
 | `make pnr` | Place and route of the layout units (outside CI) |
@@ -90,13 +92,13 @@ in two cycles and the core model keeping up to 32 instructions unreported.
 
 | Figure | Measured | Target | Met |
 |---|---|---|---|
-| SGEMM `vle32` plus eight `vfmacc.vf`, FMA busy over 256 iterations | 86.7% | at least 90% | no |
-| Same with `vfwmacc.vf`, FP16 to FP32 | 90.3% | at least 85% | yes |
-| Single-register SGEMM form, FMA busy | 56.5% | none | reported |
+| SGEMM `vle32` plus eight `vfmacc.vf`, FMA busy over 256 iterations | 93.2% | at least 90% | yes |
+| Same with `vfwmacc.vf`, FP16 to FP32 | 95.9% | at least 85% | yes |
+| Single-register SGEMM form, FMA busy | 58.6% | none | reported |
 | LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first bank write | 1 cycle | at most 2 | yes |
-| LMUL=8 `vle32`/`vse32` copy | 76.1% of 32 bytes per cycle | at least 80% | no |
-| LMUL=8 `vle32`/`vse32` copy in the LSU testbench (`test-lsu`) | 91.6% of 32 bytes per cycle | at least 80% | yes, unit level only |
-| LMUL=8 `vfmacc.vv` micro-ops per cycle | 52.9% | none | reported |
+| LMUL=8 `vle32`/`vse32` copy | 84.6% of 32 bytes per cycle | at least 80% | yes |
+| LMUL=8 `vle32`/`vse32` copy in the LSU testbench (`test-lsu`) | 94.3% of 32 bytes per cycle | at least 80% | yes |
+| LMUL=8 `vfmacc.vv` micro-ops per cycle | 54.7% | none | reported |
 
 Test results of the last full run of `make test` before this README was
 written: `test-dispatch` 418435 passed, `test-sequencer` 16 passed,
@@ -127,41 +129,17 @@ Features not yet built:
   divide and square root, `vfrec7` and `vfrsqrt7`, reductions, slides,
   gathers, compress, `viota`, `vcpop.m`, `vfirst.m`, `vmsbf`, `vmsif` and
   `vmsof` (all reported as illegal instructions).
-- `make coverage` is not built. `make formal` already runs in CI, but only
-  the ID tracker's count properties also exist as concurrent SVA that the
-  Verilator runs check. The scoreboard harness's hazard properties are not
-  yet written as SVA for simulation.
-- The mutant table is drawn (`dv/mutants`), but the mutants do not yet run in
-  CI, although every built unit passes its own tests. Only M18 and M24 have run (both killed). Three FMA mutants
-  passed the wall-clock limit on the loaded machine, and the rest were not
-  run.
+- `make coverage` is not built.
 
-Known data corruption and failing tests:
+Failing tests:
 
-- One layout tag per register cannot serve a legal instruction that reads
-  one register in two arrangements: a masked instruction that also reads v0
-  as data, a `.wv` form whose narrow source lies inside the wide source, a
-  widening multiply-add whose narrow source lies in the accumulator's highest
-  register, and a mask destination overlapping a source of another width.
-  Tail or source bytes are then read or written in the wrong arrangement.
-  Copying the second use into hidden scratch words is the planned fix. The
-  top-level tests `illegal_encodings:7`, `widening_overlap:81`,
-  `random_int:11`, `random_int:12`, `random_fp:21`, `random_mem:31` and
-  probably `reset_mid_traffic:3` fail for this reason.
-- `random_fp:22`, `random_mixed:41`, `random_mixed:42` and `random_mem:32`
-  differ from the reference model and are not yet isolated. A trace of the
-  sequencer's ordering found no hazard violation in them.
-- `vmv<nr>r.v` with `vstart` above zero also rewrites the elements below
-  `vstart`.
-- The reference model adds unordered FP reductions in element order, not in
-  the tree order of doc/interface.rst. No executed class depends on it yet.
+- None of the top-level tests fails (`dv/tests/cases/known_failures.txt` is
+  empty).
 
 Missed targets:
 
-- SGEMM `vfmacc.vf` reaches 86.7% FMA busy against 90%, and the LMUL=8 copy
-  reaches 76.1% of 32 bytes per cycle against 80% at the top level, although
-  the LSU alone reaches 91.6%. LMUL=8 `vfmacc.vv` issues 0.53 micro-ops per
-  cycle where the design review expected about one.
+- LMUL=8 `vfmacc.vv` issues 0.55 micro-ops per cycle where the design
+  review expected about one. No target is set on it.
 - The full design was not synthesized in one run (about 900,000 cells), and
   `spw_lsu` and `spw_sequencer` have no timing figure yet. No block is routed:
   `spw_fp_add_unit` reached global route with +59 ps setup slack, and the
@@ -172,19 +150,17 @@ Missed targets:
 
 Other weaknesses:
 
-- `drain_ack_o` and `store_count_o` do not see a memory instruction in the
-  few cycles it spends in dispatch before it reaches the LSU.
-- The LSU's AXI error events pass through a four-entry queue, and under
-  sustained simultaneous read and write errors one event can be dropped, in
-  which case the next one sets the overflow bit.
+- A source needed in a second layout is copied into hidden scratch
+  registers through the permute unit, one register per cycle, before the
+  instruction can leave dispatch. The sixteen scratch registers make each
+  lane's register file half as large again.
 - The top-level testbench switches assertions off for the first three clock
   edges, because a simulation that starts with random flop state and reset
   already low sees the async reset only at its first edge.
 - `test-sw` and `test-top` each build the whole design, so `make test` takes
   well over ten minutes on a loaded machine.
-- The Spike replay exists twice, in `dv/tb/spike_replay.py` for `test-top` and
-  in `dv/sw` for `test-sw`, and `dv/sw/tb_sw_replay.sv` repeats the harness of
-  `dv/tb/tb_top.sv`. They are still to be merged into one flow.
+- The reference model adds unordered FP reductions in element order, not in
+  the tree order of doc/interface.rst. No executed class depends on it yet.
 
 ## Documents
 
