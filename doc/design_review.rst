@@ -85,7 +85,7 @@ the reviews was simulated, so the last column is the only evidence.
      - ``vwadd.vv v8,v9,v10`` at e16, vl 24, with v9 tagged 16. The source must be read in the 16-bit layout while the partly written destination needs the 32-bit layout, so one tag cannot serve both.
      - major
      - Dispatch copies the source group into hidden scratch registers in the layout it needs, points the operand at the copy, and then reshuffles the destination in place. The same copy serves a narrow source inside a wide one and ``v0`` read as data beside the mask. Sixteen scratch registers are needed, because ``vmseq.vv v8, v8, v0, v0.t`` at m8 copies two LMUL=8 groups.
-     - ``test-dispatch`` (directed copies), ``test-sequencer`` (``scratch_copy``), ``test-top`` (``widening_overlap``, ``illegal_encodings``)
+     - ``test-dispatch`` (directed copies), ``test-sequencer`` (``scratch_copy``), ``test-top`` (the ten ``layout_*`` cases, ``widening_overlap``, ``illegal_encodings``)
    * - R2-2
      - ``vluxei32.v v8,(a0),v8`` at e8 faulting at element 5. The load committed tag 8 for v8 while its remaining indices were still in the 32-bit layout, so the resumed load read wrong indices.
      - major
