@@ -139,6 +139,12 @@ the group goes to the lanes through ``spw_unstripe`` with these byte enables:
 * of active elements, from v0,
 * from a block whose beat returned OKAY.
 
+A read slot whose request is never sent (a skip slot, or a slot of a discarded
+load) is marked bad, so its stale buffer data is never enabled. The byte
+enables already exclude such data, because a skip page holds only inactive
+elements and a discarded load never receives a grant. The assertion
+``unsent_slots_disabled`` checks this without the bad mark.
+
 For mask-layout writes (``vlm.v``) a lane byte holds bits of four
 architectural bytes, so only boundaries at multiples of four bytes can be kept
 exactly. Dispatch therefore sends a ``vlm.v`` whose ``vstart`` or ``evl`` is
@@ -352,7 +358,9 @@ together. In every test it also checks that ``drain_ack_o`` is never high
 while an AXI transaction is outstanding or an instruction was in the dispatch
 model in the cycle before. The dispatch model holds each instruction for a set
 number of cycles before the LSU handshake (none outside ``drain_dispatch``) and
-drives the dispatch inputs of ``spw_trap_ctrl``.
+drives the dispatch inputs of ``spw_trap_ctrl``. It keeps a trapping
+instruction in its window until the younger instructions are discarded,
+because no instruction behind a trap may receive permission.
 
 .. list-table::
    :header-rows: 1
@@ -385,8 +393,12 @@ drives the dispatch inputs of ``spw_trap_ctrl``.
      - Reset during traffic, no ready in reset or in the first cycle after it
    * - ``copy_rate``
      - LMUL=8 ``vle32.v`` and ``vse32.v`` copy at a fixed 30-cycle latency
+   * - ``discarded_store_data_0`` to ``_3``
+     - A load that page-faults, then 24 stores that read their data before dispatch discards them 12 cycles after the trap report, so that every queue entry and ``iid`` is reused
+   * - ``masked_skip_pages_0`` and ``_1``
+     - Masked loads and stores whose faulting second or first page holds only inactive elements, with element groups that take one block from each page
 
-All 18 tests pass. The copy moves 32,768 bytes in 1,118 cycles, which is
+All 24 tests pass. The copy moves 32,768 bytes in 1,118 cycles, which is
 91.6% of 32 bytes per cycle against the target of 80%. The AXI ID tracker is
 proved with SymbiYosys at four read IDs (``make formal-axi_id_tracker``).
 

@@ -592,6 +592,24 @@ module spw_lsu_load
   grant_waits_for_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     grant_fire && !grant_empty |-> &grant_ready);
+
+  // Check that bytes of a slot whose read was never sent are already disabled before the bad
+  // mark applies. Skip slots hold only inactive elements and discarded loads get no grants.
+  logic [EG_BYTES-1:0] w1_unread_enabled;
+
+  always_comb begin
+    eg_be_t body;
+    logic   upper;
+    body = eg_enables(w1_ent, w1_byte_end_q, rblk_t'(w1_grant_q.eg), mask_i[w1_qidx_q]);
+    for (int b = 0; b < EG_BYTES; b++) begin
+      upper = ({1'b0, 5'(b)} + {1'b0, w1_off}) >= 6'(EG_BYTES);
+      w1_unread_enabled[b] = body[b] && !w1_empty_q && w1_need_q[upper]
+          && !slot_sent_q[w1_slot_q[upper]];
+    end
+  end
+
+  unsent_slots_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w1_valid_q |-> w1_unread_enabled == '0);
 `endif
 
 endmodule

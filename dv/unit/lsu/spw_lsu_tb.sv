@@ -753,6 +753,9 @@ module spw_lsu_tb;
         insn_t head;
         head = insns[window[0]];
         if (!head.reported) break;
+        // Keep a trapping instruction until its younger ones are discarded, because permission
+        // must stay low for every instruction behind a trap
+        if (head.trapped && !head.trap_handled) break;
         if (head.spec.m.is_store && !head.store_done) break;
         if (!head.spec.m.is_store && head.next_grant < head.end_eg) break;
         if (!head.spec.m.is_store && head.granted < head.end_eg - head.first_eg) break;
@@ -1810,6 +1813,42 @@ module spw_lsu_tb;
     end
   endtask
 
+  // Masked accesses whose faulting page holds only inactive elements. Element groups that straddle
+  // the page boundary take one block from a sent read slot and one from a skip slot.
+  task automatic test_masked_skip_pages();
+    for (int run = 0; run < 2; run++) begin
+      start_test($sformatf("masked_skip_pages_%0d", run));
+      reset_all();
+      init_registers();
+      u_mem.set_latency(1, 16);
+      u_mem.set_reorder(1'b1);
+
+      // Select elements 0 to 3, or elements 16 and up
+      for (int b = 0; b < VLENB; b++) begin
+        if (run == 0) ref_reg[0][b] = (b == 0) ? 8'h0f : 8'h00;
+        else ref_reg[0][b] = (b < 2) ? 8'h00 : 8'hff;
+        set_byte(0, b, ref_reg[0][b]);
+      end
+
+      // Fault the second page, then the first
+      if (run == 0) begin
+        u_tlb.set_fault((RegionBase >> 12) + 1, 1);
+        pending.push_back(make(1'b0, MEM_UNIT, EW8, 8, 2, RegionBase + 64'h0ff0, 100, 0, 1'b0));
+        pending.push_back(make(1'b0, MEM_UNIT, EW16, 16, 2, RegionBase + 64'h0ff4, 40, 0, 1'b0));
+        pending.push_back(make(1'b1, MEM_UNIT, EW32, 24, 2, RegionBase + 64'h0fe8, 30, 0, 1'b0));
+        pending.push_back(make(1'b0, MEM_UNIT, EW8, 12, 2, RegionBase + 64'h0fe0, 64, 0, 1'b0));
+      end else begin
+        u_tlb.set_fault(RegionBase >> 12, 1);
+        pending.push_back(make(1'b0, MEM_UNIT, EW8, 8, 2, RegionBase + 64'h0ff0, 100, 0, 1'b0));
+        pending.push_back(make(1'b0, MEM_UNIT, EW16, 16, 2, RegionBase + 64'h0fe8, 50, 0, 1'b0));
+        pending.push_back(make(1'b1, MEM_UNIT, EW32, 24, 4, RegionBase + 64'h0fc8, 40, 0, 1'b0));
+        pending.push_back(make(1'b0, MEM_UNIT, EW8, 12, 2, RegionBase + 64'h0ff0, 100, 0, 1'b0));
+      end
+      run_and_check();
+      finish_test();
+    end
+  endtask
+
   string only = "";
   int unsigned seed_offset = 0;
 
@@ -1839,6 +1878,7 @@ module spw_lsu_tb;
     if (selected("reset")) test_reset_mid_traffic();
     if (selected("rate")) test_copy_rate();
     if (selected("discarded_store_data")) test_discarded_store_data();
+    if (selected("masked_skip_pages")) test_masked_skip_pages();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "spw_lsu_tb: failures");
     $finish;
