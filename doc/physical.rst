@@ -129,8 +129,9 @@ Synthesis and timing
 
 The full design (``spw_vpu``) was not synthesized as one block. The lane
 alone has about 197,000 cells and took 39 minutes in Yosys on the shared
-machine, so the four lanes with the central units would be near 900,000
-cells, which is far beyond the 40 minutes available for a run. Each unit was
+machine, and the LSU has about 301,000, so the four lanes with the central
+units would be near 1,200,000 cells, which is far beyond the 40 minutes
+available for a run. Each unit was
 synthesized and timed on its own instead, from the same configuration and
 SDC. Each block was run through the steps of ``make synth`` one at a time
 (the flow's synth and floorplan targets, then ``syn/timing.tcl`` and
@@ -169,7 +170,12 @@ SDC. Each block was run through the steps of ``make synth`` one at a time
      - 2,109
      - +1373
      - +1544
-   * - ``spw_lsu``, ``spw_sequencer``
+   * - ``spw_lsu`` (``make synth``)
+     - 301,084
+     - 36,313
+     - -517
+     - +248
+   * - ``spw_sequencer``
      - not finished
      -
      -
@@ -215,6 +221,11 @@ The worst setup paths at the slow corner are listed below.
      - ``report_o[89]``
      - 5
      - +1459
+   * - ``spw_lsu``
+     - input ``ldw_i[10]``
+     - output ``ldw_ready_o``
+     - 33
+     - -517
 
 In the lane the f64 far path of the FP adder sets the limit. Its second
 stage goes from the registered alignment shift through the significand add
@@ -225,7 +236,19 @@ lane those inputs come from operand collector registers. The dispatch path
 runs from the execute stage register through decode to the unregistered
 ``insn_o`` output, where the 750 ps output budget applies.
 
-No block had negative setup slack before placement.
+``spw_lsu`` fails on its one combinational path from an input to an output.
+The load write grant (``ldw_i``) decides ``ldw_ready_o`` in the same cycle,
+and the path then carries both the 750 ps input budget and the 750 ps output
+budget, which leaves 1000 ps for 33 cells. Its worst path between flops,
+from the same grant to the load pipeline's group counter, has +80 ps. The
+fix is a registered ready or a tighter budget agreed with the sequencer for
+this pair of ports. The LSU figure was taken before the store data buffer grew
+to 32 element groups. Every other block had positive setup slack before
+placement.
+
+The lane figure was taken before the sixteen hidden scratch registers were
+added, which make each bank 24 words deep instead of 16. Expect the lane's
+register file to grow by half.
 
 Place and route
 ~~~~~~~~~~~~~~~

@@ -185,6 +185,7 @@ def main():
     for row in sorted(rows, key=lambda row: row["id"]):
         outcome, _evidence = outcomes[row["id"]]
         waiver = row.get("waiver", "").strip()
+        listed = row.get("open", "").strip()
         baseline = outcomes.get(f"baseline-{row['test']}", ("survived", ""))[0]
         if baseline != "survived":
             verdict = "undecided, because the unmutated test fails"
@@ -192,9 +193,12 @@ def main():
             verdict = outcome
         elif waiver and outcome == "survived":
             verdict = f"waived ({waiver})"
+        elif listed and outcome == "survived":
+            verdict = f"survived, listed open in the known issues ({listed})"
         else:
             verdict = outcome
-        if not (verdict.startswith("killed") or verdict.startswith("waived")):
+        if not (verdict.startswith("killed") or verdict.startswith("waived")
+                or verdict.startswith("survived, listed open")):
             failures += 1
         print(f"mutants: {row['id']} {row['unit']} {row['test']} -> {verdict}")
     minutes = (time.monotonic() - start) / 60

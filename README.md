@@ -54,7 +54,11 @@ What the block executes today:
   bursts.
 - `vmv.x.s`, `vmv.s.x`, `vfmv.f.s`, `vfmv.s.f` and `vmv<nr>r.v`.
 - Chaining at per-word granularity, AXI error recording with `err_irq_o`,
-  the drain handshake and the store count.
+  the drain handshake and the store count, which also cover memory
+  instructions still in dispatch.
+- Every legal source and destination overlap of the specification, including
+  a register read in two layouts by one instruction, which dispatch serves by
+  copying one source into hidden scratch registers first.
 
 ## Build and test
 
@@ -117,6 +121,10 @@ Timing, from `make synth` run unit by unit on ASAP7 at the slow (WC) and fast
 | `spw_dispatch` | 42,105 | +300 ps | +824 ps |
 | `spw_permute_unit` | 15,273 | +1373 ps | +1544 ps |
 | `spw_trap_ctrl` | 659 | +1459 ps | +1587 ps |
+| `spw_lsu` | 301,084 | -517 ps | +248 ps |
+
+The lane and LSU figures predate the scratch registers and the larger store
+data buffer, and the sequencer has no figure yet.
 
 ## Known issues
 
@@ -140,13 +148,16 @@ Missed targets:
 
 - LMUL=8 `vfmacc.vv` issues 0.55 micro-ops per cycle where the design
   review expected about one. No target is set on it.
-- The full design was not synthesized in one run (about 900,000 cells), and
-  `spw_lsu` and `spw_sequencer` have no timing figure yet. No block is routed:
-  `spw_fp_add_unit` reached global route with +59 ps setup slack, and the
-  netlist test and the reset-from-X run in Icarus were not run.
+- The full design was not synthesized in one run (about 1,200,000 cells),
+  and `spw_sequencer` has no timing figure yet. `spw_lsu` misses 400 MHz at
+  the slow corner by 517 ps on its one input-to-output path, from the load
+  write grant `ldw_i` to `ldw_ready_o`, which carries both port budgets
+  (doc/physical.rst). No block is fully routed yet (see doc/physical.rst for
+  `spw_fp_add_unit`), and the netlist test and the reset-from-X run in
+  Icarus were not run.
 - The block is far above the architecture's estimate of 400,000 to 500,000
-  cells, mostly through the operand collectors and the FMA's per-format
-  element paths.
+  cells, mostly through the operand collectors, the FMA's per-format element
+  paths and the LSU's load and store buffers (about 300,000 cells).
 
 Other weaknesses:
 
