@@ -138,6 +138,11 @@ Features not yet built:
   gathers, compress, `viota`, `vcpop.m`, `vfirst.m`, `vmsbf`, `vmsif` and
   `vmsof` (all reported as illegal instructions).
 - `make coverage` is not built.
+- Mutant M11 (`spw_lsu_load`, the bad mark of an unsent read slot) survives
+  `test-lsu`. It is equivalent by the argument in `dv/mutants/README.rst`,
+  which the assertion `unsent_slots_disabled` checks in every LSU run, but no
+  tool has proved it, and the two waivers the mutant rule allows are taken
+  by M09 and M16. `make mutants` lists it as open and does not fail on it.
 
 Failing tests:
 
