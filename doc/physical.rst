@@ -265,7 +265,10 @@ time.
      - Result
    * - ``spw_fp_add_unit``
      - Through global route, with 1,374 hold buffers inserted at CTS.
-       Detailed route had not finished.
+       A later ``make pnr PNR_DESIGNS=spw_fp_add_unit JOBS=2`` on a busy
+       machine was still in detailed route after about two hours, with the
+       violation count falling from 7,157 to about 1,300, when it had to be
+       stopped.
    * - ``spw_fma_unit``, ``spw_int_unit``, ``spw_lane_vrf``
      - not run
 

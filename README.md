@@ -104,12 +104,13 @@ in two cycles and the core model keeping up to 32 instructions unreported.
 | LMUL=8 `vle32`/`vse32` copy in the LSU testbench (`test-lsu`) | 94.3% of 32 bytes per cycle | at least 80% | yes |
 | LMUL=8 `vfmacc.vv` micro-ops per cycle | 54.7% | none | reported |
 
-Test results of the last full run of `make test` before this README was
-written: `test-dispatch` 418435 passed, `test-sequencer` 16 passed,
-`test-lsu` 16 passed, `test-fp_add` 141027 passed, `test-fma` 132636 passed,
-`test-lane` 25116 passed, `test-ref_fp` 253 passed, `test-sw` 6 passed, and
-`test-top` 28 passed with the 11 known failures listed below. `make formal` proves both property sets
-(`abc pdr`, unbounded).
+Test results of the last clean-clone CI run before this README was written:
+`test-dispatch` 419906 passed, `test-sequencer` 17 passed, `test-lsu` 24
+passed, `test-fp_add` 141027 passed, `test-fma` 132636 passed, `test-lane`
+23792 passed, `test-ref_fp` 253 passed, `test-sw` 6 passed and `test-top` 54
+passed, with no known failure. `make formal` proves both property sets
+(`abc pdr`, unbounded), and `make mutants` kills 27 of the 30 rows, with two
+waived and one listed open (`dv/mutants/README.rst`).
 
 Timing, from `make synth` run unit by unit on ASAP7 at the slow (WC) and fast
 (BC) corners, before placement and without wire parasitics (doc/physical.rst):
@@ -177,6 +178,9 @@ Other weaknesses:
   well over ten minutes on a loaded machine.
 - The reference model adds unordered FP reductions in element order, not in
   the tree order of doc/interface.rst. No executed class depends on it yet.
+- `dv/sva/spw_scoreboard_sva.sv` rebuilds the same reference window as the
+  formal harness `dv/formal/spw_scoreboard_formal.sv`, instead of both using
+  one shared module.
 
 ## Documents
 
