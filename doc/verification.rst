@@ -575,7 +575,9 @@ assertions, because Yosys takes no other form. Each of their assertions is
 also written as a concurrent assertion in a bind module, so that the
 Verilator runs check it at full size on real traffic. You find the bind
 modules in ``dv/sva``, one per bound module. Each rebuilds the harness's
-reference state from the ports of the module it is bound to.
+reference state from the ports of the module it is bound to. The scoreboard's
+reference window (``dv/formal/spw_scoreboard_window.sv``) is one module that
+the proof harness and the bind module both instantiate.
 
 .. list-table:: Harness assertions and their simulation form
    :header-rows: 1
@@ -585,19 +587,19 @@ reference state from the ports of the module it is bound to.
      - Assertion
      - Run by
    * - Every pending older write to a word that the queried entry touches is reported
-     - ``spw_scoreboard_formal.sv`` 173
+     - ``spw_scoreboard_formal.sv`` 153
      - ``spw_scoreboard_sva``: ``older_write_reported``
      - ``test-sequencer``, ``test-top``
    * - Every pending older read of a word that the queried entry writes is reported
-     - ``spw_scoreboard_formal.sv`` 174
+     - ``spw_scoreboard_formal.sv`` 154
      - ``spw_scoreboard_sva``: ``older_read_reported``
      - ``test-sequencer``, ``test-top``
    * - A reported write is a pending write of an older entry
-     - ``spw_scoreboard_formal.sv`` 179
+     - ``spw_scoreboard_formal.sv`` 159
      - ``spw_scoreboard_sva``: ``write_hazard_is_older``
      - ``test-sequencer``, ``test-top``
    * - A reported read is a pending read of an older entry
-     - ``spw_scoreboard_formal.sv`` 180
+     - ``spw_scoreboard_formal.sv`` 160
      - ``spw_scoreboard_sva``: ``read_hazard_is_older``
      - ``test-sequencer``, ``test-top``
    * - No ID has more than one request outstanding

@@ -86,55 +86,35 @@ module spw_scoreboard_formal
   logic [Entries-1:0][Entries-1:0] older_q;
   logic [Entries-1:0][Words-1:0] access_q;
   logic [Entries-1:0][Words-1:0] write_q;
-  logic [Entries-1:0][Words-1:0] wpend_q;
-  logic [Entries-1:0][Words-1:0] rpend_q;
   logic [Entries-1:0][Words-1:0] wpend_now;
   logic [Entries-1:0][Words-1:0] rpend_now;
 
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      wpend_now[e] = wpend_q[e];
-      rpend_now[e] = rpend_q[e];
-      for (int c = 0; c < 2; c++) begin
-        if (write_clear_valid_i[c] && write_clear_id_i[c] == 2'(e)) begin
-          wpend_now[e] &= ~write_clear_words_i[c];
-        end
-        if (read_clear_valid_i[c] && read_clear_id_i[c] == 2'(e)) begin
-          rpend_now[e] &= ~read_clear_words_i[c];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= '0;
-      older_q <= '0;
-      access_q <= '0;
-      write_q <= '0;
-      wpend_q <= '0;
-      rpend_q <= '0;
-    end else begin
-      for (int e = 0; e < Entries; e++) begin
-        wpend_q[e] <= drop_i[e] ? '0 : wpend_now[e];
-        rpend_q[e] <= drop_i[e] ? '0 : rpend_now[e];
-        if (drop_i[e]) begin
-          live_q[e] <= 1'b0;
-        end
-      end
-      if (alloc_valid_i) begin
-        live_q[alloc_id_i] <= 1'b1;
-        access_q[alloc_id_i] <= alloc_access_i;
-        write_q[alloc_id_i] <= alloc_write_i;
-        wpend_q[alloc_id_i] <= alloc_write_i;
-        rpend_q[alloc_id_i] <= alloc_read_i;
-        for (int e = 0; e < Entries; e++) begin
-          older_q[e][alloc_id_i] <= live_q[e] && !drop_i[e];
-          older_q[alloc_id_i][e] <= 1'b0;
-        end
-      end
-    end
-  end
+  spw_scoreboard_window #(
+    .Entries (Entries),
+    .Words (Words),
+    .NumClear (2)
+  ) u_window (
+    .clk_i (clk_i),
+    .rst_ni (rst_ni),
+    .alloc_valid_i (alloc_valid_i),
+    .alloc_id_i (alloc_id_i),
+    .alloc_access_i (alloc_access_i),
+    .alloc_write_i (alloc_write_i),
+    .alloc_read_i (alloc_read_i),
+    .write_clear_valid_i (write_clear_valid_i),
+    .write_clear_id_i (write_clear_id_i),
+    .write_clear_words_i (write_clear_words_i),
+    .read_clear_valid_i (read_clear_valid_i),
+    .read_clear_id_i (read_clear_id_i),
+    .read_clear_words_i (read_clear_words_i),
+    .drop_i (drop_i),
+    .live_o (live_q),
+    .older_o (older_q),
+    .access_o (access_q),
+    .write_o (write_q),
+    .write_pending_o (wpend_now),
+    .read_pending_o (rpend_now)
+  );
 
   // Environment of the sequencer
   logic [1:0] query_id;

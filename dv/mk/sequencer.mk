@@ -3,7 +3,7 @@
 SEQ_BUILD = $(BUILD)/sequencer
 SEQ_SOURCES = -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/sequencer/sequencer.f \
 	dv/unit/sequencer/seq_tb_pkg.sv dv/unit/sequencer/tb_spw_sequencer.sv
-SEQ_SOURCES += dv/sva/spw_scoreboard_sva.sv
+SEQ_SOURCES += dv/formal/spw_scoreboard_window.sv dv/sva/spw_scoreboard_sva.sv
 
 TESTS += test-sequencer
 .PHONY: test-sequencer

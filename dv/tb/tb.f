@@ -5,6 +5,7 @@ dv/tb/spw_axi_mem_bfm.sv
 dv/tb/spw_tlb_bfm.sv
 dv/tb/spw_core_bfm.sv
 dv/sw/spw_sw_trace_pkg.sv
+dv/formal/spw_scoreboard_window.sv
 dv/sva/spw_scoreboard_sva.sv
 dv/sva/spw_axi_id_tracker_sva.sv
 dv/tb/tb_top.sv

@@ -178,9 +178,6 @@ Other weaknesses:
   well over ten minutes on a loaded machine.
 - The reference model adds unordered FP reductions in element order, not in
   the tree order of doc/interface.rst. No executed class depends on it yet.
-- `dv/sva/spw_scoreboard_sva.sv` rebuilds the same reference window as the
-  formal harness `dv/formal/spw_scoreboard_formal.sv`, instead of both using
-  one shared module.
 
 ## Documents
 
