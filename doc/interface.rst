@@ -408,13 +408,109 @@ A collector reads the operands of its micro-ops in micro-op order, and each
 port writes its results in micro-op order, so read and write progress of an
 instruction advance in ascending word order.
 
+Lane functional units
+~~~~~~~~~~~~~~~~~~~~~
+
+The FPU port of a lane feeds three units, the FP adder (``spw_fp_add_unit``),
+the conversion and estimate unit (``spw_fcvt_unit``) and the divide and square
+root unit (``spw_fdiv_unit``). The integer port feeds ``spw_int_unit``, which
+holds the ALU, the multiplier and the divider. Each unit has a fixed latency
+for a given operation and format, from the cycle a micro-op enters the unit to
+the cycle its result leaves. ``spw_lane_pkg`` holds the figures and the
+functions ``fpu_latency`` and ``int_latency`` that select them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Operations
+     - Latency in cycles
+   * - FP adder
+     - ``FPU_ADD`` to ``FPU_MV``
+     - 2
+   * - Conversion and estimate
+     - ``FPU_CVT_*``, ``FPU_REC7``, ``FPU_RSQRT7``
+     - 3
+   * - Divide and square root
+     - ``FPU_DIV``, ``FPU_RDIV``, ``FPU_SQRT``
+     - 9 at f16, 13 at f32, 20 at f64
+   * - Integer ALU and fixed point
+     - every other ``int_op_e``
+     - 2
+   * - Integer multiplier
+     - ``INT_MUL`` to ``INT_WMACCUS``, ``INT_SMUL``
+     - 3
+   * - Integer divider
+     - ``INT_DIVU`` to ``INT_REM``
+     - 6, 10, 18 and 34 at SEW 8, 16, 32 and 64
+
+A port issues its micro-ops in order and writes their results in the same
+order. It issues a micro-op only when its result leaves the unit after that of
+every older micro-op on the port, when the result buffer has room, and, for
+the two dividers, when the divider is free. The dividers are iterative. Each
+takes one micro-op at a time, runs every slot of it together, and accepts the
+next micro-op in the cycle its result leaves (``ready_o``). A micro-op behind
+a divide on the same port therefore waits at most for that divide.
+
+.. list-table:: Unit ports beside those of the FP adder
+   :header-rows: 1
+
+   * - Port
+     - Unit
+     - Meaning
+   * - ``ready_o``
+     - ``spw_fdiv_unit``, ``spw_int_unit``
+     - The unit accepts ``valid_i`` in this cycle. It does not depend on
+       ``valid_i``
+   * - ``sew_i``
+     - ``spw_fcvt_unit``
+     - SEW of the instruction (the source width of widening and the
+       destination width of narrowing conversions)
+   * - ``wide_dst_i``, ``narrow_i``
+     - ``spw_fcvt_unit``
+     - Widening and narrowing conversions. Widening sources arrive in the
+       low half of ``a_i``, and narrowing sources in ``a_i`` (lower elements)
+       and ``a_hi_i``
+   * - ``flags_o``
+     - ``spw_fcvt_unit``
+     - ``fflags_t`` per destination slot, eight slots, because a narrowing
+       conversion to 8-bit integers has eight
+   * - ``c_i``
+     - ``spw_int_unit``
+     - The old destination word, the addend of the multiply-adds
+   * - ``vxrm_i``
+     - ``spw_int_unit``
+     - Fixed-point rounding mode captured at dispatch
+   * - ``sat_o``
+     - ``spw_int_unit``
+     - Saturation per destination slot, ORed into ``vxsat`` over active
+       elements
+
+Reductions in the lanes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Dispatch splits every integer and unordered FP reduction into a fold
+instruction and a combine instruction, both internal and in program order.
+The fold instruction runs in the FPU or integer stream and writes one of the
+two hidden accumulator registers that follow the scratch registers. Its first
+micro-op writes the identity into both accumulator words, and every further
+micro-op is an ordinary element-wise add, min, max or logic micro-op whose
+``vd_word`` and ``vs1_word`` name the same accumulator word and whose ``eg``
+names the source elements. Inactive and tail elements leave their accumulator
+slot unchanged. The combine instruction goes to the reduction unit through
+the cross-lane stream, reads both accumulator words and ``vs1`` element 0,
+folds them in the tree below and writes element 0 of ``vd``. The ordered FP
+sums run in the reduction unit alone.
+
 Sequencer, LSU and permute unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The sequencer grants each EG write of a load to the LSU (``ldw_grant_t``) in
 program order once its hazards clear and the load holds permission. The LSU
-accepts a grant when that EG's data is in its load buffer, and then writes
-it through the raw write port. EGs past a fault, masked EGs and error beats
+publishes from registers, for every load, how many of its EGs in grant order
+have their data in the load buffer, and the sequencer grants an EG only below
+that count. The LSU's ready for grants never depends on the grant offered. It
+writes each granted EG through the raw write port. EGs past a fault, masked EGs and error beats
 are written with the matching byte enables low, so every grant is answered.
 
 Register reads for the LSU (store data, indices, and the v0 mask of masked
@@ -474,15 +570,26 @@ Reduction order
 
 Integer reductions are exact, so their order is free. Unordered FP
 reductions (``vfredusum``, ``vfwredusum``, ``vfredmin``, ``vfredmax``) use
-this fixed order, which the reference model follows bit for bit.
+this fixed order, which the reference model follows bit for bit. ``W`` is
+the accumulator width (SEW, or 2*SEW for ``vfwredusum``) and ``S = 64 / W``
+the number of slots of a lane word. The identity is -0.0 for the sums, +0.0
+for the sums under round-down, and the canonical NaN for minimum and maximum.
 
-1. Each lane ``L`` folds its active body elements ``i`` (``i mod 4 = L``) in
-   ascending ``i``. The first active element starts the partial result, so a
-   lane without active elements has none.
-2. The partial results are combined as ``(P0 op P1) op (P2 op P3)``, where a
-   missing partial result passes the other operand through.
-3. The scalar ``vs1[0]`` is the left operand of the last step,
-   ``vs1[0] op T``, or the result when no element is active.
+1. Each lane ``L`` holds two accumulator words ``A0`` and ``A1`` of ``S``
+   slots, which start at the identity.
+2. Fold step ``k = 0, 1, 2, ...`` takes source EG ``k`` (single width) or
+   half ``k mod 2`` of source EG ``k div 2`` (widening, each element widened
+   exactly) and updates word ``A(k mod 2)``. Slot ``s`` of lane ``L`` becomes
+   ``A[s] op x``, where ``x`` is the element in slot ``s`` of lane ``L`` of
+   that step, if that element is an active body element, and stays unchanged
+   otherwise.
+3. The ``8S`` accumulator values are listed as ``v[(4a + L)*S + s]`` for
+   word ``a``, lane ``L`` and slot ``s``. Pairs are then combined level by
+   level, ``v'[j] = v[2j] op v[2j+1]``, down to one value ``T``.
+4. The result is ``vs1[0] op T``.
 
-Every step rounds once. ``vfredosum`` and ``vfwredosum`` add the active
-elements one at a time in element order, starting from ``vs1[0]``.
+Every operation rounds once, and the flags of every operation are ORed into
+``fflags``. When no element is active, the result is ``vs1[0]`` unchanged and
+no flag is set. ``vfredosum`` and ``vfwredosum`` add the active elements one
+at a time in element order, starting from ``vs1[0]``, with the same rule for
+no active element. At ``vl`` = 0 no reduction writes anything.

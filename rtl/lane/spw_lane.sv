@@ -54,9 +54,9 @@ module spw_lane
   localparam int unsigned NumCollectors = NumFu + NumRaw;
   localparam int unsigned NumWbSources = NumFu + NumRaw;
 
-  localparam int unsigned FmaLatency = 5;
-  localparam int unsigned FpuLatency = 2;
-  localparam int unsigned IntLatency = 2;
+  localparam int unsigned FmaLatency = FMA_LATENCY;
+  localparam int unsigned FpuLatency = FP_ADD_LATENCY;
+  localparam int unsigned IntLatency = INT_ALU_LATENCY;
 
   // ---------------------------------------------------------------------------
   // Input register slice
