@@ -416,7 +416,7 @@ the conversion and estimate unit (``spw_fcvt_unit``) and the divide and square
 root unit (``spw_fdiv_unit``). The integer port feeds ``spw_int_unit``, which
 holds the ALU, the multiplier and the divider. Each unit has a fixed latency
 for a given operation and format, from the cycle a micro-op enters the unit to
-the cycle its result leaves. ``spw_lane_pkg`` holds the figures and the
+the cycle its result leaves. ``spw_if_pkg`` holds the figures and the
 functions ``fpu_latency`` and ``int_latency`` that select them.
 
 .. list-table::

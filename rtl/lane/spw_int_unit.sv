@@ -10,6 +10,7 @@ module spw_int_unit
     input logic rst_ni,
 
     input logic valid_i,
+    output logic ready_o,
     input int_op_e op_i,
     input ew_e sew_i,
     input logic wide_dst_i,
@@ -23,6 +24,8 @@ module spw_int_unit
     input lane_word_t a_i,
     input lane_word_t a_hi_i,
     input lane_word_t b_i,
+    input lane_word_t c_i,
+    input logic [1:0] vxrm_i,
 
     output logic valid_o,
     output lane_word_t result_o,
@@ -431,6 +434,14 @@ module spw_int_unit
 
   // Saturation comes with the fixed-point datapath
   assign sat_o = '0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Multiply-add addends and fixed-point rounding join with the multiplier.
+  logic unused_operands;
+  assign unused_operands = ^{c_i, vxrm_i};
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ready_o = 1'b1;
 
 `ifndef SYNTHESIS
   // Multiply, divide and fixed point are not built yet

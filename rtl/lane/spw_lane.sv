@@ -368,12 +368,18 @@ module spw_lane
   assign unit_bits[FuFpu][MAX_SLOTS-1:FP_SLOTS] = '0;
   assign unit_sat[FuFpu] = '0;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // The integer port issues against the divider once the divider is in.
+  logic int_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
   spw_int_unit #(
       .LaneId(LaneId)
   ) u_int (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .valid_i(unit_valid[FuInt]),
+      .ready_o(int_ready),
       .op_i(int_op_e'(unit_ctrl[FuInt].op)),
       .sew_i(unit_ctrl[FuInt].sew),
       .wide_dst_i(unit_ctrl[FuInt].wide_dst),
@@ -387,6 +393,8 @@ module spw_lane
       .a_i(unit_a[FuInt]),
       .a_hi_i(unit_a_hi[FuInt]),
       .b_i(unit_b[FuInt]),
+      .c_i(unit_c[FuInt]),
+      .vxrm_i(unit_ctrl[FuInt].vxrm),
       .valid_o(unit_valid_out[FuInt]),
       .result_o(unit_result[FuInt]),
       .mask_o(unit_bits[FuInt]),

@@ -12,20 +12,6 @@ package spw_lane_pkg;
   localparam int unsigned MASK_SHARE_W = 2 * LANE_WORD_W;
   localparam int unsigned SLOT_COUNT_W = $clog2(LANE_WORD_W + 1);
 
-  // Fixed unit latencies, from the cycle a micro-op enters a unit to the cycle its result leaves
-  localparam int unsigned FMA_LATENCY = 5;
-  localparam int unsigned FP_ADD_LATENCY = 2;
-  localparam int unsigned FCVT_LATENCY = 3;
-  localparam int unsigned FDIV_LATENCY_F16 = 9;
-  localparam int unsigned FDIV_LATENCY_F32 = 13;
-  localparam int unsigned FDIV_LATENCY_F64 = 20;
-  localparam int unsigned INT_ALU_LATENCY = 2;
-  localparam int unsigned INT_MUL_LATENCY = 3;
-  localparam int unsigned IDIV_LATENCY_E8 = 6;
-  localparam int unsigned IDIV_LATENCY_E16 = 10;
-  localparam int unsigned IDIV_LATENCY_E32 = 18;
-  localparam int unsigned IDIV_LATENCY_E64 = 34;
-
   typedef logic [BANK_IDX_W-1:0] row_t;
   typedef logic [$clog2(NUM_BANKS)-1:0] bank_t;
   typedef logic [MAX_SLOTS-1:0] slot_mask_t;
@@ -206,38 +192,6 @@ package spw_lane_pkg;
       result[j] = enable[8*j];
     end
     return result;
-  endfunction
-
-  // Latency of an FPU port micro-op
-  function automatic int unsigned fpu_latency(input uop_code_t op, input ew_e sew);
-    if (op >= uop_code_t'(FPU_DIV)) begin
-      unique case (sew)
-        EW16: return FDIV_LATENCY_F16;
-        EW32: return FDIV_LATENCY_F32;
-        default: return FDIV_LATENCY_F64;
-      endcase
-    end
-    if (op >= uop_code_t'(FPU_CVT_XU_F)) begin
-      return FCVT_LATENCY;
-    end
-    return FP_ADD_LATENCY;
-  endfunction
-
-  // Latency of an integer port micro-op
-  function automatic int unsigned int_latency(input uop_code_t op, input ew_e sew);
-    if ((op >= uop_code_t'(INT_DIVU)) && (op <= uop_code_t'(INT_REM))) begin
-      unique case (sew)
-        EW8: return IDIV_LATENCY_E8;
-        EW16: return IDIV_LATENCY_E16;
-        EW32: return IDIV_LATENCY_E32;
-        default: return IDIV_LATENCY_E64;
-      endcase
-    end
-    if (((op >= uop_code_t'(INT_MUL)) && (op <= uop_code_t'(INT_WMACCUS)))
-        || (op == uop_code_t'(INT_SMUL))) begin
-      return INT_MUL_LATENCY;
-    end
-    return INT_ALU_LATENCY;
   endfunction
 
 endpackage

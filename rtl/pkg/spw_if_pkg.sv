@@ -294,6 +294,52 @@ package spw_if_pkg;
     XLN_RED = 7'd32
   } xlane_op_e;
 
+  // Fixed unit latencies, from the cycle a micro-op enters a unit to the cycle its result leaves
+  localparam int unsigned FMA_LATENCY = 5;
+  localparam int unsigned FP_ADD_LATENCY = 2;
+  localparam int unsigned FCVT_LATENCY = 3;
+  localparam int unsigned FDIV_LATENCY_F16 = 9;
+  localparam int unsigned FDIV_LATENCY_F32 = 13;
+  localparam int unsigned FDIV_LATENCY_F64 = 20;
+  localparam int unsigned INT_ALU_LATENCY = 2;
+  localparam int unsigned INT_MUL_LATENCY = 3;
+  localparam int unsigned IDIV_LATENCY_E8 = 6;
+  localparam int unsigned IDIV_LATENCY_E16 = 10;
+  localparam int unsigned IDIV_LATENCY_E32 = 18;
+  localparam int unsigned IDIV_LATENCY_E64 = 34;
+
+  // Latency of an FPU port micro-op
+  function automatic int unsigned fpu_latency(input uop_code_t op, input ew_e sew);
+    if (op >= uop_code_t'(FPU_DIV)) begin
+      unique case (sew)
+        EW16: return FDIV_LATENCY_F16;
+        EW32: return FDIV_LATENCY_F32;
+        default: return FDIV_LATENCY_F64;
+      endcase
+    end
+    if (op >= uop_code_t'(FPU_CVT_XU_F)) begin
+      return FCVT_LATENCY;
+    end
+    return FP_ADD_LATENCY;
+  endfunction
+
+  // Latency of an integer port micro-op
+  function automatic int unsigned int_latency(input uop_code_t op, input ew_e sew);
+    if ((op >= uop_code_t'(INT_DIVU)) && (op <= uop_code_t'(INT_REM))) begin
+      unique case (sew)
+        EW8: return IDIV_LATENCY_E8;
+        EW16: return IDIV_LATENCY_E16;
+        EW32: return IDIV_LATENCY_E32;
+        default: return IDIV_LATENCY_E64;
+      endcase
+    end
+    if (((op >= uop_code_t'(INT_MUL)) && (op <= uop_code_t'(INT_WMACCUS)))
+        || (op == uop_code_t'(INT_SMUL))) begin
+      return INT_MUL_LATENCY;
+    end
+    return INT_ALU_LATENCY;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Dispatch to sequencer
   // ---------------------------------------------------------------------------

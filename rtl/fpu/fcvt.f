@@ -1,0 +1,1 @@
+rtl/fpu/spw_fcvt_unit.sv

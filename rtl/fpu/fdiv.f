@@ -1,0 +1,1 @@
+rtl/fpu/spw_fdiv_unit.sv
