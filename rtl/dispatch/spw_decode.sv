@@ -168,7 +168,8 @@ module spw_decode
       end
       F6_VWREDSUMU, F6_VWREDSUM: begin
         if (is_vv) begin
-          shape = elementwise(UNIT_XLANE, XLN_RED, 1'b0, 1'b1, SCALAR_NONE);
+          shape = elementwise(UNIT_XLANE, funct6[0] ? XLN_RED_WSUM : XLN_RED_WSUMU, 1'b0, 1'b1,
+                              SCALAR_NONE);
           shape.vd_shape = SHAPE_ELEM0;
           shape.vs1_shape = SHAPE_ELEM0;
           shape.sew_ok = 4'b0111;
@@ -189,7 +190,8 @@ module spw_decode
     unique casez (funct6)
       6'b000???: begin
         if (is_vv) begin
-          shape = elementwise(UNIT_XLANE, XLN_RED, 1'b0, 1'b1, SCALAR_NONE);
+          shape = elementwise(UNIT_XLANE, uop_code_t'(XLN_RED_SUM) + uop_code_t'(funct6[2:0]), 1'b0,
+                              1'b1, SCALAR_NONE);
           shape.vd_shape = SHAPE_ELEM0;
           shape.vs1_shape = SHAPE_ELEM0;
           shape.overlap_free = 1'b1;
@@ -435,7 +437,8 @@ module spw_decode
       F6_VFSGNJX: shape = fp_op(UNIT_FPU, FPU_SGNJX, 1'b1, 1'b0);
       F6_VFREDUSUM, F6_VFREDOSUM, F6_VFREDMIN, F6_VFREDMAX: begin
         if (vv_only) begin
-          shape = fp_op(UNIT_XLANE, XLN_RED, 1'b0, !funct6[2]);
+          shape = fp_op(UNIT_XLANE, uop_code_t'(XLN_RED_FUSUM) + uop_code_t'(funct6[2:1]), 1'b0,
+                        !funct6[2]);
           shape.vd_shape = SHAPE_ELEM0;
           shape.vs1_shape = SHAPE_ELEM0;
           shape.overlap_free = 1'b1;
@@ -445,7 +448,7 @@ module spw_decode
       end
       F6_VFWREDUSUM, F6_VFWREDOSUM: begin
         if (vv_only) begin
-          shape = fp_op(UNIT_XLANE, XLN_RED, 1'b0, 1'b1);
+          shape = fp_op(UNIT_XLANE, funct6[1] ? XLN_RED_FWOSUM : XLN_RED_FWUSUM, 1'b0, 1'b1);
           shape.vd_shape = SHAPE_ELEM0;
           shape.vs1_shape = SHAPE_ELEM0;
           shape.sew_ok = 4'b0110;

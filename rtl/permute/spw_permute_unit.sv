@@ -16,6 +16,7 @@ module spw_permute_unit
     output logic done_valid_o,
     output iid_t done_iid_o,
     output logic [EG_IDX_W:0] done_words_o,
+    output spw_fp_pkg::fflags_t done_fflags_o,
     output logic scalar_valid_o,
     output scalar_result_t scalar_o,
 
@@ -322,6 +323,9 @@ module spw_permute_unit
     scalar_o.iid <= insn_q.iid;
     scalar_o.value <= element_zero;
   end
+
+  // Reduction flags join with the reduction unit
+  assign done_fflags_o = '0;
 
 `ifndef SYNTHESIS
   data_never_overflows :

@@ -291,7 +291,22 @@ package spw_if_pkg;
     XLN_MSBF = 7'd28,
     XLN_MSIF = 7'd29,
     XLN_MSOF = 7'd30,
-    XLN_RED = 7'd32
+    XLN_RED_SUM = 7'd32,
+    XLN_RED_AND = 7'd33,
+    XLN_RED_OR = 7'd34,
+    XLN_RED_XOR = 7'd35,
+    XLN_RED_MINU = 7'd36,
+    XLN_RED_MIN = 7'd37,
+    XLN_RED_MAXU = 7'd38,
+    XLN_RED_MAX = 7'd39,
+    XLN_RED_WSUMU = 7'd40,
+    XLN_RED_WSUM = 7'd41,
+    XLN_RED_FUSUM = 7'd48,
+    XLN_RED_FOSUM = 7'd49,
+    XLN_RED_FMIN = 7'd50,
+    XLN_RED_FMAX = 7'd51,
+    XLN_RED_FWUSUM = 7'd52,
+    XLN_RED_FWOSUM = 7'd53
   } xlane_op_e;
 
   // Fixed unit latencies, from the cycle a micro-op enters a unit to the cycle its result leaves

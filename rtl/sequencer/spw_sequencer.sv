@@ -45,7 +45,8 @@ module spw_sequencer
     output vinsn_t xln_o,
     input logic xln_done_valid_i,
     input iid_t xln_done_iid_i,
-    input logic [EG_IDX_W:0] xln_done_words_i
+    input logic [EG_IDX_W:0] xln_done_words_i,
+    input fflags_t xln_done_fflags_i
 );
 
   localparam int unsigned NumVec = 3;
@@ -625,6 +626,12 @@ module spw_sequencer
       entry_q[in_iid] <= in_entry_q;
     end
   end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Cross-lane flags join the completion flags with the reductions.
+  fflags_t unused_xln_fflags;
+  assign unused_xln_fflags = xln_done_fflags_i;
+  // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
   for (genvar e = 0; e < WINDOW_DEPTH; e++) begin : g_entry_check

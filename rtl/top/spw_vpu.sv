@@ -107,6 +107,7 @@ module spw_vpu
   logic xln_done_valid;
   iid_t xln_done_iid;
   logic [EG_IDX_W:0] xln_done_words;
+  spw_fp_pkg::fflags_t xln_done_fflags;
 
   // LSU lane ports
   logic lane_lsu_rd_valid;
@@ -186,7 +187,8 @@ module spw_vpu
       .xln_o(xln_insn),
       .xln_done_valid_i(xln_done_valid),
       .xln_done_iid_i(xln_done_iid),
-      .xln_done_words_i(xln_done_words)
+      .xln_done_words_i(xln_done_words),
+      .xln_done_fflags_i(xln_done_fflags)
   );
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
@@ -291,6 +293,7 @@ module spw_vpu
       .done_valid_o(xln_done_valid),
       .done_iid_o(xln_done_iid),
       .done_words_o(xln_done_words),
+      .done_fflags_o(xln_done_fflags),
       .scalar_valid_o(scalar_valid),
       .scalar_o(scalar),
       .lane_rd_valid_o(lane_xln_rd_valid),

@@ -69,7 +69,8 @@ module tb_spw_sequencer;
       .xln_o             (xln_insn),
       .xln_done_valid_i  (xln_done_valid),
       .xln_done_iid_i    (xln_done_iid),
-      .xln_done_words_i  (xln_done_words)
+      .xln_done_words_i  (xln_done_words),
+      .xln_done_fflags_i ('0)
   );
 
   initial clk = 1'b0;
@@ -346,7 +347,7 @@ module tb_spw_sequencer;
           end
         end
         2: begin
-          v.op  = uop_code_t'(XLN_RED);
+          v.op  = uop_code_t'(XLN_RED_SUM);
           v.vd  = opnd(model.rand_range(0, 15), sew, 0);
           v.vs1 = opnd(model.rand_range(0, 15), sew, 0);
           v.vs2 = opnd(aligned(emul, 0), sew, emul);
