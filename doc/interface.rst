@@ -351,6 +351,10 @@ of the memory access), and the first micro-op masks elements below
      - Source width ratio of ``vzext`` and ``vsext`` (1, 2 or 3 for vf2, vf4, vf8)
    * - ``mask_dst``
      - The result is a mask (compares, ``vmadc``, ``vmsbc``, mask logicals)
+   * - ``nf``
+     - Fields minus one of a segment access, whose data group spans
+       ``(nf + 1) * EMUL`` registers. Zero for every other instruction,
+       including whole-register accesses
    * - ``src_layout``, ``dst_layout``
      - Reshuffle: the layout it converts from and to. An in-place reshuffle
        has ``vd`` equal to ``vs2``, and a copy has ``vd`` in a scratch slot.

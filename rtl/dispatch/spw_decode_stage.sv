@@ -329,6 +329,7 @@ module spw_decode_stage
     decoded_o.vinsn.narrow = (shape.vs2_shape == SHAPE_WIDE) && (shape.vd_shape != SHAPE_WIDE);
     decoded_o.vinsn.ext_ratio = (shape.vs2_shape == SHAPE_EXT) ? shape.ext_log : 2'd0;
     decoded_o.vinsn.mask_dst = (shape.vd_shape == SHAPE_MASK) && !shape.is_mem;
+    decoded_o.vinsn.nf = (shape.is_mem && (shape.mem_mode != MEM_WHOLE)) ? shape.nf : 3'd0;
     decoded_o.vinsn.vl = vl_i;
     decoded_o.vinsn.vstart = vstart_i;
     decoded_o.vinsn.evl = evl;
