@@ -82,9 +82,10 @@ module tb_fcvt_unit;
         end else begin
           kind_failed++;
           if (total_failed + kind_failed <= MaxFailReports) begin
-            $display("fcvt: FAIL %s line %0d op %0d sew %0d wide %0d narrow %0d rm %0d a %h a_hi %h",
-                     kind_name, expected.line, expected.op, expected.sew, expected.wide,
-                     expected.narrow, expected.rm, expected.a, expected.a_hi);
+            $display(
+                "fcvt: FAIL %s line %0d op %0d sew %0d wide %0d narrow %0d rm %0d a %h a_hi %h",
+                kind_name, expected.line, expected.op, expected.sew, expected.wide,
+                expected.narrow, expected.rm, expected.a, expected.a_hi);
             $display("fcvt:   expected %h flags %h, got %h flags %h", expected.result,
                      expected.flags, result_o, flags_o & flag_mask);
           end
@@ -98,8 +99,9 @@ module tb_fcvt_unit;
     end
   end
 
-  // Drive one file of vectors, back to back or with random idle cycles
-  task automatic run_file(input string name, input string path, input bit gaps);
+  // Drive one file of vectors, back to back or with random idle cycles, with an optional reset
+  task automatic run_file(input string name, input string path, input bit gaps,
+                          input int unsigned reset_line);
     int fd;
     int count;
     int unsigned line;
@@ -110,15 +112,43 @@ module tb_fcvt_unit;
     kind_passed = 0;
     kind_failed = 0;
     line = 0;
-    while (!$feof(fd)) begin
-      count = $fscanf(fd, "%h %h %h %h %h %h %h %h %h\n", vector.op, vector.sew, vector.wide,
-                      vector.narrow, vector.rm, vector.a, vector.a_hi, vector.result,
-                      vector.flags);
+    while (!$feof(
+        fd
+    )) begin
+      count = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %h\n",
+          vector.op,
+          vector.sew,
+          vector.wide,
+          vector.narrow,
+          vector.rm,
+          vector.a,
+          vector.a_hi,
+          vector.result,
+          vector.flags
+      );
       if (count != FieldCount) $fatal(1, "fcvt: %s line %0d does not parse", path, line + 1);
       line++;
       vector.line = line;
       @(negedge clk);
-      while (gaps && $urandom_range(3) == 0) begin
+
+      // Reset with micro-ops in flight and this one offered, then offer it again right after
+      if (line == reset_line) begin
+        valid_i = 1'b1;
+        a_i = vector.a;
+        rst_ni = 1'b0;
+        repeat (2) @(negedge clk);
+        if (valid_o !== 1'b0) begin
+          $display("fcvt: FAIL valid_o asserted during reset");
+          kind_failed++;
+        end
+        pending.delete();
+        rst_ni = 1'b1;
+      end
+      while (gaps && $urandom_range(
+          3
+      ) == 0) begin
         valid_i = 1'b0;
         @(negedge clk);
       end
@@ -141,7 +171,7 @@ module tb_fcvt_unit;
     while (pending.size() != 0) @(negedge clk);
     repeat (2) @(negedge clk);
     $display("fcvt: %-22s %6d passed, %0d failed%s", name, kind_passed, kind_failed,
-             gaps ? " (with idle cycles)" : "");
+             reset_line != 0 ? " (reset in traffic)" : gaps ? " (with idle cycles)" : "");
     total_passed += kind_passed;
     total_failed += kind_failed;
   endtask
@@ -164,12 +194,20 @@ module tb_fcvt_unit;
     repeat (2) @(negedge clk);
 
     files = 0;
-    while ($fscanf(fd, "%s %s\n", name, file) == 2) begin
-      run_file(name, {vecdir, "/", file}, files % 2 == 1);
+    while ($fscanf(
+        fd, "%s %s\n", name, file
+    ) == 2) begin
+      run_file(name, {vecdir, "/", file}, files % 2 == 1, 0);
       files++;
     end
     $fclose(fd);
     if (files == 0) $fatal(1, "fcvt: %s lists no vector files", index_path);
+
+    // Repeat the first file with a reset in the middle of its traffic
+    fd = $fopen(index_path, "r");
+    if ($fscanf(fd, "%s %s\n", name, file) != 2) $fatal(1, "fcvt: %s does not parse", index_path);
+    $fclose(fd);
+    run_file(name, {vecdir, "/", file}, 1'b0, 500);
 
     $display("%0d passed, %0d failed", total_passed, total_failed);
     if (total_failed != 0) $fatal(1, "fcvt: failures");
