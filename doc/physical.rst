@@ -306,3 +306,30 @@ the flow's hold repair no longer found after global route. The
 requirement of a routed block with no negative setup or hold slack at WC and
 BC and no router violations is not met yet for any block, because no layout
 finished.
+
+Conversion and estimate unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``spw_fcvt_unit`` was synthesized and timed on its own with
+``make synth SYNTH_DESIGNS=spw_fcvt_unit``, before the lane instantiated it.
+The figures are from the floorplan, so they cover setup only and carry no
+wire parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block (measured with)
+     - Cells
+     - Area (um\ :sup:`2`)
+     - WC setup slack
+     - BC setup slack
+   * - ``spw_fcvt_unit`` (``make synth``)
+     - 26,730
+     - 3,052
+     - +917
+     - +1333
+
+The worst path runs from input ``a_i[10]`` through the first stage of the
+64-bit slot to ``s1_significand[62]`` (16 cells), and it includes the 750 ps
+input budget. The third stage, with its 64-bit rounding adder, is not among
+the five worst paths. The unit has not been placed or routed.
