@@ -246,8 +246,7 @@ the file. To regenerate the file, run::
 
    python3 dv/scripts/gen_estimate_tables.py
 
-The generated tables are identical to those of the reference model, which the
-Spike sweep checks.
+The generated tables are identical to those of the reference model.
 
 Verification
 ------------
@@ -276,14 +275,19 @@ during the reset, the flushed micro-ops must never appear, and the next
 micro-op is offered in the first cycle after the reset ends. Every result word
 and the flags of every destination slot are compared.
 
+``make test-fcvt-sweep`` runs outside CI and needs Spike (installed by
+``dv/sw/install_spike.sh``) and the RISC-V cross compiler. It runs the
+estimate sweep program of the software flow on Spike, which gives
+``vfrec7`` and ``vfrsqrt7`` results and flags for 1,007,532 inputs, packs
+them into micro-ops with ``dv/unit/fcvt/sweep_to_vectors.py`` and replays them
+through the same testbench.
+
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Result
    * - ``make test-fcvt``
-     - 93,765 passed, 0 failed
-
-The Spike sweep of the estimates (``dv/sw/estimate_sweep.*``) has not been
-run against this unit. It checks the reference model, whose tables are equal
-to the generated ones.
+     - 93,765 micro-ops passed, 0 failed
+   * - ``make test-fcvt-sweep``
+     - 583,014 micro-ops passed, 0 failed
