@@ -90,6 +90,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="sparwood")
     parser.add_argument("--kinds", nargs="+", default=["control", "datapath"])
+    parser.add_argument("--units", nargs="+", default=list(UNITS),
+                        help="draw only from these units, for a unit that joins later")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -103,6 +105,8 @@ def main():
 
     pools = {"control": [], "datapath": []}
     for unit, (_file_list, kind, _test) in UNITS.items():
+        if unit not in args.units:
+            continue
         pools[kind] += [row for row in candidates(unit)
                         if tuple(row.split("\t")) not in taken]
 
@@ -110,6 +114,8 @@ def main():
     per_kind = args.count // len(args.kinds)
     for kind in args.kinds:
         pool = pools[kind]
+        if not pool:
+            continue
         shuffled = subprocess.run(
             ["bash", "-c", f"shuf -n {per_kind} --random-source=<(yes {args.seed})"],
             input="\n".join(pool) + "\n", capture_output=True, text=True, check=True).stdout
