@@ -75,9 +75,9 @@ module spw_fcvt_slot
   logic [2:0] fp_snan;
 
   // Decode each source format of this width
-  for (genvar rel = 0; rel < 3; rel++) begin : g_fp_src
-    localparam int unsigned Width = (rel == 0) ? HalfW : (rel == 1) ? DstW : DoubleW;
-    localparam bit Exists = (rel == 0) ? HasHalfFp : (rel == 1) ? HasSameFp : HasDoubleFp;
+  for (genvar size = 0; size < 3; size++) begin : g_fp_src
+    localparam int unsigned Width = (size == 0) ? HalfW : (size == 1) ? DstW : DoubleW;
+    localparam bit Exists = (size == 0) ? HasHalfFp : (size == 1) ? HasSameFp : HasDoubleFp;
     if (Exists) begin : g_exists
       localparam int unsigned ExpW = exp_width(Width);
       spw_fcvt_unpack #(
@@ -87,32 +87,32 @@ module spw_fcvt_slot
           .CalcW(CalcW)
       ) u_unpack (
           .operand_i    (source_i[Width-1:0]),
-          .sign_o       (fp_sign[rel]),
-          .exponent_o   (fp_exp[rel]),
-          .significand_o(fp_sig[rel]),
-          .zero_o       (fp_zero[rel]),
-          .inf_o        (fp_inf[rel]),
-          .nan_o        (fp_nan[rel]),
-          .snan_o       (fp_snan[rel])
+          .sign_o       (fp_sign[size]),
+          .exponent_o   (fp_exp[size]),
+          .significand_o(fp_sig[size]),
+          .zero_o       (fp_zero[size]),
+          .inf_o        (fp_inf[size]),
+          .nan_o        (fp_nan[size]),
+          .snan_o       (fp_snan[size])
       );
     end else begin : g_absent
-      assign fp_sign[rel] = 1'b0;
-      assign fp_exp[rel]  = '0;
-      assign fp_sig[rel]  = '0;
-      assign fp_zero[rel] = 1'b1;
-      assign fp_inf[rel]  = 1'b0;
-      assign fp_nan[rel]  = 1'b0;
-      assign fp_snan[rel] = 1'b0;
+      assign fp_sign[size] = 1'b0;
+      assign fp_exp[size]  = '0;
+      assign fp_sig[size]  = '0;
+      assign fp_zero[size] = 1'b1;
+      assign fp_inf[size]  = 1'b0;
+      assign fp_nan[size]  = 1'b0;
+      assign fp_snan[size] = 1'b0;
     end
   end
 
-  logic [1:0] rel;
+  logic [1:0] src_size;
   logic src_int;
   logic dst_int;
 
-  assign rel = src_double_i ? 2'd2 : src_half_i ? 2'd0 : 2'd1;
-  assign src_int = src_int_i && HasIntSrc;
-  assign dst_int = dst_int_i || !HasFpDst;
+  assign src_size = src_double_i ? 2'd2 : src_half_i ? 2'd0 : 2'd1;
+  assign src_int  = src_int_i && HasIntSrc;
+  assign dst_int  = dst_int_i || !HasFpDst;
 
   logic [SrcW-1:0] int_value;
   logic int_negative;
@@ -122,7 +122,7 @@ module spw_fcvt_slot
   always_comb begin
     logic [SrcW-1:0] raised;
     int unsigned spare;
-    spare = (rel == 2'd0) ? SpareHalf : (rel == 2'd1) ? SpareSame : SpareDouble;
+    spare = (src_size == 2'd0) ? SpareHalf : (src_size == 2'd1) ? SpareSame : SpareDouble;
     raised = source_i << spare;
     int_value = src_signed_i ? SrcW'($signed(raised) >>> spare) : raised >> spare;
   end
@@ -149,13 +149,13 @@ module spw_fcvt_slot
       nan = 1'b0;
       snan = 1'b0;
     end else begin
-      sign = fp_sign[rel];
-      exponent = fp_exp[rel];
-      significand = fp_sig[rel];
-      zero = fp_zero[rel];
-      infinite = fp_inf[rel];
-      nan = fp_nan[rel];
-      snan = fp_snan[rel];
+      sign = fp_sign[src_size];
+      exponent = fp_exp[src_size];
+      significand = fp_sig[src_size];
+      zero = fp_zero[src_size];
+      infinite = fp_inf[src_size];
+      nan = fp_nan[src_size];
+      snan = fp_snan[src_size];
     end
   end
 
@@ -173,6 +173,7 @@ module spw_fcvt_slot
   assign tiny = !dst_int && !src_int && src_double_i && (narrow_shift > 0);
   assign huge = (exponent >= calc_t'(DstW));
 
+  // Clamp the shift to the aligned width
   always_comb begin
     calc_t shift;
     shift = dst_int ? int_shift : narrow_shift;
