@@ -188,6 +188,7 @@ Other weaknesses:
 | doc/sequencer.rst | Window, streams, hazards and micro-op expansion |
 | doc/lane.rst | Register file, collectors, writeback and the integer ALU |
 | doc/fp_add.rst, doc/fma.rst | The FP adder and the FMA |
+| doc/fcvt.rst | The conversion and estimate unit |
 | doc/lsu.rst | Load-store unit, trap control and the ordering model |
 | doc/reference_model.rst | The reference model |
 | doc/verification.rst | Top-level testbench and test plan |
