@@ -199,7 +199,8 @@ Special cases
 Every NaN result is the canonical NaN. A signaling NaN raises NV in every
 conversion between FP formats, widening included, and in both estimates.
 
-Conversions to integers saturate and raise NV, and then never raise NX.
+An integer conversion of a NaN, an infinity or an out-of-range value
+saturates and raises NV alone, without NX.
 
 .. list-table::
    :header-rows: 1
