@@ -40,7 +40,7 @@ module spw_fdiv_adder #(
   assign sum_o   = half_sum ^ {generate_bits[Levels][Width-2:0], carry_i};
   assign carry_o = generate_bits[Levels][Width-1];
 
-  // Keep the group propagates, which only the merges use
+  // Drop the last level of group propagates
   logic unused_propagate;
   assign unused_propagate = ^propagate_bits[Levels];
 

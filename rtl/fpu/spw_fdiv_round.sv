@@ -16,9 +16,6 @@ module spw_fdiv_round
     input logic round_i,
     input logic sticky_i,
     input logic tiny_i,
-    input logic one_below_i,
-    input logic low_round_i,
-    input logic low_sticky_i,
     output logic [SlotW-1:0] result_o,
     output logic overflow_o,
     output logic underflow_o,
@@ -88,24 +85,13 @@ module spw_fdiv_round
 
   assign overflow = !tiny_i && (exponent >= exponent_ones);
 
-  // Check tininess after rounding, at full precision and unbounded exponent
-  logic full_ones;
-  logic full_carry;
+  assign inexact_o = round_i || sticky_i || overflow;
+  assign overflow_o = overflow;
 
-  always_comb begin
-    full_ones = round_i;
-    for (int unsigned index = 0; index < Precision - 1; index++) begin
-      if (index < precision - 1) begin
-        full_ones = full_ones && significand_i[index];
-      end
-    end
-  end
-
-  assign full_carry  = full_ones && round_up(rm_i, sign_i, round_i, low_round_i, low_sticky_i);
-
-  assign inexact_o   = round_i || sticky_i || overflow;
-  assign overflow_o  = overflow;
-  assign underflow_o = tiny_i && !(one_below_i && full_carry) && (round_i || sticky_i);
+  // Raise UF for any tiny inexact result. Tininess before and after rounding agree here,
+  // because a quotient of two p-bit significands is never within 2^-p below a power of two,
+  // and a square root is never tiny.
+  assign underflow_o = tiny_i && (round_i || sticky_i);
 
   // Pack, giving infinity or the largest finite number on overflow
   logic to_infinity;

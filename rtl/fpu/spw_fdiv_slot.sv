@@ -262,7 +262,7 @@ module spw_fdiv_slot
       .root_minus_o(next_root_minus)
   );
 
-  // Start the quotient at 1/4 and the root, after its two seed digits, at 1/64
+  // Start the quotient digits at weight 1/4, and the root digits after the seed at 1/64
   always_ff @(posedge clk_i) begin
     if (scale_i) begin
       sum_q <= scaled_residual;
@@ -288,7 +288,6 @@ module spw_fdiv_slot
   logic [ShiftW-1:0] shift;
   logic [ShiftW-1:0] shift_q;
   logic tiny_q;
-  logic one_below_q;
   logic signed [ExpW-1:0] biased_exponent_q;
 
   always_ff @(posedge clk_i) begin
@@ -316,7 +315,6 @@ module spw_fdiv_slot
     if (first_i) begin
       shift_q <= shift;
       tiny_q <= below_minimum > 0;
-      one_below_q <= below_minimum == ExpW'(1);
       biased_exponent_q <= result_exponent_q + bias;
     end
   end
@@ -348,8 +346,6 @@ module spw_fdiv_slot
   logic [FracW-1:0] lost_mask;
   logic lost_root;
   logic lost_root_minus;
-  logic [FracW-1:0] low_mask;
-  logic [FracW-1:0] low_round_mask;
 
   always_comb begin
     if (sqrt_i) begin
@@ -370,15 +366,9 @@ module spw_fdiv_slot
   assign lost_root = |(aligned_root & lost_mask);
   assign lost_root_minus = |(aligned_root_minus & lost_mask);
 
-  // Keep the round and sticky bits at full precision for tininess after rounding
-  assign low_round_mask = FracW'(1) << (FracW - precision - 1);
-  assign low_mask = low_round_mask - FracW'(1);
-
   logic [Precision-1:0] significand_q;
   logic round_q;
   logic sticky_q;
-  logic low_round_q;
-  logic low_sticky_q;
 
   always_ff @(posedge clk_i) begin
     if (final_i) begin
@@ -387,14 +377,10 @@ module spw_fdiv_slot
         round_q <= shifted_root_minus[FracW-Precision-1];
         sticky_q <= |shifted_root_minus[FracW-Precision-2:0] || lost_root_minus ||
             remainder_nonzero;
-        low_round_q <= |(aligned_root_minus & low_round_mask);
-        low_sticky_q <= |(aligned_root_minus & low_mask) || remainder_nonzero;
       end else begin
         significand_q <= shifted_root[FracW-1-:Precision];
         round_q <= shifted_root[FracW-Precision-1];
         sticky_q <= |shifted_root[FracW-Precision-2:0] || lost_root || remainder_nonzero;
-        low_round_q <= |(aligned_root & low_round_mask);
-        low_sticky_q <= |(aligned_root & low_mask) || remainder_nonzero;
       end
     end
   end
@@ -419,9 +405,6 @@ module spw_fdiv_slot
       .round_i(round_q),
       .sticky_i(sticky_q),
       .tiny_i(tiny_q),
-      .one_below_i(one_below_q),
-      .low_round_i(low_round_q),
-      .low_sticky_i(low_sticky_q),
       .result_o(rounded_result),
       .overflow_o(overflow),
       .underflow_o(underflow),

@@ -10,6 +10,7 @@ import argparse
 import os
 import random
 import sys
+from fractions import Fraction
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tests"))
 from gen_fp_vectors import ROUNDING, Format, sf  # noqa: E402
@@ -55,6 +56,22 @@ def random_exp(fmt, rng, low, high):
 
 def bias(fmt):
     return (1 << (fmt.exp_w - 1)) - 1
+
+
+def nearest(fmt, value, sign):
+    """Round a positive rational in the normal range to the nearest number of the format."""
+    exp = value.numerator.bit_length() - value.denominator.bit_length()
+    if Fraction(2) ** exp > value:
+        exp -= 1
+    scaled = value / Fraction(2) ** (exp - fmt.man_w)
+    man = round(scaled)
+    if man >> (fmt.man_w + 1):
+        man >>= 1
+        exp += 1
+    biased = exp + bias(fmt)
+    if biased < 1 or biased >= fmt.exp_max:
+        return fmt.pack(sign, 1, 0)
+    return fmt.pack(sign, biased, man)
 
 
 def divide_operands(fmt, rng, kind):
@@ -103,6 +120,14 @@ def divide_operands(fmt, rng, kind):
         a, _ = multiply(fmt, rng.randrange(5), target, b)
         return a, b
     if kind == 7:
+        # Quotients as close below the smallest normal number as p-bit operands allow
+        b = fmt.pack(rng.getrandbits(1), random_exp(fmt, rng, b0 - 3, b0 + 3), rng.getrandbits(fmt.man_w))
+        _, b_exp, b_man = fmt.fields(b)
+        b_value = Fraction((1 << fmt.man_w) | b_man, 1 << fmt.man_w) * Fraction(2) ** (b_exp - b0)
+        below = Fraction(rng.randrange(1, 64), 32 << (fmt.man_w + 1))
+        target = Fraction(2) ** (1 - b0) * (1 - below) * b_value
+        return nearest(fmt, target, b >> (fmt.width - 1)), b
+    if kind == 8:
         # Quotients near one
         a = fmt.random(rng)
         sign, exp, man = fmt.fields(a)
@@ -151,7 +176,7 @@ def element(op, fmt, rng, rm):
         b = fmt.random(rng)
         result, flags = root(fmt, rm, a)
     else:
-        dividend, divisor = divide_operands(fmt, rng, rng.randrange(9))
+        dividend, divisor = divide_operands(fmt, rng, rng.randrange(10))
         result, flags = divide(fmt, rm, dividend, divisor)
         a, b = (dividend, divisor) if op == "div" else (divisor, dividend)
     if fmt.is_nan(result):
