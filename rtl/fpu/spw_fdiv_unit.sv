@@ -184,9 +184,18 @@ module spw_fdiv_unit
     );
   end
 
-  // Pack the slots of the format, clearing the flags of unused ones
+  // Pack the slots of the format, clearing the flags of unused ones. The format is copied at
+  // rounding so that the output multiplexer sees a register of low fanout.
+  fp_fmt_e result_fmt_q;
+
+  always_ff @(posedge clk_i) begin
+    if (round) begin
+      result_fmt_q <= fmt_q;
+    end
+  end
+
   always_comb begin
-    unique case (fmt_q)
+    unique case (result_fmt_q)
       FMT_F16: begin
         result_o = {f16_result, f32_result[15:0], f64_result[15:0]};
         flags_o  = slot_flags;
