@@ -324,9 +324,12 @@ a subnormal result, and the shifted-out bits join the sticky bit. The round
 cycle adds the increment and packs the result.
 
 Rounding follows ``rm_i`` in all five modes. Overflow gives infinity or the
-largest finite value as IEEE 754 prescribes for the mode. Tininess is detected
-after rounding, so a result that rounds up to the smallest normal number at
-full precision raises no UF. UF needs a tiny and inexact result.
+largest finite value as IEEE 754 prescribes for the mode, and raises OF and
+NX. UF is raised for a tiny inexact result. RISC-V detects tininess after
+rounding, but for these operations the two rules never differ. A quotient of
+two p-bit significands that lies below a power of two lies more than 2^-p
+below it (relative), so it never rounds up to that power at full precision.
+A square root is never tiny.
 
 .. list-table::
    :header-rows: 1
@@ -372,8 +375,8 @@ Every micro-op packs an independent element into each slot, with the rounding
 mode cycling through all five. The operands cover random encodings, zeros,
 infinities, quiet and signaling NaNs, subnormals, exact quotients and
 squares, quotients near one, quotients that overflow or become subnormal,
-quotients within a few units of the smallest normal number (where tininess
-after rounding decides UF), and radicands near a square.
+quotients as close below the smallest normal number as the operands allow,
+and radicands near a square.
 
 The testbench offers each micro-op back to back or after a random gap,
 compares every result word and all four flag entries bit-exactly, and counts
@@ -381,9 +384,13 @@ the cycles from each handshake to its ``valid_o``. About every 600 micro-ops
 it resets the unit in the middle of an operation, checks that ``valid_o`` and
 ``ready_o`` stay low during reset and in the cycle it ends, and offers the
 micro-op again from that cycle on. The assertions in the unit check the same
-latency and that ``valid_o`` only follows a handshake. The last line reads
+latency per format, and that every ``valid_o`` comes exactly one latency after
+its handshake. The last line reads
 ``N passed, M failed``, and ``STOP_ON_FAIL=1`` stops at the first mismatch.
 
 Larger sweeps use the same target, for example
 ``make test-fdiv FDIV_COUNT=10000 FDIV_SEED=3`` (90,000 micro-ops), which
 passed with seeds 2 and 3.
+
+Timing and area are given in the physical design document, in its section on
+this unit.

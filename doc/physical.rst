@@ -306,3 +306,26 @@ the flow's hold repair no longer found after global route. The
 requirement of a routed block with no negative setup or hold slack at WC and
 BC and no router violations is not met yet for any block, because no layout
 finished.
+
+Divide and square root unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``spw_fdiv_unit`` was synthesized and timed alone after floorplan with
+``make synth SYNTH_DESIGNS=spw_fdiv_unit JOBS=2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Area (um\ :sup:`2`)
+     - WC setup slack
+     - BC setup slack
+   * - 29,276
+     - 3,369
+     - +903
+     - +1539
+
+The worst path is the recurrence of the f64 slot, from the sum half of the
+residual register (``u_slot_f64.sum_q[56]``) through both radix-4 steps back
+into the residual register, 31 cells deep. Placement, routing and hold were
+not run for this unit.

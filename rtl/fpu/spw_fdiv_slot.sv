@@ -311,6 +311,7 @@ module spw_fdiv_slot
     end
   end
 
+  // Register them in the first recurrence cycle, off the prescaling path
   always_ff @(posedge clk_i) begin
     if (first_i) begin
       shift_q <= shift;
