@@ -365,11 +365,12 @@ A square root is never tiny.
 Verification
 ------------
 
-Run ``make test-fdiv``. ``dv/unit/fdiv/gen_fdiv_vectors.py`` writes 1,500
-micro-ops for each operation and format (13,500 in all, seed 41) into
+Run ``make test-fdiv``. ``dv/unit/fdiv/gen_fdiv_vectors.py`` writes 4,000
+micro-ops for each operation and format (36,000 in all, seed 41) into
 ``build/fdiv`` with softfloatpy. It uses the operand pools of
 ``dv/tests/gen_fp_vectors.py``. The testbench ``dv/unit/fdiv/tb_fdiv_unit.sv``
-is built with Verilator at ``-O0`` and runs in a few seconds.
+is built with Verilator at ``-O0``. The target takes about 80 seconds on a
+busy machine, nearly all of it in the build.
 
 Every micro-op packs an independent element into each slot, with the rounding
 mode cycling through all five. The operands cover random encodings, zeros,

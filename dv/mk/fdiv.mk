@@ -1,7 +1,7 @@
 # Divide and square root unit test with softfloatpy vectors
 
 FDIV_BUILD := $(BUILD)/fdiv
-FDIV_COUNT ?= 1500
+FDIV_COUNT ?= 4000
 FDIV_SEED ?= 41
 
 TESTS += test-fdiv
