@@ -377,7 +377,10 @@ mode cycling through all five. The operands cover random encodings, zeros,
 infinities, quiet and signaling NaNs, subnormals, exact quotients and
 squares, quotients near one, quotients that overflow or become subnormal,
 quotients as close below the smallest normal number as the operands allow,
-and radicands near a square.
+exact subnormal quotients by a power of two, and radicands near a square.
+Note that a quotient can only be a tie between two results when it is
+subnormal, and a square root never is, so the subnormal quotients by a power
+of two are what exercise ties in ``RM_RNE`` and ``RM_RMM``.
 
 The testbench offers each micro-op back to back or after a random gap,
 compares every result word and all four flag entries bit-exactly, and counts

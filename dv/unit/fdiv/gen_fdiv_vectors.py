@@ -135,6 +135,14 @@ def divide_operands(fmt, rng, kind):
             return a, fmt.random(rng)
         b = fmt.pack(rng.getrandbits(1), exp, (man + rng.randint(-2, 2)) & fmt.man_mask)
         return a, b
+    if kind == 9:
+        # Exact subnormal quotients by a power of two, which round ties in every mode
+        shift = rng.randint(1, fmt.man_w + 1)
+        b_unbiased = rng.randint(shift, fmt.exp_max - 1 - b0)
+        b = fmt.pack(rng.getrandbits(1), b_unbiased + b0, 0)
+        a = fmt.pack(rng.getrandbits(1), b_unbiased + 1 - shift, rng.getrandbits(fmt.man_w))
+        return a, b
+
     # A signaling NaN next to an ordinary number
     snan = fmt.pack(rng.getrandbits(1), fmt.exp_max, rng.randrange(1, 1 << (fmt.man_w - 1)))
     other = fmt.random(rng)
@@ -176,7 +184,7 @@ def element(op, fmt, rng, rm):
         b = fmt.random(rng)
         result, flags = root(fmt, rm, a)
     else:
-        dividend, divisor = divide_operands(fmt, rng, rng.randrange(10))
+        dividend, divisor = divide_operands(fmt, rng, rng.randrange(11))
         result, flags = divide(fmt, rm, dividend, divisor)
         a, b = (dividend, divisor) if op == "div" else (divisor, dividend)
     if fmt.is_nan(result):
