@@ -329,3 +329,10 @@ The worst path is the recurrence of the f64 slot, from the sum half of the
 residual register (``u_slot_f64.sum_q[56]``) through both radix-4 steps back
 into the residual register, 31 cells deep. Placement, routing and hold were
 not run for this unit.
+
+The synthesized netlist of this run was also simulated with the unit
+testbench in Verilator and passed 2,700 micro-ops (the vectors of
+``make test-fdiv FDIV_COUNT=300``). The two flip-flop cells of the netlist
+were replaced by behavioral models for this run, because Verilator skips the
+timing checks that drive the delayed inputs of the library's cell models.
+The run has no make target, and the reset-from-X run in Icarus was not done.
