@@ -19,6 +19,8 @@ UNITS = {
     "lane": ("rtl/lane/lane.f", "datapath", "test-lane"),
     "fp_add": ("rtl/fpu/fp_add.f", "datapath", "test-fp_add"),
     "fma": ("rtl/fpu/fma.f", "datapath", "test-fma"),
+    "fcvt": ("rtl/fpu/fcvt.f", "datapath", "test-fcvt"),
+    "fdiv": ("rtl/fpu/fdiv.f", "datapath", "test-fdiv"),
 }
 
 # Fault operators in priority order: pattern, replacement
