@@ -17,6 +17,7 @@ module spw_axi_id_tracker_formal
     num_lanes: 4,
     num_vregs: 32,
     num_scratch_vregs: 16,
+    num_acc_vregs: 2,
     window_depth: 32,
     lane_queue_depth: 8,
     read_slots: 4,

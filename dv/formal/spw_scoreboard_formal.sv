@@ -26,6 +26,7 @@ module spw_scoreboard_formal
     num_lanes: 2,
     num_vregs: 2,
     num_scratch_vregs: 0,
+    num_acc_vregs: 0,
     window_depth: 4,
     lane_queue_depth: 8,
     read_slots: 32,

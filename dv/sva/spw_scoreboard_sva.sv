@@ -6,7 +6,7 @@ module spw_scoreboard_sva
     parameter spw_cfg_t Cfg = SpwDefaultCfg,
     parameter int unsigned NumClear = 4,
     parameter int unsigned NumQuery = 7,
-    parameter int unsigned Words = (Cfg.num_vregs + Cfg.num_scratch_vregs) * Cfg.vlen
+    parameter int unsigned Words = (Cfg.num_vregs + Cfg.num_scratch_vregs + Cfg.num_acc_vregs) * Cfg.vlen
         / (Cfg.num_lanes * Cfg.elen),
     localparam int unsigned Entries = Cfg.window_depth,
     localparam int unsigned IdW = $clog2(Entries)

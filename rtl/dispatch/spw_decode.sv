@@ -170,8 +170,8 @@ module spw_decode
         if (is_vv) begin
           shape = elementwise(UNIT_XLANE, funct6[0] ? XLN_RED_WSUM : XLN_RED_WSUMU, 1'b0, 1'b1,
                               SCALAR_NONE);
-          shape.vd_shape = SHAPE_ELEM0;
-          shape.vs1_shape = SHAPE_ELEM0;
+          shape.vd_shape = SHAPE_WIDE_ELEM0;
+          shape.vs1_shape = SHAPE_WIDE_ELEM0;
           shape.sew_ok = 4'b0111;
           shape.overlap_free = 1'b1;
           shape.v0_exempt = 1'b1;
@@ -449,8 +449,8 @@ module spw_decode
       F6_VFWREDUSUM, F6_VFWREDOSUM: begin
         if (vv_only) begin
           shape = fp_op(UNIT_XLANE, funct6[1] ? XLN_RED_FWOSUM : XLN_RED_FWUSUM, 1'b0, 1'b1);
-          shape.vd_shape = SHAPE_ELEM0;
-          shape.vs1_shape = SHAPE_ELEM0;
+          shape.vd_shape = SHAPE_WIDE_ELEM0;
+          shape.vs1_shape = SHAPE_WIDE_ELEM0;
           shape.sew_ok = 4'b0110;
           shape.overlap_free = 1'b1;
           shape.v0_exempt = 1'b1;

@@ -47,7 +47,10 @@ module spw_decode_stage
   logic is_csr;
   logic [1:0] sew;
   logic lanes;
-  logic elem0_move;
+  logic lane_reads;
+  logic lane_fold;
+  logic fold_too_long;
+  logic elem0_write;
   logic mask_load_bytes;
   layout_e vd_layout;
   layout_req_t layout;
@@ -101,7 +104,7 @@ module spw_decode_stage
   assign csr_o.operand = funct3[2] ? xlen_t'(insn[19:15]) : issue_i.rs1;
 
   assign legal_o = is_vset ? vset_legal : is_csr ? csr_legal_i : shape_legal;
-  assign supported_o = is_vset || is_csr || shape.supported;
+  assign supported_o = is_vset || is_csr || (shape.supported && !fold_too_long);
 
   // Scalar operand, NaN-box checked at SEW
   always_comb begin
@@ -154,8 +157,18 @@ module spw_decode_stage
   endfunction
 
   assign lanes = (shape.unit == UNIT_FMA) || (shape.unit == UNIT_FPU) || (shape.unit == UNIT_INT);
-  assign elem0_move = (shape.unit == UNIT_XLANE)
-                      && (shape.op == XLN_MV_S_X || shape.op == XLN_FMV_S_F);
+  assign elem0_write = (shape.unit == UNIT_XLANE)
+      && (shape.vd_shape == SHAPE_ELEM0 || shape.vd_shape == SHAPE_WIDE_ELEM0);
+
+  // The permute and reduction units read every operand in its own layout, as the lanes do, and
+  // the fold of a split reduction reads its source group and v0 in the lanes
+  assign lane_fold = split_reduction(shape.unit, shape.op);
+  assign lane_reads = lanes || ((shape.unit == UNIT_XLANE)
+      && (((shape.op >= uop_code_t'(XLN_SLIDEUP)) && (shape.op <= uop_code_t'(XLN_MSOF)))
+          || (shape.op >= uop_code_t'(XLN_RED_SUM))));
+
+  // A widening fold over an LMUL=8 source has 32 steps, more than the micro-op EG index holds
+  assign fold_too_long = lane_fold && widening_reduction(shape.op) && (vtype_i.vlmul == LMUL_8);
 
   // A lane byte of the mask layout holds four register bytes, so the LSU cannot keep a prestart
   // or tail byte that shares one with the body. Load such a vlm.v in the e8 layout instead. An
@@ -204,12 +217,12 @@ module spw_decode_stage
     shift = vd.mask ? 4'(VlenbLog2 + 3) : 4'(VlenbLog2) - 4'(vd.eew);
 
     // Registers of the destination that are only partly written
-    if (lanes || elem0_move || (shape.whole_move && vstart_i != '0)) begin
+    if (lane_reads || elem0_write || (shape.whole_move && vstart_i != '0)) begin
       for (int unsigned k = 0; k < MAX_LMUL; k++) begin
         reg_first = (VL_W + 1)'(k) << shift;
         reg_end   = (VL_W + 1)'(k + 1) << shift;
         if (vd.valid && k < 32'(vd.regs)
-            && ((shape.vd_shape == SHAPE_ELEM0) || masked_write || vd.emul_log2[3]
+            && (elem0_write || masked_write || vd.emul_log2[3]
                 || (VL_W + 1)'(vstart_i) > reg_first || (VL_W + 1)'(evl) < reg_end)) begin
           layout.want[vd.base+vreg_t'(k)] = 1'b1;
           layout.want_layout[vd.base+vreg_t'(k)] = shape.whole_move ? ew_layout(ew_e'(sew)) :
@@ -224,7 +237,7 @@ module spw_decode_stage
     end
 
     // Lane uses that stay in place: v0 as a mask and the accumulator
-    if (lanes) begin
+    if (lane_reads) begin
       if (!vm) begin
         layout.want[0] = 1'b1;
         layout.want_layout[0] = LAYOUT_MASK;
@@ -244,7 +257,7 @@ module spw_decode_stage
         ((group_mask(vs1.base, vs1.regs) & group_mask(vs2.base, vs2.regs)) != '0);
     sources_same = vs1.valid && vs2.valid && (vs1_layout == vs2_layout)
         && (vs1.base == vs2.base) && (vs1.regs == vs2.regs);
-    if (lanes) begin
+    if (lane_reads) begin
       copy_vs2  = vs2_fixed || (sources_differ && !vs1_fixed && (vs2.regs < vs1.regs));
       copy_vs1  = vs1_fixed || (sources_differ && !copy_vs2);
       share_vs1 = sources_same && copy_vs2;
@@ -259,7 +272,7 @@ module spw_decode_stage
     layout.copy_total = COPY_COUNT_W'(layout.copy[0].regs) + COPY_COUNT_W'(layout.copy[1].regs);
 
     // Lane sources read in place
-    if (lanes) begin
+    if (lane_reads) begin
       layout = want_group(layout, vs1.valid && !copy_vs1, vs1.base, vs1.regs, vs1_layout);
       layout = want_group(layout, vs2.valid && !copy_vs2, vs2.base, vs2.regs, vs2_layout);
     end
@@ -283,6 +296,12 @@ module spw_decode_stage
       layout.dst_base = vd.base;
       layout.dst_regs = vd.regs;
       layout.dst_layout = shape.whole_move ? ew_layout(ew_e'(sew)) : vd_layout;
+
+      // A masked reduction into v0 keeps v0 in the mask layout, in which its mask is read, and
+      // the reduction unit writes element 0 in that layout
+      if (lane_reads && !vm && vd.base == '0) begin
+        layout.dst_layout = LAYOUT_MASK;
+      end
       layout.dst_copy = shape.whole_move && (vstart_i == '0);
     end
   end
@@ -303,7 +322,7 @@ module spw_decode_stage
       decoded_o.result_valid = 1'b1;
       decoded_o.result = csr_rdata_i;
     end else begin
-      decoded_o.kind = (shape_legal && shape.supported) ? KIND_SEQ : KIND_ILLEGAL;
+      decoded_o.kind = (shape_legal && shape.supported && !fold_too_long) ? KIND_SEQ : KIND_ILLEGAL;
     end
     decoded_o.is_mem = shape.is_mem;
     decoded_o.wait_scalar = shape.wait_scalar;
@@ -324,7 +343,7 @@ module spw_decode_stage
     decoded_o.vinsn.scalar_op = (shape.scalar_src != SCALAR_NONE);
     decoded_o.vinsn.scalar = scalar;
     decoded_o.vinsn.sew = ew_e'(sew);
-    decoded_o.vinsn.wide_dst = (shape.vd_shape == SHAPE_WIDE);
+    decoded_o.vinsn.wide_dst = (shape.vd_shape == SHAPE_WIDE) || (shape.vd_shape == SHAPE_WIDE_ELEM0);
     decoded_o.vinsn.wide_vs2 = (shape.vs2_shape == SHAPE_WIDE) && (shape.vd_shape == SHAPE_WIDE);
     decoded_o.vinsn.narrow = (shape.vs2_shape == SHAPE_WIDE) && (shape.vd_shape != SHAPE_WIDE);
     decoded_o.vinsn.ext_ratio = (shape.vs2_shape == SHAPE_EXT) ? shape.ext_log : 2'd0;
@@ -360,7 +379,8 @@ module spw_decode_stage
   // Check that only legal, executed instructions reach the sequencer
   always_comb begin
     if (decoded_o.kind == KIND_SEQ) begin
-      seq_is_legal : assert (shape_legal && shape.supported && !is_vset && !is_csr);
+      seq_is_legal :
+      assert (shape_legal && shape.supported && !fold_too_long && !is_vset && !is_csr);
     end
   end
 `endif

@@ -68,7 +68,15 @@ module spw_dispatch
   logic exe_seq;
   logic send_copy;
   logic send_reshuffle;
+  logic send_fold;
   logic send_insn;
+
+  // Reduction folds and fault-only-first loads
+  logic fold_valid;
+  logic fold_sent_q;
+  logic acc_sel_q;
+  logic exe_fof;
+  logic fof_wait_q;
 
   // Copies into scratch registers
   logic [COPY_COUNT_W-1:0] copy_sent_q;
@@ -146,7 +154,8 @@ module spw_dispatch
   // Illegal SYSTEM instructions wait as well, which keeps the full decode off the issue_ready_o path.
   assign dec_is_system = (dec_q.insn[6:0] == OPC_SYSTEM);
   assign csr_go = !exe_valid_q && all_reported && (!csr_waits_complete || all_complete);
-  assign dec_move = dec_valid_q && !drop && exe_free && (!dec_is_system || csr_go);
+  assign dec_move = dec_valid_q && !drop && exe_free && (!dec_is_system || csr_go)
+      && !exe_fof && !(fof_wait_q && !all_reported);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,6 +261,41 @@ module spw_dispatch
     end
   end
 
+  // Place the fold of a split reduction after the reshuffles, alternating the accumulators
+  assign fold_valid = exe_seq && split_reduction(exe_q.vinsn.unit, exe_q.vinsn.op) && !fold_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fold_sent_q <= 1'b0;
+      acc_sel_q   <= 1'b0;
+    end else begin
+      if (drop || exe_fire) begin
+        fold_sent_q <= 1'b0;
+      end else if (send_fold) begin
+        fold_sent_q <= 1'b1;
+      end
+      if (send_insn && split_reduction(exe_q.vinsn.unit, exe_q.vinsn.op)) begin
+        acc_sel_q <= !acc_sel_q;
+      end
+    end
+  end
+
+  // Hold younger instructions in decode until a fault-only-first load is reported, so that
+  // they decode against the trimmed vl
+  assign exe_fof = exe_seq && exe_q.is_mem && (exe_q.mem.mode == MEM_FOF);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fof_wait_q <= 1'b0;
+    end else if (drop) begin
+      fof_wait_q <= 1'b0;
+    end else if (send_insn && exe_fof) begin
+      fof_wait_q <= 1'b1;
+    end else if (all_reported) begin
+      fof_wait_q <= 1'b0;
+    end
+  end
+
   // Walk the registers of slot 0 and then slot 1
   assign copy_valid = exe_seq && (copy_sent_q != exe_q.layout.copy_total);
   assign copy_slot = (copy_sent_q >= COPY_COUNT_W'(exe_q.layout.copy[0].regs));
@@ -306,6 +350,13 @@ module spw_dispatch
       insn_o.evl = insn_o.vl;
       insn_o.src_layout = reshuffle_from;
       insn_o.dst_layout = reshuffle_to;
+    end else if (fold_valid) begin
+      insn_o = fold_insn(exe_q.vinsn, acc_sel_q);
+      insn_o.iid = alloc_iid;
+      insn_o.src_layout = LAYOUT_E8;
+      insn_o.dst_layout = LAYOUT_E8;
+    end else if (split_reduction(exe_q.vinsn.unit, exe_q.vinsn.op)) begin
+      insn_o.vs2 = combine_insn(exe_q.vinsn, acc_sel_q).vs2;
     end
 
     mem_o = exe_q.mem;
@@ -316,12 +367,13 @@ module spw_dispatch
   end
 
   assign insn_valid_o = exe_seq && alloc_ready
-      && (copy_valid || reshuffle_valid || !exe_q.is_mem || mem_ready_i);
+      && (copy_valid || reshuffle_valid || fold_valid || !exe_q.is_mem || mem_ready_i);
   assign mem_valid_o = exe_seq && alloc_ready && !copy_valid && !reshuffle_valid && exe_q.is_mem
       && insn_ready_i;
   assign send_copy = insn_valid_o && insn_ready_i && copy_valid;
   assign send_reshuffle = insn_valid_o && insn_ready_i && !copy_valid && reshuffle_valid;
-  assign send_insn = insn_valid_o && insn_ready_i && !copy_valid && !reshuffle_valid;
+  assign send_fold = insn_valid_o && insn_ready_i && !copy_valid && !reshuffle_valid && fold_valid;
+  assign send_insn = insn_valid_o && insn_ready_i && !copy_valid && !reshuffle_valid && !fold_valid;
   assign exe_fire = exe_valid_q && alloc_ready && (!exe_seq || send_insn);
 
   // Count memory instructions not yet in the LSU
@@ -347,7 +399,7 @@ module spw_dispatch
   always_comb begin
     alloc_entry = '0;
     alloc_entry.tag = exe_q.tag;
-    if (send_copy) begin
+    if (send_copy || send_fold) begin
       alloc_entry.internal = 1'b1;
     end else if (send_reshuffle) begin
       alloc_entry.internal   = 1'b1;
@@ -378,7 +430,7 @@ module spw_dispatch
     end
   end
 
-  assign alloc_valid = send_copy || send_reshuffle || exe_fire;
+  assign alloc_valid = send_copy || send_reshuffle || send_fold || exe_fire;
 
   spw_report_queue u_report_queue (
       .clk_i(clk_i),

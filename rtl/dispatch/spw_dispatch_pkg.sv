@@ -3,6 +3,7 @@
 package spw_dispatch_pkg;
 
   import spw_pkg::*;
+  import spw_fp_pkg::*;
   import spw_if_pkg::*;
 
   // How an instruction leaves dispatch
@@ -15,16 +16,17 @@ package spw_dispatch_pkg;
 
   // Shape of a vector operand before vtype is applied
   typedef enum logic [3:0] {
-    SHAPE_NONE  = 4'd0,
-    SHAPE_SEW   = 4'd1,
-    SHAPE_WIDE  = 4'd2,
-    SHAPE_MASK  = 4'd3,
+    SHAPE_NONE = 4'd0,
+    SHAPE_SEW = 4'd1,
+    SHAPE_WIDE = 4'd2,
+    SHAPE_MASK = 4'd3,
     SHAPE_ELEM0 = 4'd4,
-    SHAPE_EXT   = 4'd5,
-    SHAPE_EI16  = 4'd6,
-    SHAPE_MEM   = 4'd7,
+    SHAPE_EXT = 4'd5,
+    SHAPE_EI16 = 4'd6,
+    SHAPE_MEM = 4'd7,
     SHAPE_INDEX = 4'd8,
-    SHAPE_WHOLE = 4'd9
+    SHAPE_WHOLE = 4'd9,
+    SHAPE_WIDE_ELEM0 = 4'd10
   } opnd_shape_e;
 
   // Constraint on the vm bit
@@ -185,6 +187,114 @@ package spw_dispatch_pkg;
       mask[reg_index] = (reg_index >= 32'(base)) && (reg_index < 32'(base) + 32'(regs));
     end
     return mask;
+  endfunction
+
+  // Reductions that fold in the lanes and end in the reduction unit
+  function automatic logic split_reduction(input unit_e unit, input uop_code_t op);
+    return (unit == UNIT_XLANE)
+        && (((op >= uop_code_t'(XLN_RED_SUM)) && (op <= uop_code_t'(XLN_RED_WSUM)))
+            || (op == uop_code_t'(XLN_RED_FUSUM)) || (op == uop_code_t'(XLN_RED_FMIN))
+            || (op == uop_code_t'(XLN_RED_FMAX)) || (op == uop_code_t'(XLN_RED_FWUSUM)));
+  endfunction
+
+  function automatic logic widening_reduction(input uop_code_t op);
+    return (op == uop_code_t'(XLN_RED_WSUMU)) || (op == uop_code_t'(XLN_RED_WSUM))
+        || (op == uop_code_t'(XLN_RED_FWUSUM));
+  endfunction
+
+  function automatic logic fp_reduction(input uop_code_t op);
+    return op >= uop_code_t'(XLN_RED_FUSUM);
+  endfunction
+
+  // Element-wise operation of the fold
+  function automatic uop_code_t fold_op(input uop_code_t op);
+    unique case (op)
+      XLN_RED_AND: return INT_AND;
+      XLN_RED_OR: return INT_OR;
+      XLN_RED_XOR: return INT_XOR;
+      XLN_RED_MINU: return INT_MINU;
+      XLN_RED_MIN: return INT_MIN;
+      XLN_RED_MAXU: return INT_MAXU;
+      XLN_RED_MAX: return INT_MAX;
+      XLN_RED_WSUMU: return INT_WADDU;
+      XLN_RED_WSUM: return INT_WADD;
+      XLN_RED_FUSUM, XLN_RED_FWUSUM: return FPU_ADD;
+      XLN_RED_FMIN: return FPU_MIN;
+      XLN_RED_FMAX: return FPU_MAX;
+      default: return INT_ADD;
+    endcase
+  endfunction
+
+  // Start value of every accumulator slot, at the accumulator width
+  function automatic xlen_t fold_identity(input uop_code_t op, input ew_e acc_ew, input rm_e frm);
+    xlen_t ones;
+    xlen_t sign;
+    ones = xlen_t'('1) >> (XLEN - (8 << acc_ew));
+    sign = ones ^ (ones >> 1);
+    unique case (op)
+      XLN_RED_AND, XLN_RED_MINU: return ones;
+      XLN_RED_MIN: return ones >> 1;
+      XLN_RED_MAX: return sign;
+      // A sum of only negative zeros stays -0.0, and -0.0 is the identity except under RDN
+      XLN_RED_FUSUM, XLN_RED_FWUSUM: return (frm == RM_RDN) ? '0 : sign;
+      XLN_RED_FMIN, XLN_RED_FMAX: begin
+        unique case (acc_ew)
+          EW16: return xlen_t'(F16_QNAN);
+          EW32: return xlen_t'(F32_QNAN);
+          default: return xlen_t'(F64_QNAN);
+        endcase
+      end
+      default: return '0;
+    endcase
+  endfunction
+
+  // Accumulator register as an operand
+  function automatic vopnd_t acc_opnd(input logic acc_sel, input ew_e acc_ew);
+    vopnd_t opnd;
+    opnd = '0;
+    opnd.valid = 1'b1;
+    opnd.base = preg_t'(ACC_VREG_BASE) + preg_t'(acc_sel);
+    opnd.eew = acc_ew;
+    return opnd;
+  endfunction
+
+  // Fold instruction of a split reduction, accumulating the source group into one accumulator
+  function automatic vinsn_t fold_insn(input vinsn_t red, input logic acc_sel);
+    vinsn_t fold;
+    ew_e acc_ew;
+    logic wide;
+    wide = widening_reduction(red.op);
+    acc_ew = ew_e'(2'(red.sew) + 2'(wide));
+    fold = red;
+    fold.unit = fp_reduction(red.op) ? UNIT_FPU : UNIT_INT;
+    fold.op = fold_op(red.op);
+    fold.fold = 1'b1;
+    fold.vd = acc_opnd(acc_sel, acc_ew);
+    fold.vd_is_src = 1'b0;
+    fold.scalar_op = 1'b0;
+    fold.scalar = fold_identity(red.op, acc_ew, red.frm);
+    fold.wide_dst = wide;
+    fold.wide_vs2 = wide;
+    fold.narrow = 1'b0;
+    fold.ext_ratio = '0;
+    fold.mask_dst = 1'b0;
+    fold.nf = '0;
+    fold.evl = red.vl;
+    if (wide) begin
+      fold.vs1 = red.vs2;
+      fold.vs2 = acc_opnd(acc_sel, acc_ew);
+    end else begin
+      fold.vs1 = acc_opnd(acc_sel, acc_ew);
+    end
+    return fold;
+  endfunction
+
+  // Combine instruction, which reads the accumulator in place of the source group
+  function automatic vinsn_t combine_insn(input vinsn_t red, input logic acc_sel);
+    vinsn_t combine;
+    combine = red;
+    combine.vs2 = acc_opnd(acc_sel, ew_e'(2'(red.sew) + 2'(widening_reduction(red.op))));
+    return combine;
   endfunction
 
 endpackage

@@ -93,6 +93,10 @@ module spw_legality
         emul = '0;
       end
       SHAPE_ELEM0: emul = '0;
+      SHAPE_WIDE_ELEM0: begin
+        emul = '0;
+        eew  = 5'(sew) + 5'd1;
+      end
       SHAPE_EXT: begin
         emul = 5'(lmul) - 5'(shape_i.ext_log);
         eew  = 5'(sew) - 5'(shape_i.ext_log);

@@ -385,6 +385,7 @@ package spw_if_pkg;
     logic narrow;
     logic [1:0] ext_ratio;
     logic mask_dst;
+    logic fold;
     logic [2:0] nf;
     vl_t vl;
     vl_t vstart;

@@ -9,6 +9,7 @@ package spw_pkg;
     int unsigned num_lanes;
     int unsigned num_vregs;
     int unsigned num_scratch_vregs;
+    int unsigned num_acc_vregs;
     int unsigned window_depth;
     int unsigned lane_queue_depth;
     int unsigned read_slots;
@@ -28,6 +29,7 @@ package spw_pkg;
       num_lanes: 4,
       num_vregs: 32,
       num_scratch_vregs: 16,
+      num_acc_vregs: 2,
       window_depth: 32,
       lane_queue_depth: 8,
       read_slots: 32,
@@ -49,7 +51,10 @@ package spw_pkg;
   localparam int unsigned NUM_VREGS = SpwDefaultCfg.num_vregs;
   // Hidden scratch registers follow v31, in two copy slots of up to one LMUL=8 group each
   localparam int unsigned NUM_SCRATCH_VREGS = SpwDefaultCfg.num_scratch_vregs;
-  localparam int unsigned NUM_PREGS = NUM_VREGS + NUM_SCRATCH_VREGS;
+  // Reduction accumulators follow the scratch registers and are used in turn
+  localparam int unsigned NUM_ACC_VREGS = SpwDefaultCfg.num_acc_vregs;
+  localparam int unsigned ACC_VREG_BASE = NUM_VREGS + NUM_SCRATCH_VREGS;
+  localparam int unsigned NUM_PREGS = ACC_VREG_BASE + NUM_ACC_VREGS;
   localparam int unsigned PREG_W = $clog2(NUM_PREGS);
   localparam int unsigned SCRATCH_SLOT_REGS = NUM_SCRATCH_VREGS / 2;
   localparam int unsigned LANE_WORD_W = ELEN;

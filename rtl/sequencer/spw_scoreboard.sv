@@ -7,7 +7,7 @@ module spw_scoreboard
     parameter int unsigned NumClear = 4,
     parameter int unsigned NumQuery = 7,
     localparam int unsigned Entries = Cfg.window_depth,
-    localparam int unsigned Words = (Cfg.num_vregs + Cfg.num_scratch_vregs) * Cfg.vlen / (Cfg.num_lanes * Cfg.elen),
+    localparam int unsigned Words = (Cfg.num_vregs + Cfg.num_scratch_vregs + Cfg.num_acc_vregs) * Cfg.vlen / (Cfg.num_lanes * Cfg.elen),
     localparam int unsigned IdW = $clog2(Entries)
 ) (
     input logic clk_i,

@@ -30,11 +30,13 @@ package spw_seq_pkg;
     eg_idx_t index_last_eg;
     word_idx_t vs1_last_word;
     word_idx_t vs2_last_word;
+    eg_idx_t seg_last_eg;
   } entry_t;
 
   // One expanded micro-op
   typedef struct packed {
     eg_idx_t eg;
+    logic init;
     logic last;
     word_idx_t vd_word;
     word_idx_t vs1_word;
@@ -142,12 +144,55 @@ package spw_seq_pkg;
     return 3'd0;
   endfunction
 
+  // Accumulator word of fold step g
+  function automatic word_idx_t acc_word(input vinsn_t insn, input eg_idx_t g);
+    return base_word(insn.vd.base) + word_idx_t'(g[0]);
+  endfunction
+
+  // Micro-op of a reduction fold. The two start micro-ops write the identity into both
+  // accumulator words, and fold step g then updates word g mod 2 from source EG g (or half g mod 2
+  // of source EG g div 2 when widening).
+  function automatic uop_state_t fold_uop(input entry_t entry, input logic init, input eg_idx_t g);
+    uop_state_t u;
+    vinsn_t insn;
+    eg_idx_t step;
+    insn = entry.insn;
+    step = init ? '0 : g;
+    u = '0;
+    u.eg = g;
+    u.init = init;
+    u.last = !init && (g == entry.last_eg);
+    u.vd_word = acc_word(insn, g);
+    u.src_part = init ? 3'd0 : src_part(insn, g);
+    if (insn.wide_dst) begin
+      u.vs1_word = vs1_word(insn, step);
+      u.vs2_word = acc_word(insn, g);
+    end else begin
+      u.vs1_word = acc_word(insn, g);
+      u.vs2_word = vs2_word(insn, step);
+    end
+    u.rd_vs1 = !init;
+    u.rd_vs2 = !init;
+    if (!init) begin
+      u.read_words = word_bit(u.vs1_word) | word_bit(u.vs2_word);
+      if (!insn.vm) begin
+        u.read_words |= V0_WORDS;
+      end
+    end
+    u.write_words = word_bit(u.vd_word);
+    return u;
+  endfunction
+
   // Micro-op g of a lane instruction
-  function automatic uop_state_t lane_uop(input entry_t entry, input eg_idx_t g);
+  function automatic uop_state_t lane_uop(input entry_t entry, input logic init, input eg_idx_t g);
     uop_state_t u;
     vinsn_t insn;
     insn = entry.insn;
+    if (insn.fold) begin
+      return fold_uop(entry, init, g);
+    end
     u.eg = g;
+    u.init = 1'b0;
     u.last = (g == entry.last_eg);
     u.vd_word = dst_word(insn, g);
     u.vs1_word = vs1_word(insn, g);
@@ -197,7 +242,17 @@ package spw_seq_pkg;
     words = '0;
     unique case (insn.unit)
       UNIT_FMA, UNIT_FPU, UNIT_INT: begin
-        if (!entry.empty) begin
+        if (!entry.empty && insn.fold) begin
+          words.write = word_range(base_word(insn.vd.base), base_word(insn.vd.base) + 1'b1);
+          if (insn.wide_dst) begin
+            words.read = word_range(vs1_word(insn, entry.first_eg), entry.vs1_last_word);
+          end else begin
+            words.read = word_range(vs2_word(insn, entry.first_eg), entry.vs2_last_word);
+          end
+          if (!insn.vm) begin
+            words.read |= V0_WORDS;
+          end
+        end else if (!entry.empty) begin
           words.write = word_range(dst_word(insn, entry.first_eg), dst_word(insn, entry.last_eg));
           if (insn.vs1.valid && !insn.scalar_op) begin
             words.read |= word_range(vs1_word(insn, entry.first_eg), vs1_word(insn, entry.last_eg));
@@ -215,7 +270,7 @@ package spw_seq_pkg;
       UNIT_LOAD, UNIT_STORE: begin
         if (!entry.empty) begin
           lo = base_word(insn.vd.base) + word_idx_t'(entry.first_eg);
-          hi = base_word(insn.vd.base) + word_idx_t'(entry.last_eg);
+          hi = base_word(insn.vd.base) + word_idx_t'(entry.seg_last_eg);
           if (insn.unit == UNIT_LOAD) begin
             words.write = word_range(lo, hi);
           end else begin
@@ -265,6 +320,7 @@ package spw_seq_pkg;
     entry.index_last_eg = elem_eg(last_elem, 4'(EG_SHIFT) - 4'(insn.vs2.eew));
     entry.vs1_last_word = vs1_word(insn, entry.last_eg);
     entry.vs2_last_word = vs2_word(insn, entry.last_eg) + word_idx_t'(insn.narrow);
+    entry.seg_last_eg = entry.last_eg + ((eg_idx_t'(insn.nf) << insn.vd.emul_log2) << WORD_SHIFT);
     return entry;
   endfunction
 

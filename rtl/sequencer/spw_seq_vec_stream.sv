@@ -98,6 +98,7 @@ module spw_seq_vec_stream
   logic mask_ok;
   logic hazard_ok;
   logic credit_ok;
+  logic fold_ok;
 
   read_record_t ring_read_q[RingDepth];
   write_record_t ring_write_q[RingDepth];
@@ -140,8 +141,15 @@ module spw_seq_vec_stream
       .next_entry_o(next_entry)
   );
 
-  assign next_uop = lane_uop(gen_entry_q, gen_uop_q.eg + 1'b1);
-  assign first_uop = lane_uop(next_entry, next_entry.first_eg);
+  // Step through the two start micro-ops of a fold before its first fold step
+  assign next_uop = lane_uop(
+      gen_entry_q,
+      gen_uop_q.init && !gen_uop_q.eg[0],
+      (gen_uop_q.init && gen_uop_q.eg[0]) ? gen_entry_q.first_eg : gen_uop_q.eg + 1'b1
+  );
+  assign first_uop = lane_uop(
+      next_entry, next_entry.insn.fold, next_entry.insn.fold ? '0 : next_entry.first_eg
+  );
 
   // Check hazards, permission, credits and the mask accumulator
   assign owned = mask_owner_valid_i && (mask_owner_i == gen_iid_q);
@@ -152,8 +160,13 @@ module spw_seq_vec_stream
   assign reads_in_flight = tail_q - read_ptr_q;
   assign uops_in_flight = tail_q - write_ptr_q;
   assign credit_ok = (reads_in_flight < RingPtrW'(Credits)) && (uops_in_flight < RingPtrW'(RingDepth));
+
+  // A fold step reads the accumulator word that the micro-op two places before it writes, and the
+  // scoreboard does not order one entry against itself. Wait until every micro-op on the port but
+  // the last one issued has written, because writes retire in order.
+  assign fold_ok = !gen_entry_q.insn.fold || gen_uop_q.init || (uops_in_flight <= RingPtrW'(1));
   assign issue = gen_valid_q && permit_i[gen_iid_q] && !discard_i[gen_iid_q] && hazard_ok
-      && credit_ok && mask_ok;
+      && credit_ok && mask_ok && fold_ok;
   assign query_o = gen_valid_q ? (iid_mask_t'(1) << gen_iid_q) : '0;
 
   // Advance the generator
@@ -227,6 +240,18 @@ module spw_seq_vec_stream
       uop_o.mask_dst <= gen_entry_q.insn.mask_dst;
       uop_o.mask_first <= gen_uop_q.mask_first;
       uop_o.mask_last <= gen_uop_q.mask_last;
+
+      // Write the identity over the whole accumulator word with an unmasked scalar move
+      if (gen_uop_q.init) begin
+        uop_o.op <= (gen_entry_q.insn.unit == UNIT_FPU) ? uop_code_t'(FPU_MV) : uop_code_t'(INT_MV);
+        uop_o.sew <= gen_entry_q.insn.vd.eew;
+        uop_o.wide_dst <= 1'b0;
+        uop_o.wide_vs2 <= 1'b0;
+        uop_o.scalar_op <= 1'b1;
+        uop_o.masked <= 1'b0;
+        uop_o.vstart <= '0;
+        uop_o.vl <= vl_t'(WORDS_PER_REG * EG_BYTES) >> gen_entry_q.insn.vd.eew;
+      end
     end
   end
 
@@ -239,15 +264,21 @@ module spw_seq_vec_stream
     new_read_record.iid = gen_iid_q;
     new_read_record.last = gen_uop_q.last;
     new_read_record.rd_vs1 = gen_uop_q.rd_vs1;
+    new_read_record.rd_vs2 = gen_uop_q.rd_vs2;
+
+    // Keep only the source group of a fold, whose accumulator words stay pending as writes
+    if (gen_entry_q.insn.fold) begin
+      new_read_record.rd_vs1 = gen_entry_q.insn.wide_dst;
+      new_read_record.rd_vs2 = !gen_entry_q.insn.wide_dst;
+    end
     new_read_record.vs1_next = next_uop.vs1_word;
     new_read_record.vs1_last = gen_entry_q.vs1_last_word;
-    new_read_record.rd_vs2 = gen_uop_q.rd_vs2;
     new_read_record.vs2_next = next_uop.vs2_word;
     new_read_record.vs2_last = gen_entry_q.vs2_last_word;
     new_read_record.masked = !gen_entry_q.insn.vm;
     new_write_record.iid = gen_iid_q;
     new_write_record.last = gen_uop_q.last;
-    new_write_record.word_valid = !gen_entry_q.insn.mask_dst;
+    new_write_record.word_valid = !gen_entry_q.insn.mask_dst && !gen_entry_q.insn.fold;
     new_write_record.word = gen_uop_q.vd_word;
   end
 

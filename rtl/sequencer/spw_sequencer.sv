@@ -588,6 +588,9 @@ module spw_sequencer
       if (xlane_finish_valid) begin
         xlane_done_q[xlane_finish_iid] <= 1'b1;
       end
+      if (xln_done_valid_i) begin
+        fflags_q[xln_done_iid_i] <= fflags_q[xln_done_iid_i] | xln_done_fflags_i;
+      end
 
       // Retire, discard and drain
       for (int e = 0; e < WINDOW_DEPTH; e++) begin
@@ -626,12 +629,6 @@ module spw_sequencer
       entry_q[in_iid] <= in_entry_q;
     end
   end
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Cross-lane flags join the completion flags with the reductions.
-  fflags_t unused_xln_fflags;
-  assign unused_xln_fflags = xln_done_fflags_i;
-  // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
   for (genvar e = 0; e < WINDOW_DEPTH; e++) begin : g_entry_check

@@ -24,6 +24,9 @@ package seq_tb_pkg;
     bit rd_vd;
     bit mask_first;
     bit mask_last;
+    bit masked;
+    bit init;
+    int acc_writes;
   } exp_uop_t;
 
   // Expected register read of the LSU
@@ -61,6 +64,7 @@ package seq_tb_pkg;
 
     int writes_left;
     int data_reads_left;
+    int acc_count[NUM_LANES][2];
     logic [4:0] fflags;
     bit vxsat;
     int first_issue_cycle;
@@ -83,6 +87,7 @@ package seq_tb_pkg;
       first_issue_cycle = -1;
       last_write_cycle = -1;
       complete_cycle = -1;
+      foreach (acc_count[l, w]) acc_count[l][w] = 0;
       expand();
     endfunction
 
@@ -102,6 +107,89 @@ package seq_tb_pkg;
       for (int w = 0; w < group_words(opnd); w++) mask[2*int'(opnd.base)+w] = 1'b1;
     endfunction
 
+    // Lane micro-ops of an element-wise instruction
+    function void expand_lane(bit empty);
+      int first;
+      int last;
+      int shift;
+      shift = uop_shift();
+      if (!empty) begin
+        first = int'(v.vstart) >> shift;
+        last  = (int'(v.evl) - 1) >> shift;
+        for (int g = first; g <= last; g++) begin
+          exp_uop_t u;
+          int mw;
+          int mw_prev;
+          int mw_next;
+          bit logical;
+          logical = v.vs2.valid && v.vs2.mask_layout;
+          mw = logical ? g : (g >> (3 + int'(v.sew)));
+          mw_prev = logical ? g - 1 : ((g - 1) >> (3 + int'(v.sew)));
+          mw_next = logical ? g + 1 : ((g + 1) >> (3 + int'(v.sew)));
+          u.eg = g;
+          u.vd_word = 2 * int'(v.vd.base) + (v.mask_dst ? mw : g);
+          u.vs1_word = 2 * int'(v.vs1.base) + (v.wide_dst ? g / 2 : g);
+          if (v.narrow) u.vs2_word = 2 * int'(v.vs2.base) + 2 * g;
+          else if (v.ext_ratio != 0) u.vs2_word = 2 * int'(v.vs2.base) + (g >> v.ext_ratio);
+          else if (v.wide_dst && !v.wide_vs2) u.vs2_word = 2 * int'(v.vs2.base) + g / 2;
+          else u.vs2_word = 2 * int'(v.vs2.base) + g;
+          if (v.ext_ratio != 0) u.src_part = g % (1 << v.ext_ratio);
+          else if (v.wide_dst) u.src_part = g % 2;
+          else u.src_part = 0;
+          u.rd_vs1 = v.vs1.valid && !v.scalar_op;
+          u.rd_vs2 = v.vs2.valid;
+          u.mask_first = v.mask_dst && (g == first || mw != mw_prev);
+          u.mask_last = v.mask_dst && (g == last || mw != mw_next);
+          u.rd_vd = v.vd_is_src || u.mask_first;
+          u.masked = !v.vm;
+          uops.push_back(u);
+          write_words[u.vd_word] = 1'b1;
+          if (u.rd_vs1) read_words[u.vs1_word] = 1'b1;
+          if (u.rd_vs2) read_words[u.vs2_word] = 1'b1;
+          if (u.rd_vs2 && v.narrow) read_words[u.vs2_word+1] = 1'b1;
+          if (!v.vm) read_words[1:0] = 2'b11;
+        end
+      end
+      writes_left = uops.size() * TbLanes;
+    endfunction
+
+    // Two start micro-ops fill both accumulator words, then fold step g updates word g mod 2
+    function void expand_fold(bit empty);
+      int last;
+      int acc;
+      if (!empty) begin
+        acc  = 2 * int'(v.vd.base);
+        last = (int'(v.evl) - 1) >> uop_shift();
+        for (int j = -2; j <= last; j++) begin
+          exp_uop_t u;
+          int g;
+          u = '{default: 0};
+          u.init = (j < 0);
+          g = u.init ? j + 2 : j;
+          u.eg = g;
+          u.vd_word = acc + g % 2;
+          u.masked = !u.init && !v.vm;
+          u.rd_vs1 = !u.init;
+          u.rd_vs2 = !u.init;
+          u.acc_writes = u.init ? 0 : g / 2 + 1;
+          if (v.wide_dst) begin
+            u.vs1_word = 2 * int'(v.vs1.base) + g / 2;
+            u.vs2_word = acc + g % 2;
+            u.src_part = u.init ? 0 : g % 2;
+            if (!u.init) read_words[u.vs1_word] = 1'b1;
+          end else begin
+            u.vs1_word = acc + g % 2;
+            u.vs2_word = 2 * int'(v.vs2.base) + g;
+            if (!u.init) read_words[u.vs2_word] = 1'b1;
+          end
+          if (u.masked) read_words[1:0] = 2'b11;
+          write_words[u.vd_word] = 1'b1;
+          uops.push_back(u);
+        end
+      end
+      writes_left = uops.size() * TbLanes;
+    endfunction
+
     // Work out every micro-op, grant, read and written word
     function void expand();
       int first;
@@ -112,46 +200,11 @@ package seq_tb_pkg;
       write_words = '0;
       empty = (int'(v.vstart) >= int'(v.evl));
       unique case (v.unit)
-        UNIT_FMA, UNIT_FPU, UNIT_INT: begin
-          shift = uop_shift();
-          if (!empty) begin
-            first = int'(v.vstart) >> shift;
-            last  = (int'(v.evl) - 1) >> shift;
-            for (int g = first; g <= last; g++) begin
-              exp_uop_t u;
-              int mw;
-              int mw_prev;
-              int mw_next;
-              bit logical;
-              logical = v.vs2.valid && v.vs2.mask_layout;
-              mw = logical ? g : (g >> (3 + int'(v.sew)));
-              mw_prev = logical ? g - 1 : ((g - 1) >> (3 + int'(v.sew)));
-              mw_next = logical ? g + 1 : ((g + 1) >> (3 + int'(v.sew)));
-              u.eg = g;
-              u.vd_word = 2 * int'(v.vd.base) + (v.mask_dst ? mw : g);
-              u.vs1_word = 2 * int'(v.vs1.base) + (v.wide_dst ? g / 2 : g);
-              if (v.narrow) u.vs2_word = 2 * int'(v.vs2.base) + 2 * g;
-              else if (v.ext_ratio != 0) u.vs2_word = 2 * int'(v.vs2.base) + (g >> v.ext_ratio);
-              else if (v.wide_dst && !v.wide_vs2) u.vs2_word = 2 * int'(v.vs2.base) + g / 2;
-              else u.vs2_word = 2 * int'(v.vs2.base) + g;
-              if (v.ext_ratio != 0) u.src_part = g % (1 << v.ext_ratio);
-              else if (v.wide_dst) u.src_part = g % 2;
-              else u.src_part = 0;
-              u.rd_vs1 = v.vs1.valid && !v.scalar_op;
-              u.rd_vs2 = v.vs2.valid;
-              u.mask_first = v.mask_dst && (g == first || mw != mw_prev);
-              u.mask_last = v.mask_dst && (g == last || mw != mw_next);
-              u.rd_vd = v.vd_is_src || u.mask_first;
-              uops.push_back(u);
-              write_words[u.vd_word] = 1'b1;
-              if (u.rd_vs1) read_words[u.vs1_word] = 1'b1;
-              if (u.rd_vs2) read_words[u.vs2_word] = 1'b1;
-              if (u.rd_vs2 && v.narrow) read_words[u.vs2_word+1] = 1'b1;
-              if (!v.vm) read_words[1:0] = 2'b11;
-            end
-          end
-          writes_left = uops.size() * TbLanes;
+        UNIT_FPU, UNIT_INT: begin
+          if (v.fold) expand_fold(empty);
+          else expand_lane(empty);
         end
+        UNIT_FMA: expand_lane(empty);
         UNIT_LOAD, UNIT_STORE: begin
           shift = 5 - int'(v.vd.eew);
           if (!empty) begin
@@ -231,6 +284,8 @@ package seq_tb_pkg;
     int due;
     logic [4:0] fflags;
     bit vxsat;
+    int acc_word;
+    int acc_writes;
   } lane_item_t;
 
   typedef struct {
@@ -254,6 +309,7 @@ package seq_tb_pkg;
     logic drv_xln_done_valid;
     iid_t drv_xln_done_iid;
     logic [EG_IDX_W:0] drv_xln_done_words;
+    logic [4:0] drv_xln_done_fflags;
 
     // Testbench state
     knobs_t knobs;
@@ -312,6 +368,10 @@ package seq_tb_pkg;
       int want;
       if (prog[idx].discarded) return;
       want = expected_writer(idx, word);
+      if (want != NoWriter && prog[want].v.fold && prog[want].writes_left != 0) begin
+        fail($sformatf("%s #%0d (%s) read word %0d before fold #%0d finished", what, idx,
+                       prog[idx].name, word, want));
+      end
       if (version[lane][word] != want) begin
         fail($sformatf(
              "%s #%0d (%s) lane %0d read word %0d from #%0d, expected #%0d",
@@ -331,6 +391,10 @@ package seq_tb_pkg;
       int want;
       want = expected_writer(idx, word);
       if (prog[idx].discarded) fail($sformatf("%s write by discarded #%0d", what, idx));
+      if (prog[idx].v.fold) begin
+        if (version[lane][word] == idx) want = idx;
+        prog[idx].acc_count[lane][word%2]++;
+      end
       if (version[lane][word] != want) begin
         fail($sformatf(
              "%s #%0d (%s) lane %0d overwrote word %0d holding #%0d, expected #%0d",
@@ -384,6 +448,12 @@ package seq_tb_pkg;
             item = read_queue[l][p].pop_front();
             for (int r = 0; r < item.num_rd; r++)
             check_read(l, item.insn, item.rd_words[r], "read");
+            if (item.acc_writes > 0
+                && prog[item.insn].acc_count[l][item.acc_word%2] != item.acc_writes) begin
+              fail($sformatf("fold #%0d lane %0d read accumulator word %0d after %0d writes, expected %0d",
+                             item.insn, l, item.acc_word,
+                             prog[item.insn].acc_count[l][item.acc_word%2], item.acc_writes));
+            end
             if (item.data_read) begin
               prog[item.insn].data_reads_left--;
               if (prog[item.insn].data_reads_left == 0 && !prog[item.insn].store_cut) begin
@@ -468,7 +538,7 @@ package seq_tb_pkg;
           || (want.rd_vs1 && int'(uop.vs1_word) != want.vs1_word)
           || (want.rd_vs2 && int'(uop.vs2_word) != want.vs2_word)
           || int'(uop.src_part) != want.src_part || uop.mask_first != want.mask_first
-          || uop.mask_last != want.mask_last || uop.masked != !prog[idx].v.vm
+          || uop.mask_last != want.mask_last || uop.masked != want.masked
           || uop.mask_dst != prog[idx].v.mask_dst) begin
         fail($sformatf(
              "#%0d (%s) uop eg %0d vd %0d vs1 %0d vs2 %0d part %0d mf %0d ml %0d, expected eg %0d vd %0d vs1 %0d vs2 %0d part %0d mf %0d ml %0d",
@@ -490,6 +560,19 @@ package seq_tb_pkg;
              want.mask_last
              ));
       end
+      if (want.init && (!uop.scalar_op || uop.scalar != prog[idx].v.scalar
+          || uop.sew != prog[idx].v.vd.eew || uop.wide_dst || uop.vstart != '0
+          || int'(uop.vl) != (64 >> int'(prog[idx].v.vd.eew))
+          || uop.op != ((unit == UNIT_FPU) ? uop_code_t'(FPU_MV) : uop_code_t'(INT_MV)))) begin
+        fail($sformatf("#%0d (%s) start uop eg %0d is no full scalar move of %0h", idx,
+                       prog[idx].name, want.eg, prog[idx].v.scalar));
+      end
+      if (prog[idx].v.fold && !want.init && (uop.scalar_op || uop.op != prog[idx].v.op
+          || uop.sew != prog[idx].v.sew || uop.wide_dst != prog[idx].v.wide_dst
+          || uop.wide_vs2 != prog[idx].v.wide_vs2 || uop.vl != prog[idx].v.vl)) begin
+        fail($sformatf("#%0d (%s) fold uop eg %0d has the wrong operation", idx, prog[idx].name,
+                       want.eg));
+      end
       if (uop.mask_dst) begin
         if (mask_insn >= 0 && mask_insn != idx) begin
           fail($sformatf("#%0d uses the mask accumulator held by #%0d", idx, mask_insn));
@@ -498,8 +581,16 @@ package seq_tb_pkg;
       end
       item = '{default: 0};
       item.insn = idx;
-      if (uop.rd_vs1) item.rd_words[item.num_rd++] = int'(uop.vs1_word);
-      if (uop.rd_vs2) item.rd_words[item.num_rd++] = int'(uop.vs2_word);
+
+      // A fold step reads its own accumulator word, written by the micro-op two places before
+      if (prog[idx].v.fold && !want.init) begin
+        item.acc_word = want.vd_word;
+        item.acc_writes = want.acc_writes;
+        if (prog[idx].v.wide_dst) item.rd_words[item.num_rd++] = int'(uop.vs1_word);
+        else item.rd_words[item.num_rd++] = int'(uop.vs2_word);
+      end
+      if (uop.rd_vs1 && !prog[idx].v.fold) item.rd_words[item.num_rd++] = int'(uop.vs1_word);
+      if (uop.rd_vs2 && !prog[idx].v.fold) item.rd_words[item.num_rd++] = int'(uop.vs2_word);
       if (uop.rd_vs2 && uop.narrow) item.rd_words[item.num_rd++] = int'(uop.vs2_word) + 1;
       if (uop.rd_vd) item.rd_words[item.num_rd++] = int'(uop.vd_word);
       if (uop.masked) begin
@@ -805,6 +896,8 @@ package seq_tb_pkg;
       if (xln_busy && cyc >= xln_done_at) begin
         xln_busy = 1'b0;
         drv_xln_done_valid = 1'b1;
+        drv_xln_done_fflags = chance(20) ? 5'($urandom) : 5'b0;
+        prog[xln_active].fflags |= drv_xln_done_fflags;
         drv_xln_done_iid = iid_t'(prog[xln_active].iid);
         drv_xln_done_words = (EG_IDX_W + 1)'(prog[xln_active].xlane_words.size());
       end
@@ -857,6 +950,7 @@ package seq_tb_pkg;
       drv_xln_done_valid = 1'b0;
       drv_xln_done_iid = '0;
       drv_xln_done_words = '0;
+      drv_xln_done_fflags = '0;
 
     endtask
 

@@ -38,6 +38,7 @@ module tb_spw_sequencer;
   logic xln_done_valid;
   iid_t xln_done_iid;
   logic [EG_IDX_W:0] xln_done_words;
+  fflags_t xln_done_fflags;
 
   spw_sequencer dut (
       .clk_i             (clk),
@@ -70,7 +71,7 @@ module tb_spw_sequencer;
       .xln_done_valid_i  (xln_done_valid),
       .xln_done_iid_i    (xln_done_iid),
       .xln_done_words_i  (xln_done_words),
-      .xln_done_fflags_i ('0)
+      .xln_done_fflags_i (xln_done_fflags)
   );
 
   initial clk = 1'b0;
@@ -101,6 +102,7 @@ module tb_spw_sequencer;
       xln_done_valid <= model.drv_xln_done_valid;
       xln_done_iid <= model.drv_xln_done_iid;
       xln_done_words <= model.drv_xln_done_words;
+      xln_done_fflags <= model.drv_xln_done_fflags;
     end
   end
 
@@ -167,7 +169,44 @@ module tb_spw_sequencer;
     return (a < b + (1 << b_emul)) && (b < a + (1 << a_emul));
   endfunction
 
+  // Fold of a split reduction into an accumulator register, and the combine that reads it
+  int acc_next;
+
+  function automatic vinsn_t fold_of(vinsn_t red, unit_e unit, bit wide, int acc);
+    vinsn_t v;
+    vopnd_t acc_opnd;
+    acc_opnd = opnd(ACC_VREG_BASE + acc, int'(red.sew) + int'(wide), 0);
+    v = blank(unit, int'(red.sew), int'(red.vl));
+    v.op = (unit == UNIT_FPU) ? uop_code_t'(FPU_ADD) : uop_code_t'(INT_ADD);
+    v.fold = 1'b1;
+    v.vm = red.vm;
+    v.vd = acc_opnd;
+    v.scalar = 64'($urandom);
+    if (wide) begin
+      v.vs1 = red.vs2;
+      v.vs2 = acc_opnd;
+      v.wide_dst = 1'b1;
+      v.wide_vs2 = 1'b1;
+    end else begin
+      v.vs1 = acc_opnd;
+      v.vs2 = red.vs2;
+    end
+    return v;
+  endfunction
+
+  task automatic add_reduction(vinsn_t red, unit_e unit, bit wide, string name);
+    vinsn_t combine;
+    add(fold_of(red, unit, wide, acc_next), {name, " fold"});
+    combine = red;
+    combine.vs2 = opnd(ACC_VREG_BASE + acc_next, int'(red.sew) + int'(wide), 0);
+    add(combine, {name, " combine"});
+    acc_next = 1 - acc_next;
+  endtask
+
   task automatic add_random();
+    bit split;
+    bit wide;
+    unit_e fold_unit;
     int kind;
     int sew;
     int lmul;
@@ -176,6 +215,9 @@ module tb_spw_sequencer;
     int vl;
     vinsn_t v;
     string name;
+    split = 1'b0;
+    wide = 1'b0;
+    fold_unit = UNIT_INT;
     kind = model.rand_range(0, 99);
     sew  = model.rand_range(0, 3);
     lmul = model.rand_range(-3, 3);
@@ -347,11 +389,16 @@ module tb_spw_sequencer;
           end
         end
         2: begin
-          v.op  = uop_code_t'(XLN_RED_SUM);
-          v.vd  = opnd(model.rand_range(0, 15), sew, 0);
-          v.vs1 = opnd(model.rand_range(0, 15), sew, 0);
+          split = model.chance(70);
+          wide = (sew < 3) && (emul < 3) && model.chance(40);
+          fold_unit = model.chance(50) ? UNIT_FPU : UNIT_INT;
+          v.op  = uop_code_t'(split ? XLN_RED_SUM : XLN_RED_FOSUM);
+          v.vd  = opnd(model.rand_range(0, 15), sew + int'(wide), 0);
+          v.vs1 = opnd(model.rand_range(0, 15), sew + int'(wide), 0);
           v.vs2 = opnd(aligned(emul, 0), sew, emul);
-          name  = "reduction";
+          v.wide_dst = wide;
+          v.vm = !model.chance(30);
+          name  = split ? "reduction" : "ordered sum";
         end
         default: begin
           v.op  = uop_code_t'(XLN_MV_X_S);
@@ -402,7 +449,8 @@ module tb_spw_sequencer;
       else v.vstart = '0;
     end
     if (v.unit == UNIT_XLANE) v.vstart = '0;
-    add(v, name);
+    if (split) add_reduction(v, fold_unit, wide, name);
+    else add(v, name);
   endtask
 
   // Run one program to the end
@@ -422,6 +470,7 @@ module tb_spw_sequencer;
     xln_done_valid = 1'b0;
     xln_done_iid = '0;
     xln_done_words = '0;
+    xln_done_fflags = '0;
 
     // Reset the sequencer
     rst_n = 1'b0;
@@ -546,7 +595,8 @@ module tb_spw_sequencer;
     k.timeout   = 20000 + 30 * count;
     model.knobs = k;
     model.prog.delete();
-    for (int i = 0; i < count; i++) add_random();
+    acc_next = 0;
+    while (model.prog.size() < count) add_random();
     $display("RUN  %s: %0d instructions", test_name, count);
     run_program(test_name, ok);
     discarded = 0;
@@ -820,6 +870,59 @@ module tb_spw_sequencer;
     report("mixed_lmul", ok, "");
   endtask
 
+  // Folds and combines of split reductions
+  task automatic test_reduction_fold();
+    bit ok;
+    vinsn_t red;
+    model.knobs = default_knobs();
+    model.prog.delete();
+    acc_next = 0;
+    add(lane_op(UNIT_FMA, 2, 3, 8, 16, 24, 128), "vfmul v8 m8");
+    red = blank(UNIT_XLANE, 2, 128);
+    red.op = uop_code_t'(XLN_RED_FUSUM);
+    red.vd = opnd(1, 2, 0);
+    red.vs1 = opnd(2, 2, 0);
+    red.vs2 = opnd(8, 2, 3);
+    add_reduction(red, UNIT_FPU, 0, "vfredusum m8");
+    add(lane_op(UNIT_INT, 2, 0, 8, 3, 4, 16), "vadd overwrites v8");
+    red = blank(UNIT_XLANE, 1, 37);
+    red.op = uop_code_t'(XLN_RED_FWUSUM);
+    red.vd = opnd(5, 2, 0);
+    red.vs1 = opnd(1, 2, 0);
+    red.vs2 = opnd(12, 1, 2);
+    red.vm = 1'b0;
+    red.wide_dst = 1'b1;
+    add_reduction(red, UNIT_FPU, 1, "masked vfwredusum m4");
+    red = blank(UNIT_XLANE, 0, 0);
+    red.op = uop_code_t'(XLN_RED_MAX);
+    red.vd = opnd(6, 0, 0);
+    red.vs1 = opnd(6, 0, 0);
+    red.vs2 = opnd(16, 0, 1);
+    add_reduction(red, UNIT_INT, 0, "vredmax at vl 0");
+    red = blank(UNIT_XLANE, 3, 3);
+    red.op = uop_code_t'(XLN_RED_AND);
+    red.vd = opnd(7, 3, 0);
+    red.vs1 = opnd(5, 3, 0);
+    red.vs2 = opnd(20, 3, 0);
+    add_reduction(red, UNIT_INT, 0, "vredand reuses the second accumulator");
+    $display("RUN  reduction_fold");
+    run_program("reduction_fold", ok);
+    if (!(model.prog[2].first_issue_cycle > model.prog[1].last_write_cycle)
+        || !(model.prog[5].first_issue_cycle > model.prog[4].last_write_cycle)) begin
+      model.fail("combine started before its fold wrote the accumulator for the last time");
+      ok = 1'b0;
+    end
+    if (!(model.prog[8].first_issue_cycle > model.prog[5].first_issue_cycle)) begin
+      model.fail("second use of an accumulator started before the older combine read it");
+      ok = 1'b0;
+    end
+    if (model.prog[6].uops.size() != 0 || !model.prog[6].completed) begin
+      model.fail("fold at vl 0 issued micro-ops or never completed");
+      ok = 1'b0;
+    end
+    report("reduction_fold", ok, "");
+  endtask
+
   function automatic bit selected(string test_name);
     string only;
     if (!$value$plusargs("test=%s", only)) return 1'b1;
@@ -918,6 +1021,7 @@ module tb_spw_sequencer;
     if (selected("dr08")) test_dr08();
     if (selected("mask_order")) test_mask_order();
     if (selected("mixed_lmul")) test_mixed_lmul();
+    if (selected("reduction_fold")) test_reduction_fold();
     if (selected("sgemm_vfmacc")) test_sgemm(1'b0);
     if (selected("sgemm_vfwmacc")) test_sgemm(1'b1);
     if (selected("reset_mid_traffic")) test_reset_mid_traffic();
