@@ -114,7 +114,8 @@ checked against them. Every instruction that leaves the stage as a legal
 vector instruction sets the speculative ``vstart`` to 0.
 
 In the tag stage the instruction first sends the copies and reshuffles it
-needs, one per cycle, and then itself. Each of them takes the next iid and a
+needs, one per cycle, then the fold of a split reduction (see Reductions
+below), and then itself. Each of them takes the next iid and a
 report-queue entry. An instruction that does not enter the sequencer (an illegal one, a
 ``vsetvl*`` or a CSR access) takes its entry without a handshake and is
 complete at once. A memory instruction is sent to the sequencer and the LSU
@@ -294,9 +295,14 @@ with ``funct3`` of 0 or 4 are illegal. The same numbers and fields are in
 The committed ``vstart`` becomes 0 when a legal vector instruction or a
 ``vsetvl*`` is reported, takes the element of a memory trap, and keeps its
 value for an illegal instruction. A memory report with ``trim`` set changes
-``vl`` to ``new_vl`` when that instruction is reported. This is the hook for
-fault-only-first loads, which will also have to hold younger instructions
-until they are reported once they are executed.
+``vl`` to ``new_vl`` when that instruction is reported, and the speculative
+``vl`` with it.
+
+A fault-only-first load holds every younger instruction in the decode stage
+from the cycle it reaches the tag stage until it has been reported. The
+younger instruction is therefore checked in the cycle after the report, against
+the trimmed ``vl``, and a ``vsetvl*`` behind the load reads the trimmed value
+as its current ``vl``.
 
 Legality rules
 --------------
@@ -351,7 +357,9 @@ because their unit does not execute them yet:
   ``vnclip``)
 * FP conversions, ``vfdiv``, ``vfrdiv``, ``vfsqrt``, ``vfrec7`` and
   ``vfrsqrt7``
-* integer and FP reductions, including the widening ones
+* integer and FP reductions, including the widening ones (widening
+  reductions with an LMUL=8 source stay illegal even once reductions run,
+  because their 32 fold steps do not fit the micro-op EG index)
 * slides, ``vrgather``, ``vrgatherei16`` and ``vcompress``
 * ``viota``, ``vcpop.m``, ``vfirst.m``, ``vmsbf``, ``vmsif`` and ``vmsof``
 
@@ -400,12 +408,18 @@ takes no part in these rules.
 
 * A register that the FMA, FPU or integer unit reads at another width than
   its tag, with ``v0`` needing the mask layout when the instruction is
-  masked (also for ``vadc``, ``vsbc`` and ``vmerge``).
+  masked (also for ``vadc``, ``vsbc`` and ``vmerge``). Slides, gathers,
+  ``vcompress``, ``viota``, ``vcpop.m``, ``vfirst.m``, ``vmsbf``, ``vmsif``,
+  ``vmsof`` and every reduction are treated the same way, because the permute
+  and reduction units and the reduction folds read their operands in the
+  layout their ``vopnd_t`` names.
 * A destination register that is only partly written and has another tag.
   A register is fully written when the instruction is unmasked, its group is
   not fractional, ``vstart`` is at or below the register's first element and
-  ``evl`` covers its last element. Mask destinations, ``vmv.s.x`` and
-  ``vfmv.s.f`` always count as partly written.
+  ``evl`` covers its last element. Mask destinations, ``vmv.s.x``,
+  ``vfmv.s.f`` and reductions always count as partly written. A masked
+  reduction into ``v0`` keeps ``v0`` in the mask layout, which its mask
+  needs, and its element 0 is written in that layout.
 * Every destination register of a load whose tag differs, whatever ``vl``
   and the mask are.
 * Store data and ``vmv<nr>r.v`` sources whose registers carry different
@@ -484,6 +498,21 @@ copies. The fixed uses never disagree with each other, because a masked
 instruction may write ``v0`` only when its destination is a mask, so once the
 clashing sources are copied every remaining use of a register wants the same
 layout.
+
+Reductions
+----------
+
+Integer and unordered FP reductions are split in the tag stage. After the
+copies and reshuffles, dispatch sends the fold instruction, an internal entry
+like a copy, and then the reduction itself as the combine instruction. The
+fold takes the source group, ``vm``, ``vl`` and ``frm`` of the reduction and
+writes accumulator ``v48`` or ``v49``, which successive reductions use in turn
+(``NUM_ACC_VREGS`` and ``ACC_VREG_BASE`` in ``spw_pkg``). Its ``scalar`` field
+carries the identity at the accumulator width. The combine reads the same
+accumulator as its ``vs2``. The widening reductions have ``vd`` and ``vs1`` at
+2*SEW and ``wide_dst`` set. The ordered sums ``vfredosum`` and ``vfwredosum``
+are sent whole. The interface document lists the fold operations and
+identities.
 
 Known weaknesses
 ----------------

@@ -277,10 +277,11 @@ Data layout
 A register of 512 bits is two element groups (EGs) of 256 bits. Each lane
 holds 128 bits of every register as two 64-bit words, and word ``w`` of a
 register in every lane forms EG ``w``. The register file holds the 32
-architectural registers and 16 hidden scratch registers (v32 to v47), so a
-physical register number ``r`` has 6 bits and a word number 7 bits. Register
-word ``n = 2r + w`` sits in bank ``(n + n div 4 + n div 16) mod 4`` at row
-``n div 4``, for 24 rows per bank.
+architectural registers, 16 hidden scratch registers (v32 to v47) and two
+hidden reduction accumulators (v48 and v49), so a physical register number
+``r`` has 6 bits and a word number 7 bits. Register word ``n = 2r + w`` sits
+in bank ``(n + n div 4 + n div 16) mod 4`` at row ``n div 4``, for 25 rows per
+bank.
 
 Elements are striped across lanes by their element width ``e``. In EG ``w``
 of a register group, with ``N = 256 / e`` elements per EG, element
@@ -494,17 +495,53 @@ Reductions in the lanes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Dispatch splits every integer and unordered FP reduction into a fold
-instruction and a combine instruction, both internal and in program order.
-The fold instruction runs in the FPU or integer stream and writes one of the
-two hidden accumulator registers that follow the scratch registers. Its first
-micro-op writes the identity into both accumulator words, and every further
-micro-op is an ordinary element-wise add, min, max or logic micro-op whose
-``vd_word`` and ``vs1_word`` name the same accumulator word and whose ``eg``
-names the source elements. Inactive and tail elements leave their accumulator
-slot unchanged. The combine instruction goes to the reduction unit through
-the cross-lane stream, reads both accumulator words and ``vs1`` element 0,
-folds them in the tree below and writes element 0 of ``vd``. The ordered FP
-sums run in the reduction unit alone.
+instruction and a combine instruction, in program order. The fold is internal
+and runs in the FPU or integer stream. It writes one of the two accumulator
+registers, and successive reductions use them in turn. Its first two
+micro-ops write the identity into both accumulator words with an unmasked
+scalar move (``INT_MV`` or ``FPU_MV``) whose body covers the whole word. Every
+further micro-op is an ordinary element-wise micro-op whose ``vd_word`` and
+accumulator operand name the same accumulator word, and whose ``eg`` names
+the source elements as in step 2 of the order below. The accumulator operand
+is ``vs1`` for single-width folds and the wide ``vs2`` for widening ones
+(``INT_WADDU``, ``INT_WADD`` or ``FPU_ADD`` with ``wide_dst`` and
+``wide_vs2``). Inactive and tail elements leave their accumulator slot
+unchanged.
+
+.. list-table:: Fold operation and identity at accumulator width ``W``
+   :header-rows: 1
+
+   * - Reduction
+     - Fold ``op``
+     - Identity
+   * - ``vredsum``, ``vredor``, ``vredxor``, ``vredmaxu``, ``vwredsum[u]``
+     - ``INT_ADD``, ``INT_OR``, ``INT_XOR``, ``INT_MAXU``, ``INT_WADD[U]``
+     - 0
+   * - ``vredand``, ``vredminu``
+     - ``INT_AND``, ``INT_MINU``
+     - all ones
+   * - ``vredmax``, ``vredmin``
+     - ``INT_MAX``, ``INT_MIN``
+     - the most negative and the most positive value
+   * - ``vfredusum``, ``vfwredusum``
+     - ``FPU_ADD``
+     - -0.0, and +0.0 when ``frm`` is RDN
+   * - ``vfredmin``, ``vfredmax``
+     - ``FPU_MIN``, ``FPU_MAX``
+     - the canonical NaN
+
+The combine instruction is the reported one. It goes to the reduction unit
+through the cross-lane stream as the original instruction, except that
+``vs2`` names the accumulator register (``emul_log2`` 0, ``eew`` = ``W``).
+``vd`` and ``vs1`` have ``eew`` = ``W``, and ``wide_dst`` is set for the
+widening sums. The reduction unit reads both accumulator words, ``vs1``
+element 0 and, when ``vm`` is 0, the v0 mask, folds them as below and writes
+element 0 of ``vd``. Its ``done_fflags`` are ORed into the completion of the
+combine, and the fold's own flags complete with the fold, so a later flag
+access waits for both. The ordered FP sums run in the reduction unit alone,
+over the source group. A widening reduction whose source has LMUL=8 needs 32
+fold steps, more than the 4-bit ``eg`` of a micro-op holds, so dispatch
+reports it illegal for now.
 
 Sequencer, LSU and permute unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

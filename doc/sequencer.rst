@@ -80,10 +80,12 @@ come straight from flops.
      - out, in, out
      - 1, 1, ``vinsn_t``
      - Whole instruction for the permute unit
-   * - ``xln_done_valid_i``, ``xln_done_iid_i``, ``xln_done_words_i``
+   * - ``xln_done_valid_i``, ``xln_done_iid_i``, ``xln_done_words_i``,
+       ``xln_done_fflags_i``
      - in
-     - 1, ``iid_t``, 5 bits
-     - The permute unit has finished and wrote this many words
+     - 1, ``iid_t``, 5 bits, ``fflags_t``
+     - The permute unit has finished, wrote this many words and raised these
+       flags
 
 Window
 ------
@@ -179,8 +181,9 @@ Hazard rule
 
 Progress is kept in absolute register words, where word ``2r + w`` is EG
 ``w`` of physical register ``r``. Registers 32 to 47 are the scratch copies
-that dispatch inserts, so every word mask has 96 bits and a copy is ordered
-like any other entry. For every live entry the scoreboard keeps two word
+that dispatch inserts and registers 48 and 49 the reduction accumulators, so
+every word mask has 100 bits and copies and folds are ordered like any other
+entry. For every live entry the scoreboard keeps two word
 masks.
 
 .. list-table::
@@ -193,8 +196,8 @@ masks.
      - Every destination word that one of its micro-ops, grants or the
        permute unit will write
      - Word by word as all four lanes report the write, and completely with
-       the last write. A mask destination and a cross-lane destination clear
-       only with the last write.
+       the last write. A mask destination, a fold's accumulator and a
+       cross-lane destination clear only with the last write.
    * - Pending reads
      - Every source word it will read, including v0 words 0 and 1 for a
        masked instruction and the data words of a store
@@ -294,7 +297,12 @@ logicals both are set on every micro-op. ``masked`` is ``!vm``, and ``sew``,
 widening and narrowing flags are copied from the instruction.
 
 Loads and stores use the EG of element ``i`` at the data EEW,
-``i >> (5 - vd.eew)``, between ``vstart`` and ``evl - 1``. Index reads use
+``i >> (5 - vd.eew)``, between ``vstart`` and ``evl - 1``. A segment access
+(``nf`` above zero) numbers its data EGs in ascending word order over all
+fields, so EG ``e`` of field ``f`` is ``f * (2 << vd.emul_log2) + e``. Its
+grants and data reads run from the EG of ``vstart`` in field 0 to
+``seg_last_eg``, the EG of ``evl - 1`` in the last field, and its pending
+words cover exactly that span. Index reads use
 the same range at the index EEW. The grants and reads of one memory
 instruction are listed below.
 
@@ -323,6 +331,47 @@ instruction are listed below.
      - ``2vd + eg``
 
 A memory instruction with ``vstart >= evl`` issues no reads and no grants.
+
+Reduction folds
+---------------
+
+Dispatch sends every integer and unordered FP reduction as a fold instruction
+(``fold`` set, in the FPU or INT stream) followed by the combine instruction
+in the cross-lane stream. The fold's ``vd`` is one of the two accumulator
+registers, and its accumulator operand is ``vs1`` for single-width folds and
+the wide ``vs2`` for widening folds. Its ``vd.eew`` is the accumulator width,
+so fold step ``g`` runs from 0 to the EG of element ``vl - 1`` at that width.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Micro-op
+     - ``eg``
+     - ``vd_word``
+     - Source word
+     - Other fields
+   * - Start 0 and 1
+     - 0, 1
+     - ``2vd + eg``
+     - not read
+     - ``INT_MV`` or ``FPU_MV``, ``scalar_op`` with the identity from
+       ``insn.scalar``, ``sew`` the accumulator width, ``masked`` clear,
+       ``vstart`` 0 and ``vl`` = 64 >> ``sew``
+   * - Fold step ``g``
+     - ``g``
+     - ``2vd + (g mod 2)``, also the accumulator operand word
+     - ``2vs2 + g``, or ``2vs1 + g/2`` with ``src_part = g mod 2`` when
+       widening
+     - the fold's own ``op``, ``sew``, ``vm``, ``vl`` and widening flags
+
+A fold step reads the accumulator word that the micro-op two places before it
+wrote, and the scoreboard does not order an entry against itself. The stream
+therefore issues a fold step only when every micro-op on its port except the
+last one issued has retired its write. The fold's pending writes cover both
+accumulator words until its last write, and its pending reads cover the source
+group as for any lane instruction. The combine waits for the fold like any
+reader, and the next fold into the same accumulator waits for that combine.
+A fold with ``vl`` = 0 has no micro-ops.
 
 Lane reports and credits
 ------------------------
@@ -373,7 +422,7 @@ Completion and discard
      - ``store_done`` has named it and its LSU reads have all retired
    * - Cross-lane
      - ``xln_done`` has arrived and as many XLN_WR writes have retired as it
-       named
+       named. Its ``xln_done_fflags`` are ORed into the completion flags
    * - Any
      - it has no micro-ops, grants or reads (``vstart >= evl``)
 
@@ -468,6 +517,12 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
    * - ``mixed_lmul``
      - Overlapping groups of LMUL 1, 2, 4 and 8, widening into the highest
        part of its own source and narrowing into the lowest part.
+   * - ``reduction_fold``
+     - Folds and combines of a single-width reduction chained on an LMUL=8
+       producer, a masked widening reduction, a reduction at ``vl`` = 0 and a
+       second use of an accumulator. Every fold step reads its accumulator
+       word after exactly the writes before it, and each combine reads the
+       accumulator only after the last fold write.
    * - ``sgemm_vfmacc``, ``sgemm_vfwmacc``
      - 64 iterations with the B row alternating between v8 and v9. The FMA
        port must be busy in at least 90% of the cycles.
@@ -480,11 +535,12 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
        widening, narrowing, extension, compares, mask logicals, masked
        operations, plain, indexed and whole-register loads and stores,
        slides, reshuffles, copies into scratch registers and lane reads of
-       them, reductions, ``vstart`` and ``vl`` = 0, with
+       them, split reductions with single-width and widening folds, ordered
+       sums, ``vstart`` and ``vl`` = 0, with
        different delays, backpressure, permission rates, discards and
        stores cut short.
 
-The last run passed all 17 tests. The chaining latency was 2 cycles and both
+The last run passed all 18 tests. The chaining latency was 2 cycles and both
 SGEMM loops kept the FMA port busy in 100% of the cycles. These figures come
 from the unit testbench with ideal lanes and LSU, and the top-level targets
 are measured separately.
@@ -517,13 +573,14 @@ from either path lets the loads run further ahead.
 Limitations
 -----------
 
-* Segment loads and stores are not expanded. ``vinsn_t`` has no field count,
-  so a segment load is granted only the EGs of its ``vd`` group.
+* The hazard span of a segment access covers every field, but the memory
+  streams still grant and read only the EGs of field 0 until the LSU
+  expands segments.
 * A cross-lane instruction holds all of its source and destination words
   until it completes, so nothing chains through the permute unit, and only
   one cross-lane instruction runs at a time.
-* Reductions go to the permute unit as whole instructions, without lane
-  accumulation micro-ops.
+* A fold waits for its own writes two micro-ops back, so one fold takes about
+  one lane round trip per two source EGs.
 * A masked micro-op counts as reading both v0 words, so it waits for both
   to be written.
 * The unit has been elaborated with Yosys but not synthesized for timing.

@@ -557,6 +557,8 @@ module tb_spw_dispatch;
     run_sweep();
     test_reshuffle_commit();
     test_conversion_frm();
+    test_fof_hold();
+    test_reduction_split();
     check(stray_vstart_count == 0, $sformatf(
           "%0d reports without a memory trap carried a nonzero vstart", stray_vstart_count));
     $display("%0d passed, %0d failed", passed, failed);

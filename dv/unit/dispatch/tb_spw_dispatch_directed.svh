@@ -927,3 +927,96 @@
     end
     csr_write(CSR_FRM, 0);
   endtask
+
+  // Fault-only-first loads and reductions are still reported unsupported by decode, so these two
+  // tests force the support verdict on to reach the dispatch logic behind it.
+  task automatic force_supported(input bit on);
+    if (on) force dut.u_decode_stage.shape.supported = dut.u_decode_stage.shape.known;
+    else release dut.u_decode_stage.shape.supported;
+  endtask
+
+  // Younger instructions wait for the report of a fault-only-first load and see the trimmed vl
+  task automatic test_fof_hold();
+    report_t result;
+    int vl;
+    int first;
+    int index;
+    $display("dispatch: fault-only-first hold");
+    force_supported(1'b1);
+    setvl(16, 32, 0, vl);
+    clear_reports();
+    first = sent_log.size();
+    next_mem_fault = 1'b1;
+    next_mem_report = '0;
+    next_mem_report.trim = 1'b1;
+    next_mem_report.new_vl = 5;
+    max_delay = 12;
+    issue(vmem(1'b0, 3'd0, 1'b0, 2'b00, 1'b1, 5'b10000, 5'd10, 3'b110, 5'd4));
+    issue(vadd_vv(8, 9, 10));
+    issue(vsetvli(5'd0, 5'd0, vtypei(32, 0)));
+    wait_reports(3, "vle32ff, vadd and vsetvli");
+    max_delay = 4;
+    check(reports.size() == 3 && reports[0].status == RPT_DONE, "vle32ff is done");
+    check(reports.size() == 3 && reports[2].result == 5, $sformatf(
+          "vsetvli behind vle32ff keeps the trimmed vl 5, got %0d", reports[2].result));
+    index = -1;
+    for (int i = first; i < sent_log.size(); i++) begin
+      if (sent_log[i].insn.unit == UNIT_INT && sent_log[i].insn.op == INT_ADD) index = i;
+    end
+    check(index >= 0 && sent_log[index].insn.vl == 5, "vadd behind vle32ff runs at vl 5");
+    drain("after the fault-only-first load");
+    force_supported(1'b0);
+  endtask
+
+  // Integer and unordered FP reductions leave as a fold and a combine, ordered sums whole
+  task automatic test_reduction_split();
+    report_t result;
+    int vl;
+    int first;
+    int fold_count;
+    int red_count;
+    vinsn_t fold[$];
+    vinsn_t combine[$];
+    $display("dispatch: reduction fold and combine");
+    force_supported(1'b1);
+    setvl(32, 16, 1, vl);
+    first = sent_log.size();
+    run1(opv(6'b000000, 1'b1, 5'd8, 5'd2, MVV, 5'd1), result);
+    run1(opv(6'b000111, 1'b0, 5'd8, 5'd2, MVV, 5'd3), result);
+    run1(opv(6'b000001, 1'b1, 5'd8, 5'd2, FVV, 5'd4), result);
+    run1(opv(6'b110001, 1'b1, 5'd8, 5'd2, IVV, 5'd5), result);
+    run1(opv(6'b000011, 1'b1, 5'd8, 5'd2, FVV, 5'd6), result);
+    run1(opv(6'b000101, 1'b0, 5'd8, 5'd2, FVV, 5'd0), result);
+    for (int i = first; i < sent_log.size(); i++) begin
+      if (sent_log[i].insn.fold) fold.push_back(sent_log[i].insn);
+      else if (sent_log[i].insn.unit == UNIT_XLANE && sent_log[i].insn.op != XLN_RESHUFFLE)
+        combine.push_back(sent_log[i].insn);
+    end
+    check(fold.size() == 5 && combine.size() == 6, $sformatf(
+          "five folds and six reductions sent, got %0d and %0d", fold.size(), combine.size()));
+    if (fold.size() == 5 && combine.size() == 6) begin
+      check(fold[0].unit == UNIT_INT && fold[0].op == INT_ADD && fold[0].vd.base == 48
+            && fold[0].vs1.base == 48 && fold[0].vs2.base == 8 && fold[0].vs2.emul_log2 == 1
+            && fold[0].scalar == 0 && fold[0].vl == 32 && combine[0].vs2.base == 48
+            && combine[0].vs2.emul_log2 == 0, "vredsum folds into v48 and combines from it");
+      check(fold[1].op == INT_MAX && fold[1].vd.base == 49 && !fold[1].vm
+            && fold[1].scalar == 64'h8000 && combine[1].vs2.base == 49 && !combine[1].vm,
+            "masked vredmax uses v49 with the most negative e16 value");
+      check(fold[2].unit == UNIT_FPU && fold[2].op == FPU_ADD && fold[2].vd.base == 48
+            && fold[2].scalar == 64'h8000, "vfredusum starts from -0.0");
+      check(fold[3].unit == UNIT_INT && fold[3].op == INT_WADD && fold[3].wide_dst
+            && fold[3].wide_vs2 && fold[3].vd.eew == EW32 && fold[3].vs2.base == 49
+            && fold[3].vs1.base == 8 && combine[3].wide_dst && combine[3].vd.eew == EW32
+            && combine[3].vs1.eew == EW32 && combine[3].vs2.eew == EW32,
+            "vwredsum folds into the wide vs2 accumulator at e32");
+      check(combine[4].op == XLN_RED_FOSUM && combine[4].vs2.base == 8,
+            "vfredosum is sent whole over its source group");
+      check(fold[4].op == FPU_MIN && fold[4].scalar == 64'h7e00 && combine[5].vd.base == 0
+            && combine[5].dst_layout == LAYOUT_MASK, "masked vfredmin into v0 keeps the mask layout");
+    end
+    setvl(8, 8, 3, vl);
+    expect_verdict(opv(6'b110000, 1'b1, 5'd8, 5'd2, IVV, 5'd1), 0,
+                   "vwredsumu with an LMUL=8 source is not executed");
+    drain("after the reductions");
+    force_supported(1'b0);
+  endtask
