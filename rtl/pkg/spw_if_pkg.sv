@@ -473,6 +473,9 @@ package spw_if_pkg;
 
   localparam int unsigned NUM_PORTS = 7;
 
+  // EG index of a micro-op, one bit wider than eg_idx_t for the 32 steps of a widening fold
+  typedef logic [EG_IDX_W:0] uop_eg_t;
+
   // Micro-op for the FMA, FPU and integer ports, broadcast to every lane
   typedef struct packed {
     iid_t iid;
@@ -492,7 +495,7 @@ package spw_if_pkg;
     logic scalar_op;
     xlen_t scalar;
     logic masked;
-    eg_idx_t eg;
+    uop_eg_t eg;
     vl_t vstart;
     vl_t vl;
     rm_e frm;

@@ -31,11 +31,12 @@ package spw_seq_pkg;
     word_idx_t vs1_last_word;
     word_idx_t vs2_last_word;
     eg_idx_t seg_last_eg;
+    uop_eg_t last_step;
   } entry_t;
 
   // One expanded micro-op
   typedef struct packed {
-    eg_idx_t eg;
+    uop_eg_t eg;
     logic init;
     logic last;
     word_idx_t vd_word;
@@ -100,28 +101,28 @@ package spw_seq_pkg;
   endfunction
 
   // Mask word written by a mask-destination micro-op
-  function automatic eg_idx_t mask_word(input vinsn_t insn, input eg_idx_t g);
+  function automatic uop_eg_t mask_word(input vinsn_t insn, input uop_eg_t g);
     if (mask_logical(insn)) begin
       return g;
     end
     return g >> (3 + insn.sew);
   endfunction
 
-  function automatic word_idx_t dst_word(input vinsn_t insn, input eg_idx_t g);
+  function automatic word_idx_t dst_word(input vinsn_t insn, input uop_eg_t g);
     if (insn.mask_dst) begin
       return base_word(insn.vd.base) + word_idx_t'(mask_word(insn, g));
     end
     return base_word(insn.vd.base) + word_idx_t'(g);
   endfunction
 
-  function automatic word_idx_t vs1_word(input vinsn_t insn, input eg_idx_t g);
+  function automatic word_idx_t vs1_word(input vinsn_t insn, input uop_eg_t g);
     if (insn.wide_dst) begin
       return base_word(insn.vs1.base) + (word_idx_t'(g) >> 1);
     end
     return base_word(insn.vs1.base) + word_idx_t'(g);
   endfunction
 
-  function automatic word_idx_t vs2_word(input vinsn_t insn, input eg_idx_t g);
+  function automatic word_idx_t vs2_word(input vinsn_t insn, input uop_eg_t g);
     if (insn.narrow) begin
       return base_word(insn.vs2.base) + (word_idx_t'(g) << 1);
     end
@@ -134,7 +135,7 @@ package spw_seq_pkg;
     return base_word(insn.vs2.base) + word_idx_t'(g);
   endfunction
 
-  function automatic logic [2:0] src_part(input vinsn_t insn, input eg_idx_t g);
+  function automatic logic [2:0] src_part(input vinsn_t insn, input uop_eg_t g);
     if (insn.ext_ratio != 2'd0) begin
       return 3'(g) & ((3'd1 << insn.ext_ratio) - 3'd1);
     end
@@ -145,23 +146,23 @@ package spw_seq_pkg;
   endfunction
 
   // Accumulator word of fold step g
-  function automatic word_idx_t acc_word(input vinsn_t insn, input eg_idx_t g);
+  function automatic word_idx_t acc_word(input vinsn_t insn, input uop_eg_t g);
     return base_word(insn.vd.base) + word_idx_t'(g[0]);
   endfunction
 
   // Micro-op of a reduction fold. The two start micro-ops write the identity into both
   // accumulator words, and fold step g then updates word g mod 2 from source EG g (or half g mod 2
   // of source EG g div 2 when widening).
-  function automatic uop_state_t fold_uop(input entry_t entry, input logic init, input eg_idx_t g);
+  function automatic uop_state_t fold_uop(input entry_t entry, input logic init, input uop_eg_t g);
     uop_state_t u;
     vinsn_t insn;
-    eg_idx_t step;
+    uop_eg_t step;
     insn = entry.insn;
     step = init ? '0 : g;
     u = '0;
     u.eg = g;
     u.init = init;
-    u.last = !init && (g == entry.last_eg);
+    u.last = !init && (g == entry.last_step);
     u.vd_word = acc_word(insn, g);
     u.src_part = init ? 3'd0 : src_part(insn, g);
     if (insn.wide_dst) begin
@@ -184,7 +185,7 @@ package spw_seq_pkg;
   endfunction
 
   // Micro-op g of a lane instruction
-  function automatic uop_state_t lane_uop(input entry_t entry, input logic init, input eg_idx_t g);
+  function automatic uop_state_t lane_uop(input entry_t entry, input logic init, input uop_eg_t g);
     uop_state_t u;
     vinsn_t insn;
     insn = entry.insn;
@@ -193,13 +194,13 @@ package spw_seq_pkg;
     end
     u.eg = g;
     u.init = 1'b0;
-    u.last = (g == entry.last_eg);
+    u.last = (g == entry.last_step);
     u.vd_word = dst_word(insn, g);
     u.vs1_word = vs1_word(insn, g);
     u.vs2_word = vs2_word(insn, g);
     u.src_part = src_part(insn, g);
     u.mask_first = insn.mask_dst &&
-        ((g == entry.first_eg) || (mask_word(insn, g) != mask_word(insn, g - 1'b1)));
+        ((g == uop_eg_t'(entry.first_eg)) || (mask_word(insn, g) != mask_word(insn, g - 1'b1)));
     u.mask_last = insn.mask_dst && (u.last || (mask_word(insn, g) != mask_word(insn, g + 1'b1)));
     u.rd_vs1 = insn.vs1.valid && !insn.scalar_op;
     u.rd_vs2 = insn.vs2.valid;
@@ -238,29 +239,29 @@ package spw_seq_pkg;
     vinsn_t insn;
     word_idx_t lo;
     word_idx_t hi;
+    uop_eg_t first;
     insn  = entry.insn;
     words = '0;
+    first = uop_eg_t'(entry.first_eg);
     unique case (insn.unit)
       UNIT_FMA, UNIT_FPU, UNIT_INT: begin
         if (!entry.empty && insn.fold) begin
           words.write = word_range(base_word(insn.vd.base), base_word(insn.vd.base) + 1'b1);
           if (insn.wide_dst) begin
-            words.read = word_range(vs1_word(insn, entry.first_eg), entry.vs1_last_word);
+            words.read = word_range(vs1_word(insn, first), entry.vs1_last_word);
           end else begin
-            words.read = word_range(vs2_word(insn, entry.first_eg), entry.vs2_last_word);
+            words.read = word_range(vs2_word(insn, first), entry.vs2_last_word);
           end
           if (!insn.vm) begin
             words.read |= V0_WORDS;
           end
         end else if (!entry.empty) begin
-          words.write = word_range(dst_word(insn, entry.first_eg), dst_word(insn, entry.last_eg));
+          words.write = word_range(dst_word(insn, first), dst_word(insn, entry.last_step));
           if (insn.vs1.valid && !insn.scalar_op) begin
-            words.read |= word_range(vs1_word(insn, entry.first_eg), vs1_word(insn, entry.last_eg));
+            words.read |= word_range(vs1_word(insn, first), entry.vs1_last_word);
           end
           if (insn.vs2.valid) begin
-            lo = vs2_word(insn, entry.first_eg);
-            hi = vs2_word(insn, entry.last_eg) + word_idx_t'(insn.narrow);
-            words.read |= word_range(lo, hi);
+            words.read |= word_range(vs2_word(insn, first), entry.vs2_last_word);
           end
           if (!insn.vm) begin
             words.read |= V0_WORDS;
@@ -318,8 +319,9 @@ package spw_seq_pkg;
     entry.last_eg = elem_eg(last_elem, shift);
     entry.index_first_eg = elem_eg(insn.vstart, 4'(EG_SHIFT) - 4'(insn.vs2.eew));
     entry.index_last_eg = elem_eg(last_elem, 4'(EG_SHIFT) - 4'(insn.vs2.eew));
-    entry.vs1_last_word = vs1_word(insn, entry.last_eg);
-    entry.vs2_last_word = vs2_word(insn, entry.last_eg) + word_idx_t'(insn.narrow);
+    entry.last_step = uop_eg_t'(last_elem >> shift);
+    entry.vs1_last_word = vs1_word(insn, entry.last_step);
+    entry.vs2_last_word = vs2_word(insn, entry.last_step) + word_idx_t'(insn.narrow);
     entry.seg_last_eg = entry.last_eg + ((eg_idx_t'(insn.nf) << insn.vd.emul_log2) << WORD_SHIFT);
     return entry;
   endfunction

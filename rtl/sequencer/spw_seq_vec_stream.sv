@@ -145,10 +145,10 @@ module spw_seq_vec_stream
   assign next_uop = lane_uop(
       gen_entry_q,
       gen_uop_q.init && !gen_uop_q.eg[0],
-      (gen_uop_q.init && gen_uop_q.eg[0]) ? gen_entry_q.first_eg : gen_uop_q.eg + 1'b1
+      (gen_uop_q.init && gen_uop_q.eg[0]) ? uop_eg_t'(gen_entry_q.first_eg) : gen_uop_q.eg + 1'b1
   );
   assign first_uop = lane_uop(
-      next_entry, next_entry.insn.fold, next_entry.insn.fold ? '0 : next_entry.first_eg
+      next_entry, next_entry.insn.fold, next_entry.insn.fold ? '0 : uop_eg_t'(next_entry.first_eg)
   );
 
   // Check hazards, permission, credits and the mask accumulator

@@ -223,6 +223,8 @@ package seq_tb_pkg;
                 reads.push_back('{LSU_RD_INDEX, g, 2 * int'(v.vs2.base) + g});
               end
             end
+            // Segment fields follow each other in ascending word order
+            last += int'(v.nf) * (2 << v.vd.emul_log2);
             for (int g = first; g <= last; g++) begin
               if (v.unit == UNIT_LOAD) begin
                 grants.push_back(2 * int'(v.vd.base) + g);
@@ -533,7 +535,7 @@ package seq_tb_pkg;
       end
       want = prog[idx].uops[prog[idx].uop_next];
       prog[idx].uop_next++;
-      if (uop.eg != eg_idx_t'(want.eg) || int'(uop.vd_word) != want.vd_word
+      if (uop.eg != uop_eg_t'(want.eg) || int'(uop.vd_word) != want.vd_word
           || uop.rd_vs1 != want.rd_vs1 || uop.rd_vs2 != want.rd_vs2 || uop.rd_vd != want.rd_vd
           || (want.rd_vs1 && int'(uop.vs1_word) != want.vs1_word)
           || (want.rd_vs2 && int'(uop.vs2_word) != want.vs2_word)
