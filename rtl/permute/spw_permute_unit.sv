@@ -32,55 +32,32 @@ module spw_permute_unit
 
   localparam int unsigned WordCountW = EG_IDX_W + 1;
   localparam int unsigned CreditW = $clog2(LANE_QUEUE_DEPTH + 1);
+  localparam int unsigned NumUnits = 3;
+  localparam int unsigned UnitMove = 0;
+  localparam int unsigned UnitEngine = 1;
+  localparam int unsigned UnitReduce = 2;
 
   typedef logic [WordCountW-1:0] word_count_t;
   typedef logic [CreditW-1:0] credit_t;
 
-  // Instruction register
   logic busy_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // Memory and arithmetic fields of the shared instruction struct are not used here
-  vinsn_t insn_q;
-  // verilator lint_on UNUSEDSIGNAL
-  word_count_t rd_total_q;
-  word_count_t wr_total_q;
-  word_count_t rd_issued_q;
-  word_count_t rd_popped_q;
-  word_count_t wr_issued_q;
-  logic scalar_sent_q;
-
+  iid_t iid_q;
+  logic [NumUnits-1:0] owner_q;
+  word_count_t written_q;
   logic accept;
-  logic finish;
 
-  // Words each operation reads and writes
-  word_count_t rd_total;
-  word_count_t wr_total;
-  logic [2:0] group_log2;
+  // Route each operation to its sub-unit
+  logic [NumUnits-1:0] route;
 
   always_comb begin
-    group_log2 = {1'b0, insn_i.vd.emul_log2};
-    rd_total   = '0;
-    wr_total   = '0;
-    unique case (insn_i.op)
-      XLN_RESHUFFLE: begin
-        rd_total = word_count_t'(WORDS_PER_REG);
-        wr_total = word_count_t'(WORDS_PER_REG);
-      end
-      XLN_MV_X_S, XLN_FMV_F_S: begin
-        rd_total = word_count_t'(1);
-      end
-      XLN_MV_S_X, XLN_FMV_S_F: begin
-        wr_total = (insn_i.vstart < insn_i.vl) ? word_count_t'(1) : '0;
-      end
-      XLN_MV_NR: begin
-        rd_total = (insn_i.vstart < insn_i.evl) ? word_count_t'(WORDS_PER_REG << group_log2) : '0;
-        wr_total = rd_total;
-      end
-      default: begin
-        rd_total = '0;
-        wr_total = '0;
-      end
-    endcase
+    route = '0;
+    if (insn_i.op >= uop_code_t'(XLN_RED_SUM)) begin
+      route[UnitReduce] = 1'b1;
+    end else if (insn_i.op >= uop_code_t'(XLN_SLIDEUP)) begin
+      route[UnitEngine] = 1'b1;
+    end else begin
+      route[UnitMove] = 1'b1;
+    end
   end
 
   assign insn_ready_o = !busy_q;
@@ -90,6 +67,7 @@ module spw_permute_unit
   logic [NUM_LANES-1:0] data_empty;
   logic [NUM_LANES-1:0] data_full;
   lane_word_t [NUM_LANES-1:0] data_head;
+  logic data_valid;
   logic data_pop;
   // verilator lint_off UNUSEDSIGNAL
   // Fill levels are not needed because the read window bounds them
@@ -114,16 +92,33 @@ module spw_permute_unit
     );
   end
 
+  assign data_valid = ~|data_empty;
+
+  // Bound reads in flight by the queue space
+  credit_t rd_inflight_q;
+  logic rd_ready;
+  logic rd_fire;
+
+  assign rd_ready = (rd_inflight_q < credit_t'(LANE_QUEUE_DEPTH));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_inflight_q <= '0;
+    end else begin
+      rd_inflight_q <= rd_inflight_q + credit_t'(rd_fire) - credit_t'(data_pop);
+    end
+  end
+
   // Write credits per lane
   credit_t [NUM_LANES-1:0] wr_pending_q;
-  logic wr_credit_ok;
+  logic wr_ready;
   logic wr_fire;
 
   always_comb begin
-    wr_credit_ok = 1'b1;
+    wr_ready = 1'b1;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (wr_pending_q[lane] == credit_t'(LANE_QUEUE_DEPTH)) begin
-        wr_credit_ok = 1'b0;
+        wr_ready = 1'b0;
       end
     end
   end
@@ -139,162 +134,122 @@ module spw_permute_unit
     end
   end
 
-  // Read issue, bounded by the data queue space
-  word_count_t rd_inflight;
-  logic rd_fire;
+  // Sub-units
+  logic [NumUnits-1:0] unit_rd_valid;
+  word_idx_t [NumUnits-1:0] unit_rd_word;
+  logic [NumUnits-1:0] unit_pop;
+  logic [NumUnits-1:0] unit_wr_valid;
+  raw_wr_t [NumUnits-1:0][NUM_LANES-1:0] unit_wr;
+  logic [NumUnits-1:0] unit_done;
+  logic [NumUnits-1:0] unit_scalar_valid;
+  xlen_t [NumUnits-1:0] unit_scalar;
+  spw_fp_pkg::fflags_t reduce_fflags;
+
+  spw_perm_move u_move (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (accept && route[UnitMove]),
+      .insn_i        (insn_i),
+      .rd_valid_o    (unit_rd_valid[UnitMove]),
+      .rd_word_o     (unit_rd_word[UnitMove]),
+      .rd_ready_i    (rd_ready && owner_q[UnitMove]),
+      .data_valid_i  (data_valid && owner_q[UnitMove]),
+      .data_i        (data_head),
+      .data_pop_o    (unit_pop[UnitMove]),
+      .wr_valid_o    (unit_wr_valid[UnitMove]),
+      .wr_o          (unit_wr[UnitMove]),
+      .wr_ready_i    (wr_ready && owner_q[UnitMove]),
+      .done_o        (unit_done[UnitMove]),
+      .scalar_valid_o(unit_scalar_valid[UnitMove]),
+      .scalar_o      (unit_scalar[UnitMove])
+  );
+
+  spw_perm_engine u_engine (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (accept && route[UnitEngine]),
+      .insn_i        (insn_i),
+      .rd_valid_o    (unit_rd_valid[UnitEngine]),
+      .rd_word_o     (unit_rd_word[UnitEngine]),
+      .rd_ready_i    (rd_ready && owner_q[UnitEngine]),
+      .data_valid_i  (data_valid && owner_q[UnitEngine]),
+      .data_i        (data_head),
+      .data_pop_o    (unit_pop[UnitEngine]),
+      .wr_valid_o    (unit_wr_valid[UnitEngine]),
+      .wr_o          (unit_wr[UnitEngine]),
+      .wr_ready_i    (wr_ready && owner_q[UnitEngine]),
+      .done_o        (unit_done[UnitEngine]),
+      .scalar_valid_o(unit_scalar_valid[UnitEngine]),
+      .scalar_o      (unit_scalar[UnitEngine])
+  );
+
+  spw_reduce_unit u_reduce (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (accept && route[UnitReduce]),
+      .insn_i       (insn_i),
+      .rd_valid_o   (unit_rd_valid[UnitReduce]),
+      .rd_word_o    (unit_rd_word[UnitReduce]),
+      .rd_ready_i   (rd_ready && owner_q[UnitReduce]),
+      .data_valid_i (data_valid && owner_q[UnitReduce]),
+      .data_i       (data_head),
+      .data_pop_o   (unit_pop[UnitReduce]),
+      .wr_valid_o   (unit_wr_valid[UnitReduce]),
+      .wr_o         (unit_wr[UnitReduce]),
+      .wr_ready_i   (wr_ready && owner_q[UnitReduce]),
+      .done_o       (unit_done[UnitReduce]),
+      .done_fflags_o(reduce_fflags)
+  );
+
+  assign unit_scalar_valid[UnitReduce] = 1'b0;
+  assign unit_scalar[UnitReduce] = '0;
+
+  // Merge the sub-unit requests of the owner
   word_idx_t rd_word;
-
-  assign rd_inflight = rd_issued_q - rd_popped_q;
-  assign rd_fire = busy_q && (rd_issued_q != rd_total_q)
-      && (rd_inflight < word_count_t'(LANE_QUEUE_DEPTH));
-
-  always_comb begin
-    if (insn_q.op == XLN_RESHUFFLE || insn_q.op == XLN_MV_NR) begin
-      rd_word = word_idx_t'({insn_q.vs2.base, 1'b0}) + word_idx_t'(rd_issued_q);
-    end else begin
-      rd_word = word_idx_t'({insn_q.vs2.base, 1'b0});
-    end
-  end
-
-  // Convert the head word group
-  logic data_ready;
-  logic [EG_W-1:0] head_eg;
-  lane_word_t [NUM_LANES-1:0] reshuffled;
-
-  assign data_ready = ~|data_empty;
-
-  spw_stripe u_stripe (
-      .layout_i(insn_q.src_layout),
-      .lanes_i(data_head),
-      .eg_o(head_eg)
-  );
-
-  spw_unstripe u_unstripe (
-      .layout_i(insn_q.dst_layout),
-      .eg_i(head_eg),
-      .lanes_o(reshuffled)
-  );
-
-  // Element 0 as a scalar
-  xlen_t element_zero;
-
-  always_comb begin
-    unique case (insn_q.sew)
-      EW8: begin
-        element_zero = (insn_q.op == XLN_FMV_F_S) ? {56'hff_ffff_ffff_ffff, head_eg[7:0]}
-            : {{56{head_eg[7]}}, head_eg[7:0]};
-      end
-      EW16: begin
-        element_zero = (insn_q.op == XLN_FMV_F_S) ? {48'hffff_ffff_ffff, head_eg[15:0]}
-            : {{48{head_eg[15]}}, head_eg[15:0]};
-      end
-      EW32: begin
-        element_zero = (insn_q.op == XLN_FMV_F_S) ? {32'hffff_ffff, head_eg[31:0]}
-            : {{32{head_eg[31]}}, head_eg[31:0]};
-      end
-      default: element_zero = head_eg[63:0];
-    endcase
-  end
-
-  // Write selection
-  logic is_scalar_read;
-  logic is_scalar_write;
-  logic wr_from_data;
   raw_wr_t [NUM_LANES-1:0] wr_next;
-  lane_be_t scalar_be;
-
-  assign is_scalar_read = (insn_q.op == XLN_MV_X_S) || (insn_q.op == XLN_FMV_F_S);
-  assign is_scalar_write = (insn_q.op == XLN_MV_S_X) || (insn_q.op == XLN_FMV_S_F);
-  assign wr_from_data = (insn_q.op == XLN_RESHUFFLE) || (insn_q.op == XLN_MV_NR);
+  logic finish;
+  logic scalar_valid;
+  xlen_t scalar_value;
 
   always_comb begin
-    unique case (insn_q.sew)
-      EW8: scalar_be = 8'h01;
-      EW16: scalar_be = 8'h03;
-      EW32: scalar_be = 8'h0f;
-      default: scalar_be = 8'hff;
-    endcase
-  end
-
-  // Keep elements below vstart
-  // A resumed whole-register move has both groups in the SEW layout, where lane byte b of EG g in
-  // lane L holds element g * N + 4 * (b >> log2(SEW / 8)) + L, for N elements per EG.
-  localparam int unsigned EgBytesLog2 = $clog2(EG_BYTES);
-  localparam int unsigned LanesLog2 = $clog2(NUM_LANES);
-
-  lane_be_t [NUM_LANES-1:0] move_be;
-  vl_t [NUM_LANES-1:0][LANE_WORD_BYTES-1:0] move_element;
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      for (int b = 0; b < LANE_WORD_BYTES; b++) begin
-        move_element[lane][b] = (vl_t'(wr_issued_q) << (EgBytesLog2 - int'(insn_q.sew)))
-            + (vl_t'(b >> int'(insn_q.sew)) << LanesLog2) + vl_t'(lane);
-        move_be[lane][b] = (move_element[lane][b] >= insn_q.vstart);
+    rd_fire = 1'b0;
+    rd_word = '0;
+    data_pop = 1'b0;
+    wr_fire = 1'b0;
+    wr_next = unit_wr[UnitMove];
+    finish = 1'b0;
+    scalar_valid = 1'b0;
+    scalar_value = '0;
+    for (int unit = 0; unit < NumUnits; unit++) begin
+      if (owner_q[unit]) begin
+        rd_fire = unit_rd_valid[unit];
+        rd_word = unit_rd_word[unit];
+        data_pop = unit_pop[unit];
+        wr_fire = unit_wr_valid[unit];
+        wr_next = unit_wr[unit];
+        finish = unit_done[unit];
+        scalar_valid = unit_scalar_valid[unit];
+        scalar_value = unit_scalar[unit];
       end
     end
   end
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      wr_next[lane].iid = insn_q.iid;
-      if (is_scalar_write) begin
-        wr_next[lane].word = word_idx_t'({insn_q.vd.base, 1'b0});
-        wr_next[lane].data = insn_q.scalar;
-        wr_next[lane].be   = (lane == 0) ? scalar_be : '0;
-      end else begin
-        wr_next[lane].word = word_idx_t'({insn_q.vd.base, 1'b0}) + word_idx_t'(wr_issued_q);
-        wr_next[lane].data = (insn_q.op == XLN_RESHUFFLE) ? reshuffled[lane] : data_head[lane];
-        wr_next[lane].be   = (insn_q.op == XLN_MV_NR) ? move_be[lane] : '1;
-      end
-    end
-  end
-
-  assign wr_fire = busy_q && (wr_issued_q != wr_total_q) && wr_credit_ok
-      && (is_scalar_write || (wr_from_data && data_ready));
-  assign data_pop = (wr_fire && wr_from_data)
-      || (busy_q && is_scalar_read && data_ready && !scalar_sent_q);
-
-  // Completion once every read is consumed and every write issued
-  assign finish = busy_q && (wr_issued_q == wr_total_q) && (rd_popped_q == rd_total_q)
-      && (!is_scalar_read || scalar_sent_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
-      insn_q <= '0;
-      rd_total_q <= '0;
-      wr_total_q <= '0;
-      rd_issued_q <= '0;
-      rd_popped_q <= '0;
-      wr_issued_q <= '0;
-      scalar_sent_q <= 1'b0;
+      iid_q <= '0;
+      owner_q <= '0;
+      written_q <= '0;
+    end else if (accept) begin
+      busy_q <= 1'b1;
+      iid_q <= insn_i.iid;
+      owner_q <= route;
+      written_q <= '0;
     end else begin
-      if (accept) begin
-        busy_q <= 1'b1;
-        insn_q <= insn_i;
-        rd_total_q <= rd_total;
-        wr_total_q <= wr_total;
-        rd_issued_q <= '0;
-        rd_popped_q <= '0;
-        wr_issued_q <= '0;
-        scalar_sent_q <= 1'b0;
-      end else begin
-        if (rd_fire) begin
-          rd_issued_q <= rd_issued_q + 1'b1;
-        end
-        if (data_pop) begin
-          rd_popped_q <= rd_popped_q + 1'b1;
-        end
-        if (wr_fire) begin
-          wr_issued_q <= wr_issued_q + 1'b1;
-        end
-        if (busy_q && is_scalar_read && data_ready && !scalar_sent_q) begin
-          scalar_sent_q <= 1'b1;
-        end
-        if (finish) begin
-          busy_q <= 1'b0;
-        end
+      written_q <= written_q + word_count_t'(wr_fire);
+      if (finish) begin
+        busy_q  <= 1'b0;
+        owner_q <= '0;
       end
     end
   end
@@ -310,22 +265,20 @@ module spw_permute_unit
       lane_rd_valid_o <= rd_fire;
       lane_wr_valid_o <= wr_fire;
       done_valid_o <= finish;
-      scalar_valid_o <= busy_q && is_scalar_read && data_ready && !scalar_sent_q;
+      scalar_valid_o <= scalar_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    lane_rd_o.iid <= insn_q.iid;
+    lane_rd_o.iid <= iid_q;
     lane_rd_o.word <= rd_word;
     lane_wr_o <= wr_next;
-    done_iid_o <= insn_q.iid;
-    done_words_o <= wr_total_q;
-    scalar_o.iid <= insn_q.iid;
-    scalar_o.value <= element_zero;
+    done_iid_o <= iid_q;
+    done_words_o <= written_q + word_count_t'(wr_fire);
+    done_fflags_o <= owner_q[UnitReduce] ? reduce_fflags : '0;
+    scalar_o.iid <= iid_q;
+    scalar_o.value <= scalar_value;
   end
-
-  // Reduction flags join with the reduction unit
-  assign done_fflags_o = '0;
 
 `ifndef SYNTHESIS
   data_never_overflows :
@@ -333,10 +286,17 @@ module spw_permute_unit
     |(lane_rd_data_valid_i & data_full) == 1'b0);
   only_known_ops :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    accept |-> insn_i.op inside {XLN_RESHUFFLE, XLN_MV_X_S, XLN_FMV_F_S, XLN_MV_S_X,
-                                  XLN_FMV_S_F, XLN_MV_NR});
+    accept |-> insn_i.op inside {XLN_RESHUFFLE, XLN_MV_X_S, XLN_FMV_F_S, XLN_MV_S_X, XLN_FMV_S_F,
+                                  XLN_MV_NR, [XLN_SLIDEUP : XLN_MSOF], [XLN_RED_SUM : XLN_RED_WSUM],
+                                  [XLN_RED_FUSUM : XLN_RED_FWOSUM]});
   write_credit_respected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_fire |-> wr_credit_ok);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_fire |-> wr_ready);
+  read_credit_respected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_fire |-> rd_ready);
+  one_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(owner_q));
+  pop_with_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_pop |-> data_valid);
 `endif
 
 endmodule

@@ -393,6 +393,7 @@ package spw_if_pkg;
     logic [1:0] vxrm;
     layout_e src_layout;
     layout_e dst_layout;
+    vl_t vlmax;
   } vinsn_t;
 
   // ---------------------------------------------------------------------------
