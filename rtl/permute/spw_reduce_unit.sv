@@ -42,7 +42,8 @@ module spw_reduce_unit
   typedef enum logic [1:0] {
     SEG_V0  = 2'd0,
     SEG_VS1 = 2'd1,
-    SEG_SRC = 2'd2
+    SEG_OLD = 2'd2,
+    SEG_SRC = 2'd3
   } segment_e;
 
   typedef enum logic [2:0] {
@@ -70,14 +71,19 @@ module spw_reduce_unit
     return (op == XLN_RED_FOSUM) || (op == XLN_RED_FWOSUM);
   endfunction
 
+  // A masked reduction into v0 keeps v0 in the mask layout, so element 0 is merged bit by bit
+  function automatic logic mask_destination(input layout_e dst_layout, input logic vd_mask);
+    return (dst_layout == LAYOUT_MASK) || vd_mask;
+  endfunction
+
   function automatic logic is_wide(input uop_code_t op);
     return op inside {XLN_RED_WSUMU, XLN_RED_WSUM, XLN_RED_FWUSUM, XLN_RED_FWOSUM};
   endfunction
 
   // Plan the operand reads
   logic empty;
-  word_idx_t [2:0] seg_base;
-  count_t [2:0] seg_count;
+  word_idx_t [3:0] seg_base;
+  count_t [3:0] seg_count;
 
   assign empty = (insn_i.vl == '0);
 
@@ -86,6 +92,8 @@ module spw_reduce_unit
     seg_count[SEG_V0] = insn_i.vm ? '0 : count_t'(MaskEgs);
     seg_base[SEG_VS1] = word_idx_t'({insn_i.vs1.base, 1'b0});
     seg_count[SEG_VS1] = count_t'(1);
+    seg_base[SEG_OLD] = word_idx_t'({insn_i.vd.base, 1'b0});
+    seg_count[SEG_OLD] = mask_destination(insn_i.dst_layout, insn_i.vd.mask_layout) ? count_t'(1) : '0;
     seg_base[SEG_SRC] = word_idx_t'({insn_i.vs2.base, 1'b0});
     seg_count[SEG_SRC] = is_ordered(insn_i.op) ?
         count_t'((insn_i.vl - 1'b1) >> (EgBytesLog2 - int'(insn_i.sew))) + 1'b1 :
@@ -106,7 +114,7 @@ module spw_reduce_unit
   logic element_pop;
 
   spw_perm_reader #(
-      .NumSegments(3)
+      .NumSegments(4)
   ) u_reader (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -129,7 +137,7 @@ module spw_reduce_unit
 
   always_comb begin
     unique case (segment_e'(pop_segment))
-      SEG_V0: head_layout = LAYOUT_MASK;
+      SEG_V0, SEG_OLD: head_layout = LAYOUT_MASK;
       SEG_VS1: head_layout = layout_e'({1'b0, insn_q.vs1.eew});
       default: head_layout = layout_e'({1'b0, insn_q.sew});
     endcase
@@ -144,6 +152,7 @@ module spw_reduce_unit
   // Keep v0, vs1[0] and the accumulator words
   logic [MaskEgs-1:0][EG_W-1:0] v0_q;
   logic [63:0] vs1_q;
+  logic [EG_W-1:0] old_q;
   logic [AccBits-1:0] values_q;
 
   assign loader_pop = pop_valid && data_valid_i
@@ -351,6 +360,7 @@ module spw_reduce_unit
       unique case (segment_e'(pop_segment))
         SEG_V0: v0_q[pop_index[0]] <= head_eg;
         SEG_VS1: vs1_q <= head_eg[63:0];
+        SEG_OLD: old_q <= head_eg;
         default: values_q[pop_index[0]*EG_W+:EG_W] <= data_i;
       endcase
     end else if (state_q == STATE_TREE && result_valid) begin
@@ -475,10 +485,21 @@ module spw_reduce_unit
   assign element_pop = element_advance && element_end_of_group;
 
   // Write element 0 of vd
+  logic [EG_W-1:0] merged;
+  lane_word_t [NUM_LANES-1:0] merged_lanes;
+
   always_comb begin
     write_data = '0;
-    write_data[63:0] = any_active || is_ordered(insn_q.op) ? acc_q : vs1_q;
+    write_data[63:0] = (any_active || is_ordered(insn_q.op)) ? acc_q : vs1_q;
+    write_data[63:0] = write_data[63:0] & acc_mask;
+    merged = (old_q & ~EG_W'(acc_mask)) | write_data;
   end
+
+  spw_unstripe u_unstripe (
+      .layout_i(LAYOUT_MASK),
+      .eg_i(merged),
+      .lanes_o(merged_lanes)
+  );
 
   assign wr_valid_o = (state_q == STATE_WRITE) && wr_ready_i;
 
@@ -486,8 +507,13 @@ module spw_reduce_unit
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       wr_o[lane].iid  = insn_q.iid;
       wr_o[lane].word = word_idx_t'({insn_q.vd.base, 1'b0});
-      wr_o[lane].data = write_data[lane*64+:64] & acc_mask;
-      wr_o[lane].be   = (lane == 0) ? lane_be_t'((16'd1 << (1 << acc_ew)) - 1'b1) : '0;
+      if (mask_destination(insn_q.dst_layout, insn_q.vd.mask_layout)) begin
+        wr_o[lane].data = merged_lanes[lane];
+        wr_o[lane].be   = '1;
+      end else begin
+        wr_o[lane].data = write_data[lane*64+:64];
+        wr_o[lane].be   = (lane == 0) ? lane_be_t'((16'd1 << (1 << acc_ew)) - 1'b1) : '0;
+      end
     end
   end
 

@@ -270,6 +270,7 @@ module tb_spw_permute;
   layout_e layout[32];
   int passed;
   int failed;
+  int kind_passed[C_KINDS];
   bit stop_on_fail;
   int scalar_count;
   xlen_t scalar_seen;
@@ -521,6 +522,10 @@ module tb_spw_permute;
     end
 
     // Place every operand in the layout it is read in, and the rest anywhere
+    value.dst_layout = value.vd.mask_layout ? LAYOUT_MASK : layout_e'({1'b0, value.vd.eew});
+    if (kind == C_ORDERED && vd == 0 && !vm) begin
+      value.dst_layout = LAYOUT_MASK;
+    end
     conflict = 1'b0;
     foreach (wanted[r]) wanted[r] = 1'b0;
     begin
@@ -535,6 +540,7 @@ module tb_spw_permute;
           layout_e l;
           r = int'(opnds[k].base) + g;
           l = opnds[k].mask_layout ? LAYOUT_MASK : layout_e'({1'b0, opnds[k].eew});
+          if (k == 0) l = value.dst_layout;
           if (r > 31) continue;
           if (wanted[r] && want[r] != l) conflict = 1'b1;
           wanted[r] = 1'b1;
@@ -619,6 +625,7 @@ module tb_spw_permute;
         end
       end else begin
         passed++;
+        kind_passed[kind]++;
       end
     end
   endtask
@@ -669,7 +676,7 @@ module tb_spw_permute;
     slots = 64 / width;
     fmt = fmt_of_log(acc_log2);
     frm = 3'($urandom_range(0, 4));
-    if (vd == 0 || vs1 == 0) vm = 1'b1;
+    if (vs1 == 0) vm = 1'b1;
     if (vl > 512 >> sew_log2) vl = 512 >> sew_log2;
 
     // Fill the accumulator words and the scalar operand
@@ -727,8 +734,8 @@ module tb_spw_permute;
     for (int r = 0; r < 32; r++) begin
       layout[r] = layout_e'($urandom_range(0, 4));
     end
-    layout[vd] = layout_e'(acc_log2);
     layout[vs1] = layout_e'(acc_log2);
+    layout[vd] = layout_e'(acc_log2);
     if (!vm) layout[0] = LAYOUT_MASK;
     for (int r = 0; r < 32; r++) begin
       stripe_reg(r, layout[r], model.vreg[r]);
@@ -752,6 +759,7 @@ module tb_spw_permute;
     value.vd = '{1'b1, preg_t'(vd), ew_e'(acc_log2), 1'b0, 2'd0};
     value.vs1 = '{1'b1, preg_t'(vs1), ew_e'(acc_log2), 1'b0, 2'd0};
     value.vs2 = '{1'b1, preg_t'(AccReg), ew_e'(acc_log2), 1'b0, 2'd0};
+    value.dst_layout = layout[vd];
     writes_before = writes_seen;
     run_insn(value, timed_out, count, flags);
 
@@ -779,6 +787,7 @@ module tb_spw_permute;
                             8 << sew_log2, vl, vm, vd, vs1, frm, problem));
     end else begin
       passed++;
+      kind_passed[is_fp_op ? C_COMBINE_FP : C_COMBINE_INT]++;
     end
   endtask
 
@@ -815,6 +824,7 @@ module tb_spw_permute;
     void'($value$plusargs("count=%d", count));
     passed = 0;
     failed = 0;
+    foreach (kind_passed[k]) kind_passed[k] = 0;
     cycle = 0;
     writes_seen = 0;
     scalar_count = 0;
@@ -843,6 +853,9 @@ module tb_spw_permute;
       if ((index + 1) % 500 == 0) begin
         $display("permute: %0d cases, %0d passed, %0d failed", index + 1, passed, failed);
       end
+    end
+    for (int k = 0; k < int'(C_KINDS); k++) begin
+      $display("permute: %-14s %0d passed", case_e'(k), kind_passed[k]);
     end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
