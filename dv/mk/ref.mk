@@ -24,7 +24,7 @@ REF_EXTRA_CASES := \
   $(foreach op,i2f u2f,$(op):8:f16 $(op):16:f16 $(op):32:f16 $(op):16:f32 $(op):32:f32 \
     $(op):64:f32 $(op):32:f64 $(op):64:f64)
 
-REF_VERILATOR := $(VERILATOR) --binary -j 0 --assert -f dv/ref/ref.f
+REF_VERILATOR := $(VERILATOR) --binary -j $(JOBS) --assert -f dv/ref/ref.f
 
 test-ref_fp:
 	@mkdir -p $(REF_VECTOR_DIR)
@@ -54,6 +54,9 @@ test-ref_fp:
 	@echo "test-ref_fp: generating integer and fixed-point vectors"
 	@python3 dv/unit/ref_fp/gen_ref_int_vectors.py --count 100 --seed 11 \
 	  --out $(REF_VECTOR_DIR)/int.txt >> $(REF_DIR)/gen.log
+	@echo "test-ref_fp: generating FP reduction vectors"
+	@python3 dv/unit/ref_fp/gen_ref_red_vectors.py --count 300 --seed 13 \
+	  --out $(REF_VECTOR_DIR)/red.txt >> $(REF_DIR)/gen.log
 	@echo "test-ref_fp: building the testbench"
 	@$(REF_VERILATOR) --top-module ref_tb dv/unit/ref_fp/ref_fp_tb.sv \
 	  dv/unit/ref_fp/ref_directed_tb.sv dv/unit/ref_fp/ref_tb.sv \
@@ -61,4 +64,4 @@ test-ref_fp:
 	  { cat $(REF_DIR)/build.log; exit 1; }
 	@echo "test-ref_fp: running FP vectors, legality, vsetvl and smoke cases"
 	@$(REF_DIR)/obj/ref_tb $(REF_SIM_ARGS) +list=$(REF_DIR)/fp_list.txt \
-	  +int_vectors=$(REF_VECTOR_DIR)/int.txt
+	  +int_vectors=$(REF_VECTOR_DIR)/int.txt +red_vectors=$(REF_VECTOR_DIR)/red.txt

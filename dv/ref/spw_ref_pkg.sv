@@ -665,32 +665,109 @@ package spw_ref_pkg;
       write_elem(int'(d.vd_reg), 0, out_bits / 8, acc);
     endfunction
 
-    // FP reductions in element order
+    // FP reductions: the ordered sums in element order, the others in the block's fixed tree
     protected function void exec_fp_reduction(input dec_t d, inout fflags_t flags);
       int sew_bits;
       int bytes;
-      logic [63:0] acc;
+      int acc_bytes;
       logic [63:0] element;
+      logic [63:0] first;
       fp_fmt_e fmt;
       fp_fmt_e acc_fmt;
       bit is_wide;
+      bit any_active;
+      fflags_t op_flags;
       if (vl == 0) return;
       sew_bits = 8 << ref_dec::sew_log2(vtype);
       bytes = 1 << ref_dec::sew_log2(vtype);
       is_wide = d.op inside {OP_FWREDUSUM, OP_FWREDOSUM};
+      acc_bytes = is_wide ? 2 * bytes : bytes;
       fmt = fmt_of(sew_bits);
       acc_fmt = is_wide ? fmt_of(2 * sew_bits) : fmt;
-      acc = read_elem(int'(d.vs1_reg), 0, is_wide ? 2 * bytes : bytes);
-      for (int i = 0; i < vl; i++) begin
-        if (!active(d.vm, i)) continue;
-        element = read_elem(int'(d.vs2_reg), i, bytes);
-        case (d.op)
-          OP_FREDMIN: acc = fp_minmax(acc, element, fmt, 0, flags);
-          OP_FREDMAX: acc = fp_minmax(acc, element, fmt, 1, flags);
-          default: acc = fp_add(acc, acc_fmt, element, fmt, 0, acc_fmt, frm, flags);
-        endcase
+      first = read_elem(int'(d.vs1_reg), 0, acc_bytes);
+      op_flags = '0;
+      any_active = 0;
+
+      if (d.op inside {OP_FREDOSUM, OP_FWREDOSUM}) begin
+        logic [63:0] acc;
+        acc = first;
+        for (int i = 0; i < vl; i++) begin
+          if (!active(d.vm, i)) continue;
+          any_active = 1;
+          element = read_elem(int'(d.vs2_reg), i, bytes);
+          acc = fp_add(acc, acc_fmt, element, fmt, 0, acc_fmt, frm, op_flags);
+        end
+        if (any_active) flags = flags | op_flags;
+        write_elem(int'(d.vd_reg), 0, acc_bytes, any_active ? acc : first);
+      end else begin
+        int slots;
+        int group_elems;
+        logic [63:0] identity;
+        logic [63:0] tree[$];
+        logic [63:0] level[$];
+
+        // Start both accumulator words of every lane at the identity
+        slots = 64 / (8 * acc_bytes);
+        group_elems = 256 / sew_bits;
+        if (d.op inside {OP_FREDMIN, OP_FREDMAX}) identity = canonical_nan(acc_fmt);
+        else if (frm == 3'b010) identity = zero(1'b0, acc_fmt);
+        else identity = zero(1'b1, acc_fmt);
+        tree = {};
+        for (int k = 0; k < 8 * slots; k++) tree.push_back(identity);
+
+        // Fold each active element into its lane slot, word by step parity
+        for (int i = 0; i < vl; i++) begin
+          int group_index;
+          int lane;
+          int position;
+          int word;
+          int slot;
+          int index;
+          if (!active(d.vm, i)) continue;
+          any_active = 1;
+          group_index = i % group_elems;
+          lane = group_index % 4;
+          position = group_index / 4;
+          if (is_wide) begin
+            word = position / slots;
+            slot = position % slots;
+          end else begin
+            word = (i / group_elems) % 2;
+            slot = position;
+          end
+          index = (4 * word + lane) * slots + slot;
+          element = read_elem(int'(d.vs2_reg), i, bytes);
+          tree[index] = reduce_op(d.op, tree[index], element, fmt, acc_fmt, op_flags);
+        end
+
+        // Copy vs1[0] without flags when nothing was active
+        if (!any_active) begin
+          write_elem(int'(d.vd_reg), 0, acc_bytes, first);
+          return;
+        end
+
+        // Combine pairs level by level, then vs1[0] last
+        while (tree.size() > 1) begin
+          level = {};
+          for (int j = 0; j < tree.size() / 2; j++) begin
+            level.push_back(reduce_op(d.op, tree[2*j], tree[2*j+1], acc_fmt, acc_fmt, op_flags));
+          end
+          tree = level;
+        end
+        flags = flags | op_flags;
+        write_elem(int'(d.vd_reg), 0, acc_bytes,
+                   reduce_op(d.op, first, tree[0], acc_fmt, acc_fmt, flags));
       end
-      write_elem(int'(d.vd_reg), 0, is_wide ? 2 * bytes : bytes, acc);
+    endfunction
+
+    protected function logic [63:0] reduce_op(input op_e op, input logic [63:0] acc,
+                                              input logic [63:0] value, input fp_fmt_e value_fmt,
+                                              input fp_fmt_e acc_fmt, inout fflags_t flags);
+      case (op)
+        OP_FREDMIN: return fp_minmax(acc, value, acc_fmt, 0, flags);
+        OP_FREDMAX: return fp_minmax(acc, value, acc_fmt, 1, flags);
+        default: return fp_add(acc, acc_fmt, value, value_fmt, 0, acc_fmt, frm, flags);
+      endcase
     endfunction
 
     // Integer element-wise operations

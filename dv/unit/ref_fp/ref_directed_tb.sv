@@ -725,6 +725,83 @@ module ref_directed_tb;
     check("integer vectors", count > 0 && mismatches == 0);
   endtask
 
+  // FP reductions through step(), against the fold and tree order computed in Python
+  task automatic run_red_vectors();
+    test_mem mem;
+    ref_model model;
+    ref_report_t report;
+    string path;
+    int fd;
+    int count;
+    int mismatches;
+    logic [31:0] insn;
+    int sew;
+    int vlmul;
+    int vl;
+    int frm_value;
+    logic [63:0] vs1;
+    logic [63:0] expected;
+    logic [7:0] expected_flags;
+    logic [63:0] result;
+    int acc_bytes;
+
+    $display("ref_directed: FP reduction vectors");
+    if (!$value$plusargs("red_vectors=%s", path)) begin
+      $display("FAIL ref_directed: +red_vectors=FILE is required");
+      failed++;
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL ref_directed: cannot open %s", path);
+      failed++;
+      return;
+    end
+    mem = new();
+    model = new(mem);
+    count = 0;
+    mismatches = 0;
+    while ($fscanf(
+        fd, "%h %h %h %h %h %h %h %h", insn, sew, vlmul, vl, frm_value, vs1, expected,
+        expected_flags
+    ) == 8) begin
+      // Set vtype and vl, then the operands
+      report = model.step(vsetvli(1, 2, 11'(mk_vtype(sew, 3'(vlmul)))), 64'(vl), 0, 0, 1);
+      model.frm = 3'(frm_value);
+      model.fflags = '0;
+      acc_bytes = (insn[31:26] inside {6'b110001, 6'b110011}) ? sew / 4 : sew / 8;
+      foreach (model.vreg[r, j]) model.vreg[r][j] = 8'h5a;
+      for (int k = 0; k < acc_bytes; k++) model.vreg[8][k] = vs1[8*k+:8];
+      for (int i = 0; i < vl; i++) begin
+        int active_bit;
+        logic [63:0] value;
+        void'($fscanf(fd, "%h %h", active_bit, value));
+        model.vreg[0][i/8][i%8] = active_bit[0];
+        for (int k = 0; k < sew / 8; k++) begin
+          model.vreg[16+(i*sew/8+k)/64][(i*sew/8+k)%64] = value[8*k+:8];
+        end
+      end
+
+      // Execute and read element 0 of vd
+      report = model.step(insn, 0, 0, 0, 2);
+      result = '0;
+      for (int k = 0; k < acc_bytes; k++) result[8*k+:8] = model.vreg[24][k];
+      count++;
+      if (report.status != 0 || result !== expected || 8'(model.fflags) !== expected_flags) begin
+        mismatches++;
+        if (mismatches <= 5) begin
+          $display(
+              "  insn %08h sew %0d vlmul %0d vl %0d frm %0d vs1 %h: got %h flags %02h status %0d, expected %h flags %02h",
+              insn, sew, vlmul, vl, frm_value, vs1, result, model.fflags, report.status, expected,
+              expected_flags);
+        end
+      end
+    end
+    $fclose(fd);
+    $display("ref_directed: %0d reduction vectors, %0d mismatches", count, mismatches);
+    check("reduction vectors", count > 0 && mismatches == 0);
+  endtask
+
   task automatic run();
     passed = 0;
     failed = 0;
@@ -733,6 +810,7 @@ module ref_directed_tb;
     run_smoke();
     run_examples();
     run_int_vectors();
+    run_red_vectors();
     run_random(20000);
   endtask
 
