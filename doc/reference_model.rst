@@ -256,12 +256,25 @@ Reductions
 ----------
 
 Integer reductions give the same result in any order. ``vfredosum`` and
-``vfwredosum`` add active elements one at a time in element order, starting
-from ``vs1[0]``. ``vfredusum`` and ``vfwredusum`` use the same element order
-for now, because the block's reduction tree is not yet defined in the
-interface document. Their results and flags will differ from the block
-whenever the order matters, and the model must follow the tree once it is
-defined. ``vfredmin`` and ``vfredmax`` do not depend on the order.
+``vfwredosum`` add the active elements one at a time in element order,
+starting from ``vs1[0]``.
+
+``vfredusum``, ``vfwredusum``, ``vfredmin`` and ``vfredmax`` follow the
+fixed order of the interface document (section Reduction order) bit for bit,
+because the block's results and flags depend on it. The model keeps two
+accumulator words of ``64 / W`` slots per lane (``W`` is SEW, or 2*SEW for
+``vfwredusum``), all at the identity: -0.0 for the sums, +0.0 for the sums
+in round-down, and the canonical NaN for minimum and maximum. Each active
+element is folded into the slot that holds it in the lane layout. A
+single-width element of EG ``k`` goes to word ``k mod 2``, and a widening
+element goes to the word of the half of its source word, widened exactly.
+The 8 * ``64 / W`` slots are then listed word by word, lane by lane and
+slot by slot, and combined in pairs level by level into one value ``T``.
+The result is ``vs1[0] op T``, with the flags of every operation ORed.
+
+For every FP reduction, ordered or not, an instruction with no active
+element copies ``vs1[0]`` into ``vd[0]`` unchanged and sets no flag, and
+one at ``vl`` = 0 writes nothing.
 
 Tests
 -----
@@ -280,7 +293,13 @@ The second part runs 100 vectors per operation and SEW from
 ``dv/unit/ref_fp/gen_ref_int_vectors.py`` through ``step`` for 69 integer,
 widening, narrowing and fixed-point operations (25,700 vectors with random
 ``vxrm`` and carry). Their expected values come from the formulas of the
-specification evaluated on unbounded integers in Python. The third part checks
+specification evaluated on unbounded integers in Python. It then runs 300
+cases of each FP reduction from ``dv/unit/ref_fp/gen_ref_red_vectors.py``
+through ``step`` (1,800 in all), at SEW 16 to 64, LMUL 1/2 to 8, random
+``vl``, masks (some with no active element), all five rounding modes and
+one case in four rich in NaNs. The script computes the expected result and
+flags with softfloat, in element order for the ordered sums and in the fold
+and tree order above for the others. The third part checks
 ``legal`` and ``vsetvl_exec`` against cases worked by hand from the
 specification, each tagged with its section, runs short programs through
 ``step`` (loads, traps, resume, fault-only-first, AXI errors, CSRs, NaN
@@ -298,7 +317,14 @@ Not yet covered by tests
   ``.vv`` form (``.vx`` for ``vrsub``, ``vmsgt[u]`` and ``vwmaccus``).
   Masking, ``vstart``, tails and LMUL above 1 are covered by the worked
   examples and the random invariants only.
-* The permute, mask, reduction and memory operations are checked by a few
-  examples only. Disagreements with the block found by the top-level
-  checker are settled against the specification.
-* ``vfrec7`` and ``vfrsqrt7`` have not been swept against Spike.
+* The permute, mask, integer reduction and memory operations are checked by
+  a few examples and by the Spike programs of the software flow. Disagreements
+  with the block found by the top-level checker are settled against the
+  specification.
+
+``vfrec7`` and ``vfrsqrt7`` are swept against Spike by ``sw_estimate_sweep``
+in ``make test-sw``, which is part of ``make test``. It takes Spike from the
+``SPIKE`` variable that ``.ci/run`` sets. The divide, square root and
+conversion files above cover every form the V specification defines at every
+SEW, FP16 included, in all five rounding modes (round-to-odd for
+``vfncvt.rod.f.f.w``), so no form was missing.

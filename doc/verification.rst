@@ -161,6 +161,16 @@ INCR, no wider than the bus and inside one 4 KiB page, and that no valid is
 high in reset. The model checks the same rules on its own R and B channels
 and gives exactly one response per request.
 
+The model also checks two ordering rules of the interface document, and
+``end_test`` turns every violation into a mismatch. A write beat whose
+strobed bytes overlap a write of another ID that has not had its response
+taken is counted in ``overlap_count``, in every test, because two overlapping
+writes are never outstanding together. With ``set_serial_check(1)``, a read
+sent while another read is outstanding, or a write sent while another write
+is outstanding, is counted in ``serial_count``. A test turns this on only
+around a stream whose memory instructions are all ordered indexed accesses,
+which must send each element after the previous element's response.
+
 The TLB model (``spw_tlb_bfm``) answers in request order after a set latency
 (2 cycles by default) and can hold ``req_ready_o`` low at random. A page maps
 to ``ppn = vpn[43:0] xor pattern``. ``set_fault(vpn, kind, stores_only)``
@@ -194,7 +204,15 @@ compares, classify and sign injection with the widening forms, ``vfmerge``,
 ``vfmv.v.f``, FMA with widening, unit-stride, whole-register and mask loads
 and stores, the scalar moves and ``vmv<nr>r.v``. The random streams draw only
 from these. Every other class is reported illegal by the block until its unit
-exists, so its tests are listed below as not yet runnable.
+exists. Its tests are in the list all the same, in
+``dv/tb/spw_class_tests.svh``, and each is a known failure until its class is
+switched on (see Known issues). When you switch a class on, run its tests
+from the table below and take them off the known-failure list once they
+pass.
+
+Add ``+show_illegal`` to a run to print every instruction that the model
+finds illegal. A directed test should print none, except where it tests a
+legality rule.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -279,22 +297,70 @@ exists, so its tests are listed below as not yet runnable.
      - The shortest sequences that failed in ``random_mem`` seed 32, ``random_mixed`` seeds 41 and 42 and ``reset_mid_traffic`` seed 3 before the two-layout fix, each a ``vsetvli`` and one instruction after the register load, with the seed of the stream it came from
      - regression of the random failures
      - run
+   * - ``random_fdiv``
+     - Random ``vfdiv``, ``vfrdiv``, ``vfsqrt``, ``vfrec7``, ``vfrsqrt7`` and every single-width, widening and narrowing conversion, mixed with FP add and FMA, on registers loaded from pages in which three values in eight are subnormal and a quarter are NaNs, with ``frm`` changes
+     - every rounding mode, reserved ``frm``, improperly boxed ``.vf`` scalars, masks, SEW 8 conversions
+     - known failure, seeds 201 and 202
+   * - ``random_intmul``
+     - Random multiply, high-half multiply, multiply-add, widening multiply and multiply-add, divide and remainder, saturating add and subtract, averaging add and subtract, ``vsmul``, scaling shifts and ``vnclip[u]``, with ``vmv.v.x`` fills of 0, 1, -1 and the extreme values and the same values as ``.vx`` scalars
+     - every SEW, every ``vxrm``, masks, saturation, overflow, divide by zero
+     - known failure, seeds 211 and 212
+   * - ``random_permute``
+     - Random slides, ``vslide1*``, ``vfslide1*``, ``vrgather`` in all three forms, ``vrgatherei16``, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif``, ``vmsof``, ``vcpop.m``, ``vfirst.m`` and every integer and FP reduction, with integer ALU and FP instructions around them so that results chain in and out
+     - LMUL 1/8 to 8, every SEW, masks, ``vstart`` above zero (illegal for reductions and ``vcompress``), slide offsets and gather indices past VLMAX
+     - known failure, seeds 221 and 222
+   * - ``random_mem_ext``
+     - Random strided accesses (zero, negative, page-sized and misaligned strides), unordered and ordered indexed accesses with their index setup, segment accesses with two to eight fields in all three addressing modes, fault-only-first loads and a quarter of unit-stride, whole-register and mask accesses, with page faults, access faults, store-only faults, AXI errors, backpressure and reordering
+     - fault in mid-segment, misaligned element, error beat, ``vl`` trim
+     - known failure, seeds 231 and 232
+   * - ``dr05_vfdiv_flags``
+     - ``vfdiv.vv`` by zero at e64 m8, then ``csrwi fflags, 0`` and ``csrr fflags``, a second divide read back directly, ``vfdiv.vf`` by zero with an ``fcsr`` read, and ``vfsqrt`` of -1 followed by a ``csrrw fcsr``
+     - DR-05 with the divider's long latency
+     - known failure
+   * - ``vxsat_order``
+     - Saturating ``vsadd``, ``vssubu``, ``vsmul`` and ``vnclip`` at every SEW, each followed by ``csrr vxsat``, ``csrwi vxsat, 0`` and ``vcsr`` reads, and ``vaadd`` under ``vxrm`` 3
+     - DR-05 for ``vxsat``
+     - known failure
+   * - ``subnormal_formats``
+     - Add, multiply, divide, square root, both estimates and ``vfcvt.x.f.v`` on subnormal operands in FP16, FP32 and FP64 in all five rounding modes, ``vfwcvt.f.f.v`` of FP16 and FP32 subnormals, and ``vfncvt.f.f.w`` and ``vfncvt.rod.f.f.w`` into the subnormal range, with ``fflags`` read after each group
+     - requirements corner case, widening of FP16 subnormals
+     - known failure
+   * - ``int_div_edges``
+     - ``vdiv``, ``vdivu``, ``vrem`` and ``vremu`` by zero and the most negative value divided by -1, in ``.vv`` and ``.vx`` forms and masked, plus ``vmulh`` and ``vsmul`` of the most negative value, at every SEW
+     - divide by zero, signed overflow
+     - known failure
    * - ``vfredosum_nan``
-     - ``vfredosum`` with NaNs at random positions and ``vl`` not a multiple of four
+     - ``vfredosum`` (unmasked and masked), ``vfredusum`` and ``vfwredosum`` at FP16, FP32 and FP64 over data with quiet and signaling NaNs at random positions, with ``vl`` of 13, a random value that is not a multiple of four and VLMAX - 1, under changing ``frm``
      - requirements corner case
-     - not yet runnable (reduction unit)
-   * - ``segment_resume``
-     - Resumed ``nf`` = 8 segment load after a fault in mid-segment
-     - requirements corner case
-     - not yet runnable (segment accesses)
+     - known failure
    * - ``vrgather_past_vlmax``
-     - ``vrgather`` with indices at and past VLMAX
+     - ``vrgather.vv`` with indices from VLMAX - 5 upwards, ``vrgather.vx`` at VLMAX, VLMAX - 1 and 2**63, ``vrgather.vi`` 31 and ``vrgatherei16.vv`` at e8 and e16, at LMUL 1 and 8 and every SEW
      - requirements corner case
-     - not yet runnable (permute unit)
+     - known failure
+   * - ``segment_resume``
+     - ``vlseg8e8.v`` and ``vlseg8e32.v`` faulting at field 3 of a segment, a masked ``vlseg8e32.v`` faulting at field 5, ``vlsseg8e16.v`` and ``vsseg8e16.v`` faulting in mid-segment, each resumed from the reported segment index
+     - requirements corner case, store-only fault
+     - known failure
    * - ``fault_only_first``
-     - Fault-only-first loads trimming ``vl`` at any element
-     - ``vl`` trim, younger instructions see the new ``vl``
-     - not yet runnable (fault-only-first loads)
+     - ``vle32ff.v`` at m4 trimming ``vl`` at elements 7, 23 and 40 and trapping at element 0, ``vle8ff.v`` at m8 trimmed at element 300 by an access fault, and a masked ``vle16ff.v``, each followed by ``csrr vl`` and an instruction that uses the new ``vl``
+     - ``vl`` trim at several elements and across a page, younger instructions see the trimmed ``vl``
+     - known failure
+   * - ``dr06_indexed``
+     - ``vluxei32.v`` and ``vloxei32.v`` at e32 m8 with one element on each of 128 pages, behind a TLB of 40 cycles
+     - DR-06 for indexed loads
+     - known failure
+   * - ``indexed_self_overlap``
+     - ``vluxei32.v v8, (a0), v8`` at e8 whose element 5 faults, resumed, so the resumed part must read its indices from the 32-bit layout
+     - R2-2
+     - known failure
+   * - ``ordered_store``
+     - ``vsoxei32.v`` of data and flag elements on different blocks and pages, ``vloxei32.v``, and ``vsoxei32.v`` and ``vsoxei8.v`` with several elements on one address, with random latency and reordering and the AXI model's serial check on
+     - R2-3, last element wins on one address
+     - known failure
+   * - ``perf_strided_load``, ``perf_indexed_load``, ``perf_strided_store``, ``perf_indexed_store``
+     - Rates of strided and indexed accesses (see Measurements)
+     - DR-11
+     - known failure
    * - ``spike_replay``
      - RV64GCV programs run on Spike, their vector stream replayed into the block
      - whole programs
@@ -323,10 +389,10 @@ Design-review findings
      - run. The ``vcpop.m`` form is not yet runnable.
    * - DR-05
      - ``dr05_flag_order``: long FMA raising overflow, then ``csrwi fflags, 0`` and reads of ``fflags`` and ``fcsr``
-     - run. The ``vfdiv`` and ``vsadd`` forms are not yet runnable.
+     - run. The ``vfdiv`` and ``vsadd`` forms are ``dr05_vfdiv_flags`` and ``vxsat_order`` (known failures).
    * - DR-06
      - ``dr06_slow_translation``: LMUL=8 loads across pages with a 40-cycle TLB, so lane writes must start before the report
-     - run. The ``vluxei32`` form over 128 pages is not yet runnable.
+     - run. The ``vluxei32`` form over 128 pages is ``dr06_indexed`` (known failure).
    * - DR-07
      - ``dr07_flush``: flush pulsed in the trap report's own cycle and at random other times, forwarded CSR writes behind illegal instructions
      - run
@@ -340,8 +406,8 @@ Design-review findings
      - ``perf_copy``
      - run, measured
    * - DR-11
-     - Strided and indexed store rate
-     - not yet runnable (strided and indexed accesses)
+     - ``perf_strided_load``, ``perf_indexed_load``, ``perf_strided_store`` and ``perf_indexed_store``
+     - known failures (strided and indexed accesses)
    * - DR-12
      - ``dr12_lmul8_banks``: back-to-back LMUL=8 ``vfmacc.vv`` on v0, v8, v16 and v24, FMA micro-ops per cycle
      - run, measured without a target
@@ -352,11 +418,11 @@ Design-review findings
      - ``widening_overlap``: ``vwadd.vv v8,v9,v10`` class of cases, a partly written destination overlapping a source of another width (here ``vfwmacc.vv v14,v15,v16``)
      - run
    * - R2-2
-     - A ``vluxei32.v v8,(a0),v8`` at e8 faulting at element 5 and resumed, which must read its remaining indices correctly
-     - not yet runnable (indexed loads)
+     - ``indexed_self_overlap``: ``vluxei32.v v8,(a0),v8`` at e8 faulting at element 5 and resumed, which must read its remaining indices correctly
+     - known failure (indexed loads)
    * - R2-3
-     - ``vsoxei32.v`` writing data to one block and a flag to another, with the AXI model completing writes out of order, where the flag must never land first
-     - not yet runnable (indexed accesses)
+     - ``ordered_store``: ``vsoxei32.v`` writing data to one block and a flag to another, with the AXI model completing writes out of order, where the flag must never land first
+     - known failure (indexed accesses)
    * - R2-4
      - Two loads of one block with another agent's write between their returns (``test-lsu``, ``model_same_block_loads``)
      - run
@@ -407,6 +473,39 @@ issues.
      - Bytes written over 32 times the cycles from the first AR handshake to the last W handshake
      - at least 80%
 
+The four access-rate tests give each of 128 elements at e32 and LMUL 8 its
+own 64-byte stride, so every element is one AXI request, and run eight such
+instructions back to back. A load rate is the element count over the cycles
+from the first AR handshake to the last R handshake, and a store rate the
+element count over the cycles from the first AW handshake to the last W
+handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stream
+     - Target
+   * - ``perf_strided_load``
+     - ``vlse32.v`` with a 64-byte stride
+     - at least 0.85 elements per cycle
+   * - ``perf_indexed_load``
+     - ``vluxei32.v`` with offsets ``64 * i``
+     - at least 0.85 elements per cycle
+   * - ``perf_strided_store``
+     - ``vsse32.v`` with a 64-byte stride
+     - at least 0.45 elements per cycle
+   * - ``perf_indexed_store``
+     - ``vsuxei32.v`` with offsets ``64 * i``
+     - at least 0.45 elements per cycle
+
+The architecture states about one element per cycle for these loads and
+about half an element per cycle for the stores. The load threshold is 32
+read slots over a round trip of about 33 cycles (0.94 elements per cycle)
+less a margin for the first round trip of the stream. The store threshold is
+16 write slots over about 31 cycles (0.52 elements per cycle) less the same
+margin.
+
 Note that the lanes never refuse a micro-op, so a cycle with
 ``fma_uop_valid`` is a cycle in which every lane's FMA accepts one. The
 chaining figure starts at the write report at the lane's output, which is the
@@ -442,12 +541,32 @@ reordering across AXI IDs and checks:
 The test ``spike_trace`` replays the trace named by ``+trace=FILE``. The
 software reference flow runs its own programs through it.
 
-Two programs are in the list. ``saxpy.S`` is a strip-mined FP32 SAXPY followed
+Six programs are in the list. ``saxpy.S`` is a strip-mined FP32 SAXPY followed
 by FP16 products accumulated into FP32 with the widening forms, a compare, a
 merge and the scalar moves. ``intmask.S`` covers byte and halfword integer
 work: compares into v0, masked adds, ``vid``, mask logicals, ``vsm.v`` and
 ``vlm.v``, widening, narrowing and extension, whole-register moves and CSR
-reads.
+reads. The other four use classes that the block does not execute yet, so
+their tests are known failures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program content
+   * - ``spike_fdiv_cvt``
+     - ``vfdiv``, ``vfrdiv`` and ``vfsqrt`` in RNE and RDN, both estimates with a Newton step, FP16 and FP64 division of subnormals, and conversions in every direction including round-to-odd and the SEW 8 widening form
+   * - ``spike_intmul``
+     - Multiply, high halves, multiply-add, widening multiply-add, divide and remainder with zero and overflow cases, saturating and averaging arithmetic, scaling shifts and ``vnclip`` under every ``vxrm``, ``vxsat`` and ``vcsr`` reads
+   * - ``spike_permute``
+     - Slides, ``vslide1*``, ``vfslide1down``, gathers inside and past VLMAX, ``vrgatherei16``, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif``, ``vmsof``, ``vcpop.m``, ``vfirst.m``, integer reductions and FP reductions on exact data
+   * - ``spike_memory``
+     - Strided loads and stores with positive, negative and zero strides, unordered and ordered indexed accesses, unit-stride, strided and indexed segment accesses and a fault-only-first load that does not fault
+
+The FP sums of ``spike_permute`` add small integers, so every order gives
+the same result, because Spike adds ``vfredusum`` in element order and the
+block in its tree order. The reference model agrees with Spike on all four
+programs (``tb_sw_ref`` run on their traces).
 
 Note that Spike refuses vector arithmetic with a nonzero ``vstart``, which the
 specification allows, so the programs do not rely on it. Scalar stores that
@@ -511,8 +630,14 @@ failures and does not fail on them.
 
    * - Issue
      - Test
-   * - Reduction, permute, segment, strided, indexed and fault-only-first tests, and the corner cases that need them, are not yet runnable because the block reports those classes illegal
-     - see the test plan
+   * - The block reports FP divide, square root, conversions and estimates illegal
+     - ``random_fdiv``, ``dr05_vfdiv_flags``, ``subnormal_formats``, ``spike_fdiv_cvt``
+   * - The block reports integer multiply, divide and fixed point illegal
+     - ``random_intmul``, ``vxsat_order``, ``int_div_edges``, ``spike_intmul``
+   * - The block reports slides, gathers, compress, ``viota``, ``vcpop.m``, ``vfirst.m``, ``vmsbf``, ``vmsif``, ``vmsof`` and reductions illegal
+     - ``random_permute``, ``vfredosum_nan``, ``vrgather_past_vlmax``, ``spike_permute``
+   * - The block reports strided, indexed, segment and fault-only-first accesses illegal
+     - ``random_mem_ext``, ``segment_resume``, ``fault_only_first``, ``dr06_indexed``, ``indexed_self_overlap``, ``ordered_store``, the four access-rate tests, ``spike_memory``
 
 Finding the first difference
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -77,18 +77,18 @@ echo "test-sw: Spike at $spike"
 
 # Start the three testbench builds, which take longest
 echo "test-sw: building the sweep, reference and replay testbenches in the background"
-"$verilator" --binary -j 0 --assert --top-module tb_estimate_sweep rtl/pkg/spw_pkg.sv \
+"$verilator" --binary -j "${JOBS:-0}" --assert --top-module tb_estimate_sweep rtl/pkg/spw_pkg.sv \
   rtl/pkg/spw_fp_pkg.sv dv/ref/spw_ref_fp_pkg.sv dv/sw/tb_estimate_sweep.sv \
   -Mdir "$build/sweep/obj" -o tb_estimate_sweep >"$build/logs/build_sweep.log" 2>&1 &
 sweep_build=$!
-"$verilator" --binary -j 0 --assert "${quick_build[@]}" --top-module tb_sw_ref -f dv/ref/ref.f \
+"$verilator" --binary -j "${JOBS:-0}" --assert "${quick_build[@]}" --top-module tb_sw_ref -f dv/ref/ref.f \
   dv/sw/spw_sw_trace_pkg.sv dv/sw/tb_sw_ref.sv \
   -Mdir "$build/ref/obj" -o tb_sw_ref >"$build/logs/build_ref.log" 2>&1 &
 ref_build=$!
 # The replay runs in the top-level testbench, which also steps the reference model
 sources=$(awk -f "$flatten" rtl/spw_vpu.f dv/ref/ref.f dv/tb/tb.f | awk '!seen[$0]++')
 # shellcheck disable=SC2086
-"$verilator" --binary -j 0 --assert "${quick_build[@]}" --top-module tb_top \
+"$verilator" --binary -j "${JOBS:-0}" --assert "${quick_build[@]}" --top-module tb_top \
   rtl/lint/verilator.vlt $sources \
   -Mdir "$build/replay/obj" >"$build/logs/build_replay.log" 2>&1 &
 replay_build=$!

@@ -25,7 +25,7 @@ mapfile -t tests < <(awk '!/^[[:space:]]*(#|$)/ { print $1 ":" $2 }' "$list")
 echo "test-top: building the BFM self-test"
 selftest_sources=(rtl/pkg/spw_pkg.sv rtl/pkg/spw_fp_pkg.sv rtl/pkg/spw_if_pkg.sv dv/tb/tb.vlt
   dv/tb/spw_tb_pkg.sv dv/tb/spw_axi_mem_bfm.sv dv/tb/spw_tlb_bfm.sv dv/tb/spw_bfm_selftest.sv)
-if "$verilator" --binary -j 0 --assert --top-module spw_bfm_selftest -Mdir "$build/selftest" \
+if "$verilator" --binary -j "${JOBS:-0}" --assert --top-module spw_bfm_selftest -Mdir "$build/selftest" \
   "${selftest_sources[@]}" >"$build/selftest_build.log" 2>&1 &&
   "$build/selftest/Vspw_bfm_selftest" +verilator+rand+reset+2 +verilator+seed+7 \
     >"$build/logs/bfm_selftest.log" 2>&1 &&
@@ -40,7 +40,7 @@ fi
 # Build the testbench around the whole design
 echo "test-top: building tb_top with the full design"
 sources=$(awk -f "$flatten" rtl/spw_vpu.f dv/ref/ref.f dv/tb/tb.f | awk '!seen[$0]++')
-if ! "$verilator" --binary -j 0 --assert --top-module tb_top -Mdir "$build/obj" \
+if ! "$verilator" --binary -j "$jobs" --assert --top-module tb_top -Mdir "$build/obj" \
   -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$opt" rtl/lint/verilator.vlt $sources >"$build/build.log" 2>&1; then
   echo "test-top: the top-level build failed, so no top-level test could run"
   grep -E '^%(Error|Warning)' "$build/build.log" | sed -n 1,20p

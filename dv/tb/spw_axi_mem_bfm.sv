@@ -6,6 +6,8 @@
 //   set_backpressure(ar, aw, w, r, b)   stall probability in percent per channel and cycle
 //   set_reorder(on)                     return responses of different IDs out of order
 //   set_fixed_latency(cycles)           fixed latency, no backpressure, no reordering
+//   set_serial_check(on)                count requests sent while another of their direction is
+//                                       outstanding, in serial_count
 //   add_error_range(base, limit, resp)  SLVERR or DECERR for every 32-byte block touching [base, limit]
 //   clear_error_ranges()
 //   write_byte(addr, value), read_byte(addr), byte_error(addr), clear_memory()
@@ -84,6 +86,12 @@ module spw_axi_mem_bfm #(
   longint unsigned w_beat_count = 0;
   longint unsigned error_count = 0;
   int unsigned max_outstanding_reads = 0;
+  longint unsigned overlap_count = 0;
+  bit serial_check = 1'b0;
+  longint unsigned serial_count = 0;
+
+  // Bytes written by each outstanding write, by ID, until its response is taken
+  bit write_bytes[int unsigned][longint unsigned];
   int unsigned max_outstanding_writes = 0;
 
   axi_resp_t resp_q;
@@ -130,6 +138,11 @@ module spw_axi_mem_bfm #(
 
   function automatic void set_reorder(bit on);
     reorder = on;
+  endfunction
+
+  // Flag any request sent while another of its direction is outstanding
+  function automatic void set_serial_check(bit on);
+    serial_check = on;
   endfunction
 
   function automatic void set_fixed_latency(int unsigned cycles);
@@ -235,6 +248,7 @@ module spw_axi_mem_bfm #(
     end else begin
       store.write_beat(block, beat_data.data, beat_data.strb);
     end
+    note_write_bytes(writes[0].id, block, beat_data.strb);
     w_beat_count++;
     assert (beat_data.last == (writes[0].beat == writes[0].len))
     else
@@ -256,6 +270,23 @@ module spw_axi_mem_bfm #(
       write_resp_acc = RespOkay;
     end else begin
       writes[0].beat++;
+    end
+  endfunction
+
+  // Flag a write whose bytes overlap another outstanding write
+  function automatic void note_write_bytes(int unsigned id, longint unsigned block,
+                                           logic [DataBytes-1:0] strb);
+    for (int i = 0; i < DataBytes; i++) begin
+      if (!strb[i]) continue;
+      foreach (write_bytes[other]) begin
+        if (other != id && write_bytes[other].exists(block + i)) begin
+          overlap_count++;
+          $display("axi_mem: write id %0d to %h overlaps outstanding write id %0d", id, block + i,
+                   other);
+          break;
+        end
+      end
+      write_bytes[id][block+i] = 1'b1;
     end
   endfunction
 
@@ -284,6 +315,7 @@ module spw_axi_mem_bfm #(
       writes.delete();
       wdata.delete();
       bresps.delete();
+      write_bytes.delete();
       read_active = -1;
       write_resp_acc = RespOkay;
       outstanding_reads = 0;
@@ -305,6 +337,11 @@ module spw_axi_mem_bfm #(
         burst.beat = 0;
         burst.due  = cycle - 1 + pick_latency();
         check_ax("AR", burst.addr, burst.len, burst.size, axi_req_i.ar.burst);
+        if (serial_check && outstanding_reads != 0) begin
+          serial_count++;
+          $display("axi_mem: read at %h sent with %0d reads outstanding", burst.addr,
+                   outstanding_reads);
+        end
         reads.push_back(burst);
         outstanding_reads++;
         read_count++;
@@ -318,6 +355,11 @@ module spw_axi_mem_bfm #(
         burst.beat = 0;
         burst.due  = 0;
         check_ax("AW", burst.addr, burst.len, burst.size, axi_req_i.aw.burst);
+        if (serial_check && outstanding_writes != 0) begin
+          serial_count++;
+          $display("axi_mem: write at %h sent with %0d writes outstanding", burst.addr,
+                   outstanding_writes);
+        end
         writes.push_back(burst);
         outstanding_writes++;
         write_count++;
@@ -342,6 +384,7 @@ module spw_axi_mem_bfm #(
         end
       end
       if (resp_q.b_valid && axi_req_i.b_ready) begin
+        write_bytes.delete(bresps[0].id);
         bresps.delete(0);
         outstanding_writes--;
       end

@@ -531,6 +531,98 @@ package spw_tb_pkg;
     );
   endfunction
 
+  // FP unary groups: conversions, square root and the estimates
+  function automatic tb_insn_t vfunary(string kind, int unsigned vd, int unsigned vs2,
+                                       bit masked = 1'b0);
+    /* verilator no_inline_task */
+    logic [5:0] funct6;
+    logic [4:0] code;
+    funct6 = 6'b010010;
+    case (kind)
+      "vfcvt.xu.f.v": code = 5'b00000;
+      "vfcvt.x.f.v": code = 5'b00001;
+      "vfcvt.f.xu.v": code = 5'b00010;
+      "vfcvt.f.x.v": code = 5'b00011;
+      "vfcvt.rtz.xu.f.v": code = 5'b00110;
+      "vfcvt.rtz.x.f.v": code = 5'b00111;
+      "vfwcvt.xu.f.v": code = 5'b01000;
+      "vfwcvt.x.f.v": code = 5'b01001;
+      "vfwcvt.f.xu.v": code = 5'b01010;
+      "vfwcvt.f.x.v": code = 5'b01011;
+      "vfwcvt.f.f.v": code = 5'b01100;
+      "vfwcvt.rtz.xu.f.v": code = 5'b01110;
+      "vfwcvt.rtz.x.f.v": code = 5'b01111;
+      "vfncvt.xu.f.w": code = 5'b10000;
+      "vfncvt.x.f.w": code = 5'b10001;
+      "vfncvt.f.xu.w": code = 5'b10010;
+      "vfncvt.f.x.w": code = 5'b10011;
+      "vfncvt.f.f.w": code = 5'b10100;
+      "vfncvt.rod.f.f.w": code = 5'b10101;
+      "vfncvt.rtz.xu.f.w": code = 5'b10110;
+      "vfncvt.rtz.x.f.w": code = 5'b10111;
+      "vfsqrt.v": begin
+        funct6 = 6'b010011;
+        code = 5'b00000;
+      end
+      "vfrsqrt7.v": begin
+        funct6 = 6'b010011;
+        code = 5'b00100;
+      end
+      "vfrec7.v": begin
+        funct6 = 6'b010011;
+        code = 5'b00101;
+      end
+      default: $fatal(1, "vfunary: unknown kind %s", kind);
+    endcase
+    return make(
+        enc_opv(
+            funct6, !masked, vs2, code, OpFvv, vd
+        ),
+        0,
+        0,
+        0,
+        $sformatf(
+            "%s v%0d, v%0d%s", kind, vd, vs2, masked ? ", v0.t" : "")
+    );
+  endfunction
+
+  // Mask unary group: vmsbf, vmsof, vmsif and viota
+  function automatic tb_insn_t vmunary(string kind, int unsigned vd, int unsigned vs2,
+                                       bit masked = 1'b0);
+    /* verilator no_inline_task */
+    logic [4:0] code;
+    case (kind)
+      "vmsbf.m": code = 5'b00001;
+      "vmsof.m": code = 5'b00010;
+      "vmsif.m": code = 5'b00011;
+      default: code = 5'b10000;
+    endcase
+    return make(
+        enc_opv(
+            6'b010100, !masked, vs2, code, OpMvv, vd
+        ),
+        0,
+        0,
+        0,
+        $sformatf(
+            "%s v%0d, v%0d%s", kind, vd, vs2, masked ? ", v0.t" : "")
+    );
+  endfunction
+
+  function automatic tb_insn_t vcompress(int unsigned vd, int unsigned vs2, int unsigned vs1);
+    /* verilator no_inline_task */
+    return make(
+        enc_opv(
+            6'b010111, 1'b1, vs2, vs1, OpMvv, vd
+        ),
+        0,
+        0,
+        0,
+        $sformatf(
+            "vcompress.vm v%0d, v%0d, v%0d", vd, vs2, vs1)
+    );
+  endfunction
+
   // vtype immediate
   function automatic logic [10:0] vtypei(int unsigned sew, int lmul_log2, bit ta = 1'b0,
                                          bit ma = 1'b0);
@@ -704,6 +796,59 @@ package spw_tb_pkg;
         0,
         $sformatf(
             "vluxei%0d.v v%0d, (%h), v%0d%s", eew, vd, base, vs2, masked ? ", v0.t" : "")
+    );
+  endfunction
+
+  // Strided access, also segmented
+  function automatic tb_insn_t vstrided(bit store, int unsigned eew, int unsigned vreg,
+                                        logic [63:0] base, logic [63:0] stride,
+                                        bit masked = 1'b0, int unsigned nf = 1);
+    /* verilator no_inline_task */
+    return make(
+        enc_mem(
+            store, nf, 2'b10, !masked, 5'(XRs2), eew, vreg
+        ),
+        base,
+        stride,
+        0,
+        $sformatf(
+            "v%ss%se%0d.v v%0d, (%h), %0d%s",
+            store ? "s" : "l",
+            nf > 1 ? $sformatf(
+                "seg%0d", nf
+            ) : "",
+            eew,
+            vreg,
+            base,
+            $signed(stride),
+            masked ? ", v0.t" : "")
+    );
+  endfunction
+
+  // Indexed access, unordered or ordered, also segmented
+  function automatic tb_insn_t vindexed(bit store, bit ordered, int unsigned eew, int unsigned vreg,
+                                        logic [63:0] base, int unsigned vs2, bit masked = 1'b0,
+                                        int unsigned nf = 1);
+    /* verilator no_inline_task */
+    return make(
+        enc_mem(
+            store, nf, ordered ? 2'b11 : 2'b01, !masked, 5'(vs2), eew, vreg
+        ),
+        base,
+        0,
+        0,
+        $sformatf(
+            "v%s%sx%sei%0d.v v%0d, (%h), v%0d%s",
+            store ? "s" : "l",
+            ordered ? "o" : "u",
+            nf > 1 ? $sformatf(
+                "seg%0d", nf
+            ) : "",
+            eew,
+            vreg,
+            base,
+            vs2,
+            masked ? ", v0.t" : "")
     );
   endfunction
 
@@ -1370,6 +1515,254 @@ package spw_tb_pkg;
         end else begin
           stream.push_back(random_mem_insn());
         end
+      end
+    endfunction
+
+
+    // Integer value that saturates, overflows or divides by zero at this SEW
+    function logic [63:0] int_edge(int unsigned sew);
+      logic [63:0] top;
+      top = 64'd1 << (sew - 1);
+      case (rnd(8))
+        0: return 0;
+        1: return 1;
+        2: return '1;
+        3: return top;
+        4: return top - 1;
+        5: return ~top;
+        6: return rnd(8);
+        default: return rnd64();
+      endcase
+    endfunction
+
+    // FP divide, square root, conversion or estimate
+    function tb_insn_t random_fdiv_insn();
+      bit masked;
+      int unsigned vd;
+      int unsigned vs2;
+      masked = coin(30);
+      case (rnd(7))
+        0, 1: begin
+          string op;
+          string form;
+          op = pick('{"vfdiv", "vfdiv", "vfrdiv"});
+          form = (op == "vfrdiv") ? "vf" : pick('{"vv", "vf"});
+          vd = pick_reg(cur_lmul);
+          vs2 = pick_reg(cur_lmul);
+          return v_op({op, ".", form}, vd, vs2,
+                      (form == "vf") ? longint'(fp_scalar(cur_sew)) : longint'(pick_reg(cur_lmul)),
+                      masked);
+        end
+        2: return vfunary(pick('{"vfsqrt.v", "vfrec7.v", "vfrsqrt7.v"}), pick_reg(cur_lmul),
+                          pick_reg(cur_lmul), masked);
+        3:
+        return vfunary(pick('{"vfcvt.xu.f.v", "vfcvt.x.f.v", "vfcvt.f.xu.v", "vfcvt.f.x.v",
+                              "vfcvt.rtz.xu.f.v", "vfcvt.rtz.x.f.v"}),
+                       pick_reg(cur_lmul), pick_reg(cur_lmul), masked);
+        4:
+        return vfunary(pick('{"vfwcvt.xu.f.v", "vfwcvt.x.f.v", "vfwcvt.f.xu.v", "vfwcvt.f.x.v",
+                              "vfwcvt.f.f.v", "vfwcvt.rtz.xu.f.v", "vfwcvt.rtz.x.f.v"}),
+                       pick_reg(cur_lmul + 1), pick_reg(cur_lmul), masked);
+        5:
+        return vfunary(pick('{"vfncvt.xu.f.w", "vfncvt.x.f.w", "vfncvt.f.xu.w", "vfncvt.f.x.w",
+                              "vfncvt.f.f.w", "vfncvt.rod.f.f.w", "vfncvt.rtz.xu.f.w",
+                              "vfncvt.rtz.x.f.w"}),
+                       pick_reg(cur_lmul), pick_reg(cur_lmul + 1), masked);
+        default: return csr_op("csrrwi", CsrFrm, coin(92) ? rnd(5) : 5 + rnd(3));
+      endcase
+    endfunction
+
+    // Integer multiply, multiply-add, divide or fixed-point instruction
+    function tb_insn_t random_intmul_insn();
+      string op;
+      string form;
+      bit masked;
+      int dst_log2;
+      int src2_log2;
+      longint src1;
+      masked = coin(30);
+      dst_log2 = cur_lmul;
+      src2_log2 = cur_lmul;
+      case (rnd(8))
+        0: op = pick('{"vmul", "vmulh", "vmulhu", "vmulhsu"});
+        1: op = pick('{"vmacc", "vnmsac", "vmadd", "vnmsub"});
+        2: op = pick('{"vdiv", "vdivu", "vrem", "vremu"});
+        3: begin
+          op = pick('{"vwmul", "vwmulu", "vwmulsu", "vwmacc", "vwmaccu", "vwmaccsu", "vwmaccus"});
+          dst_log2 = cur_lmul + 1;
+        end
+        4: op = pick('{"vsaddu", "vsadd", "vssubu", "vssub", "vsmul"});
+        5: op = pick('{"vaadd", "vaaddu", "vasub", "vasubu", "vssrl", "vssra"});
+        6: begin
+          op = pick('{"vnclip", "vnclipu"});
+          src2_log2 = cur_lmul + 1;
+        end
+        default: return csr_op("csrrwi", CsrVxrm, rnd(4));
+      endcase
+      if (op == "vwmaccus") form = "vx";
+      else if (op == "vssrl" || op == "vssra" || op == "vsaddu" || op == "vsadd")
+        form = pick('{"vv", "vx", "vi"});
+      else if (op == "vnclip" || op == "vnclipu") form = pick('{"wv", "wx", "wi"});
+      else form = pick('{"vv", "vx"});
+      case (form[1])
+        "x": src1 = longint'(int_edge(cur_sew));
+        "i": src1 = coin(50) ? rnd(32) : (coin(50) ? 15 : 16);
+        default: src1 = pick_reg(cur_lmul);
+      endcase
+      return v_op({op, ".", form}, pick_reg(dst_log2), pick_reg(src2_log2), src1, masked);
+    endfunction
+
+    // Fill a register group with one edge value, so operands meet the saturation and divide cases
+    function tb_insn_t random_edge_fill();
+      return v_mv("vmv.v.x", pick_reg(cur_lmul), int_edge(cur_sew));
+    endfunction
+
+    // Permute, mask or reduction instruction
+    function tb_insn_t random_permute_insn();
+      bit masked;
+      int unsigned vlmax;
+      masked = coin(30);
+      vlmax = vlmax_of(cur_sew, cur_lmul);
+      case (rnd(11))
+        0: begin
+          string op;
+          string form;
+          op = pick('{"vslideup", "vslidedown"});
+          form = pick('{"vx", "vi"});
+          return v_op({op, ".", form}, pick_reg(cur_lmul), pick_reg(cur_lmul),
+                      (form == "vi") ? rnd(32) : (coin(80) ? rnd(vlmax + 2) : rnd64()), masked);
+        end
+        1: begin
+          if (coin(50)) begin
+            return v_op(pick('{"vslide1up.vx", "vslide1down.vx"}), pick_reg(cur_lmul),
+                        pick_reg(cur_lmul), rnd64(), masked);
+          end
+          return v_op(pick('{"vfslide1up.vf", "vfslide1down.vf"}), pick_reg(cur_lmul),
+                      pick_reg(cur_lmul), fp_scalar(cur_sew), masked);
+        end
+        2: begin
+          string form;
+          form = pick('{"vv", "vx", "vi"});
+          return v_op({"vrgather.", form}, pick_reg(cur_lmul), pick_reg(cur_lmul),
+                      (form == "vv") ? pick_reg(cur_lmul) :
+                      (form == "vi") ? rnd(32) : (coin(70) ? rnd(vlmax + 4) : rnd64()), masked);
+        end
+        3: begin
+          int idx_log2;
+          idx_log2 = cur_lmul + 4 - $clog2(cur_sew);
+          return v_op("vrgatherei16.vv", pick_reg(cur_lmul), pick_reg(cur_lmul),
+                      pick_reg(idx_log2), masked);
+        end
+        4: return vcompress(pick_reg(cur_lmul), pick_reg(cur_lmul), rnd(32));
+        5: begin
+          if (coin(50)) return vmunary("viota.m", pick_reg(cur_lmul), rnd(32), masked);
+          return vmunary(pick('{"vmsbf.m", "vmsif.m", "vmsof.m"}), rnd(32), rnd(32), masked);
+        end
+        6: return coin(50) ? vcpop(rnd(32), masked) : vfirst(rnd(32), masked);
+        7, 8: begin
+          string op;
+          op = pick('{"vredsum", "vredand", "vredor", "vredxor", "vredminu", "vredmin",
+                      "vredmaxu", "vredmax", "vwredsumu", "vwredsum"});
+          return v_op({op, ".vs"}, rnd(32), pick_reg(cur_lmul), rnd(32), masked);
+        end
+        9: begin
+          string op;
+          op = pick('{"vfredusum", "vfredosum", "vfredmin", "vfredmax", "vfwredusum",
+                      "vfwredosum"});
+          return v_op({op, ".vs"}, rnd(32), pick_reg(cur_lmul), rnd(32), masked);
+        end
+        default: return csr_op("csrrwi", CsrVstart, coin(60) ? rnd(4) : rnd(32));
+      endcase
+    endfunction
+
+    // Strided, indexed, segment or fault-only-first access, with its index setup where needed
+    function void add_mem_ext(ref tb_program_t stream);
+      int unsigned eew;
+      int unsigned nf;
+      int unsigned vd;
+      int emul_log2;
+      bit store;
+      bit masked;
+      longint unsigned addr;
+      store = coin(40);
+      masked = coin(25);
+      nf = coin(35) ? 2 + rnd(7) : 1;
+      addr = data_base + 4096 + rnd((data_pages - 6) * 4096);
+      case (rnd(5))
+        0, 1: begin
+          longint stride;
+          eew = 8 << rnd(4);
+          emul_log2 = cur_lmul + $clog2(eew) - $clog2(cur_sew);
+          if (coin(93)) addr = addr & ~longint'(eew / 8 - 1);
+          case (rnd(6))
+            0: stride = 0;
+            1: stride = eew / 8;
+            2: stride = -longint'(eew / 8) * (1 + rnd(4));
+            3: stride = 4096 + eew / 8;
+            4: stride = coin(30) ? rnd(200) : rnd(64) * eew / 8;
+            default: stride = nf * eew / 8 * (1 + rnd(3));
+          endcase
+          vd = pick_reg(emul_log2 > 0 ? emul_log2 : 0);
+          stream.push_back(vstrided(store, eew, vd, addr, stride, masked, nf));
+        end
+        2, 3: begin
+          int unsigned idx_eew;
+          int idx_log2;
+          int unsigned vs2;
+          int unsigned idx_vlmax;
+          idx_eew = 8 << rnd(4);
+          idx_log2 = cur_lmul + $clog2(idx_eew) - $clog2(cur_sew);
+          if (idx_log2 < -3 || idx_log2 > 3) idx_log2 = 0;
+          vs2 = pick_reg(idx_log2);
+          vd = pick_reg(cur_lmul > 0 ? cur_lmul : 0);
+          idx_vlmax = vlmax_of(idx_eew, idx_log2);
+          if (coin(93)) addr = addr & ~longint'(cur_sew / 8 - 1);
+
+          // Keep the offsets within a few pages, mostly element aligned
+          stream.push_back(vsetvli(idx_vlmax, vtypei(idx_eew, idx_log2)));
+          stream.push_back(v_op("vand.vx", vs2, vs2, coin(90) ? (64'h3ff8 & ~longint'(cur_sew / 8 - 1))
+                                                            : 64'h3fff));
+          stream.push_back(vsetvli(1 + rnd(vlmax_of(cur_sew, cur_lmul) + 8),
+                                   vtypei(cur_sew, cur_lmul, coin(50), coin(50))));
+          stream.push_back(vindexed(store, coin(50), idx_eew, vd, addr, vs2, masked, nf));
+        end
+        default: begin
+          eew = 8 << rnd(4);
+          emul_log2 = cur_lmul + $clog2(eew) - $clog2(cur_sew);
+          vd = pick_reg(emul_log2 > 0 ? emul_log2 : 0);
+          if (coin(50)) stream.push_back(vleff(eew, vd, addr & ~longint'(eew / 8 - 1), masked));
+          else if (store) stream.push_back(vse(eew, vd, addr & ~longint'(eew / 8 - 1), masked, nf));
+          else stream.push_back(vle(eew, vd, addr & ~longint'(eew / 8 - 1), masked, nf));
+        end
+      endcase
+    endfunction
+
+    // Random stream of one new class group with configuration changes and chains around it
+    function void add_random_class(ref tb_program_t stream, input string kind,
+                                   input int unsigned count);
+      for (int i = 0; i < count; i++) begin
+        int unsigned draw;
+        draw = rnd(100);
+        if (draw < 8) begin
+          stream.push_back(random_config_insn(kind == "fdiv"));
+          continue;
+        end
+        if (draw < 16) begin
+          stream.push_back((kind == "fdiv") ? random_fp_insn() : random_int_insn());
+          continue;
+        end
+        case (kind)
+          "fdiv": stream.push_back(random_fdiv_insn());
+          "intmul": begin
+            if (coin(15)) stream.push_back(random_edge_fill());
+            stream.push_back(random_intmul_insn());
+          end
+          "permute": stream.push_back(random_permute_insn());
+          default: begin
+            if (coin(25)) stream.push_back(random_mem_insn());
+            else add_mem_ext(stream);
+          end
+        endcase
       end
     endfunction
 

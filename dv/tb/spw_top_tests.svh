@@ -1116,8 +1116,12 @@
       "spike_intmask": test_spike_replay("intmask");
       "spike_trace": test_spike_replay("");
       default: begin
-        $display("unknown test %s", name);
-        $fatal(1, "unknown test");
+        bit found;
+        run_class_test(name, found);
+        if (!found) begin
+          $display("unknown test %s", name);
+          $fatal(1, "unknown test");
+        end
       end
     endcase
   endtask

@@ -139,6 +139,7 @@ module tb_top;
   bit spike_check_enable = 1'b0;
   string early_reset_note = "";
   longint unsigned checked_reports = 0;
+  bit show_illegal = 1'b0;
 
   always @(posedge clk) cycle++;
 
@@ -164,6 +165,9 @@ module tb_top;
                           observed.tag);
     checked_reports++;
     where = $sformatf("tag %0d '%s' (%08h)", observed.tag, record.entry.text, record.entry.insn);
+
+    // Name what the model finds illegal, to check that a directed stream is what it means to be
+    if (show_illegal && expected.status == STATUS_ILLEGAL) $display("  ILLEGAL %s", where);
     if (observed.status != report_status_e'(expected.status)) begin
       mismatch($sformatf(
                "%s: status %0d, expected %0d (cause %0d, tval %h, vstart %0d)",
@@ -753,6 +757,7 @@ module tb_top;
     dump_count = 0;
     forget_registers();
     locate_mode = $test$plusargs("locate");
+    show_illegal = $test$plusargs("show_illegal");
     if (locate_mode) $display("  locator on: one instruction at a time, compared after each");
     apply_reset();
     repeat (2) @(negedge clk);
@@ -764,6 +769,14 @@ module tb_top;
         checked_reports, u_core.issued_count, u_core.trap_count, u_core.discard_count,
         u_mem.read_count, u_mem.write_count);
     if (u_core.protocol_errors != 0) mismatch("report protocol errors in the core model");
+    if (u_mem.serial_count != 0) begin
+      mismatch($sformatf("%0d requests of an ordered access sent before the previous response",
+                         u_mem.serial_count));
+    end
+    if (u_mem.overlap_count != 0) begin
+      mismatch($sformatf("%0d write bytes sent while an overlapping write was outstanding",
+                         u_mem.overlap_count));
+    end
     if (mismatches == 0 && checked_reports > 0) begin
       $display("TEST PASSED %s", test_name);
       $finish;
@@ -775,6 +788,7 @@ module tb_top;
   endtask
 
   `include "spw_top_tests.svh"
+  `include "spw_class_tests.svh"
 
   // Hold assertions off until reset has reached every flop, because the block's own reset-time
   // checks would otherwise see the random start state at the first edge
