@@ -357,11 +357,9 @@ because their unit does not execute them yet:
   ``vnclip``)
 * FP conversions, ``vfdiv``, ``vfrdiv``, ``vfsqrt``, ``vfrec7`` and
   ``vfrsqrt7``
-* integer and FP reductions, including the widening ones (widening
-  reductions with an LMUL=8 source stay illegal even once reductions run,
-  because their 32 fold steps do not fit the micro-op EG index)
-* slides, ``vrgather``, ``vrgatherei16`` and ``vcompress``
-* ``viota``, ``vcpop.m``, ``vfirst.m``, ``vmsbf``, ``vmsif`` and ``vmsof``
+* widening integer and FP unordered reductions (``vwredsum[u]``,
+  ``vfwredusum``) whose source has LMUL=8, because their 32 fold steps need
+  the wider micro-op EG index in the lanes
 
 Sequencer and LSU fields
 ------------------------

@@ -82,21 +82,21 @@ module spw_decode
       F6_VOR:   shape = elementwise(UNIT_INT, INT_OR, 1'b1, is_vv, src);
       F6_VXOR:  shape = elementwise(UNIT_INT, INT_XOR, 1'b1, is_vv, src);
       F6_VRGATHER: begin
-        shape = elementwise(UNIT_XLANE, XLN_RGATHER, 1'b0, is_vv, int_scalar(funct3, 1'b1));
+        shape = elementwise(UNIT_XLANE, XLN_RGATHER, 1'b1, is_vv, int_scalar(funct3, 1'b1));
         shape.no_overlap = 1'b1;
       end
       F6_VSLIDEUP: begin
         if (is_vv) begin
-          shape = elementwise(UNIT_XLANE, XLN_RGATHEREI16, 1'b0, 1'b1, SCALAR_NONE);
+          shape = elementwise(UNIT_XLANE, XLN_RGATHEREI16, 1'b1, 1'b1, SCALAR_NONE);
           shape.vs1_shape = SHAPE_EI16;
         end else begin
-          shape = elementwise(UNIT_XLANE, XLN_SLIDEUP, 1'b0, 1'b0, int_scalar(funct3, 1'b1));
+          shape = elementwise(UNIT_XLANE, XLN_SLIDEUP, 1'b1, 1'b0, int_scalar(funct3, 1'b1));
         end
         shape.no_overlap = 1'b1;
       end
       F6_VSLIDEDOWN: begin
         if (!is_vv) begin
-          shape = elementwise(UNIT_XLANE, XLN_SLIDEDOWN, 1'b0, 1'b0, int_scalar(funct3, 1'b1));
+          shape = elementwise(UNIT_XLANE, XLN_SLIDEDOWN, 1'b1, 1'b0, int_scalar(funct3, 1'b1));
         end
       end
       F6_VADC, F6_VSBC: begin
@@ -168,7 +168,7 @@ module spw_decode
       end
       F6_VWREDSUMU, F6_VWREDSUM: begin
         if (is_vv) begin
-          shape = elementwise(UNIT_XLANE, funct6[0] ? XLN_RED_WSUM : XLN_RED_WSUMU, 1'b0, 1'b1,
+          shape = elementwise(UNIT_XLANE, funct6[0] ? XLN_RED_WSUM : XLN_RED_WSUMU, 1'b1, 1'b1,
                               SCALAR_NONE);
           shape.vd_shape = SHAPE_WIDE_ELEM0;
           shape.vs1_shape = SHAPE_WIDE_ELEM0;
@@ -190,7 +190,7 @@ module spw_decode
     unique casez (funct6)
       6'b000???: begin
         if (is_vv) begin
-          shape = elementwise(UNIT_XLANE, uop_code_t'(XLN_RED_SUM) + uop_code_t'(funct6[2:0]), 1'b0,
+          shape = elementwise(UNIT_XLANE, uop_code_t'(XLN_RED_SUM) + uop_code_t'(funct6[2:0]), 1'b1,
                               1'b1, SCALAR_NONE);
           shape.vd_shape = SHAPE_ELEM0;
           shape.vs1_shape = SHAPE_ELEM0;
@@ -205,7 +205,7 @@ module spw_decode
       end
       F6_VSLIDE1UP, F6_VSLIDE1DOWN: begin
         if (is_vx) begin
-          shape = elementwise(UNIT_XLANE, funct6[0] ? XLN_SLIDE1DOWN : XLN_SLIDE1UP, 1'b0, 1'b0,
+          shape = elementwise(UNIT_XLANE, funct6[0] ? XLN_SLIDE1DOWN : XLN_SLIDE1UP, 1'b1, 1'b0,
                               SCALAR_X);
           shape.no_overlap = !funct6[0];
         end
@@ -219,7 +219,7 @@ module spw_decode
             shape.vm_rule = VM_ONE;
             shape.wait_scalar = 1'b1;
           end else if (vs1_field == VS1_VCPOP || vs1_field == VS1_VFIRST) begin
-            shape = elementwise(UNIT_XLANE, (vs1_field == VS1_VCPOP) ? XLN_CPOP : XLN_FIRST, 1'b0,
+            shape = elementwise(UNIT_XLANE, (vs1_field == VS1_VCPOP) ? XLN_CPOP : XLN_FIRST, 1'b1,
                                 1'b0, SCALAR_NONE);
             shape.vd_shape = SHAPE_NONE;
             shape.vs2_shape = SHAPE_MASK;
@@ -245,7 +245,7 @@ module spw_decode
         if (is_vv) begin
           unique case (vs1_field)
             VS1_VMSBF, VS1_VMSOF, VS1_VMSIF: begin
-              shape = elementwise(UNIT_XLANE, '0, 1'b0, 1'b0, SCALAR_NONE);
+              shape = elementwise(UNIT_XLANE, '0, 1'b1, 1'b0, SCALAR_NONE);
               shape.op = (vs1_field == VS1_VMSBF) ? XLN_MSBF :
                          (vs1_field == VS1_VMSOF) ? XLN_MSOF : XLN_MSIF;
               shape.vd_shape = SHAPE_MASK;
@@ -254,7 +254,7 @@ module spw_decode
               shape.vstart_zero = 1'b1;
             end
             VS1_VIOTA: begin
-              shape = elementwise(UNIT_XLANE, XLN_IOTA, 1'b0, 1'b0, SCALAR_NONE);
+              shape = elementwise(UNIT_XLANE, XLN_IOTA, 1'b1, 1'b0, SCALAR_NONE);
               shape.vs2_shape = SHAPE_MASK;
               shape.no_overlap = 1'b1;
               shape.vstart_zero = 1'b1;
@@ -272,7 +272,7 @@ module spw_decode
       end
       F6_VCOMPRESS: begin
         if (is_vv) begin
-          shape = elementwise(UNIT_XLANE, XLN_COMPRESS, 1'b0, 1'b1, SCALAR_NONE);
+          shape = elementwise(UNIT_XLANE, XLN_COMPRESS, 1'b1, 1'b1, SCALAR_NONE);
           shape.vs1_shape = SHAPE_MASK;
           shape.vm_rule = VM_ONE;
           shape.no_overlap = 1'b1;
@@ -437,7 +437,7 @@ module spw_decode
       F6_VFSGNJX: shape = fp_op(UNIT_FPU, FPU_SGNJX, 1'b1, 1'b0);
       F6_VFREDUSUM, F6_VFREDOSUM, F6_VFREDMIN, F6_VFREDMAX: begin
         if (vv_only) begin
-          shape = fp_op(UNIT_XLANE, uop_code_t'(XLN_RED_FUSUM) + uop_code_t'(funct6[2:1]), 1'b0,
+          shape = fp_op(UNIT_XLANE, uop_code_t'(XLN_RED_FUSUM) + uop_code_t'(funct6[2:1]), 1'b1,
                         !funct6[2]);
           shape.vd_shape = SHAPE_ELEM0;
           shape.vs1_shape = SHAPE_ELEM0;
@@ -448,7 +448,7 @@ module spw_decode
       end
       F6_VFWREDUSUM, F6_VFWREDOSUM: begin
         if (vv_only) begin
-          shape = fp_op(UNIT_XLANE, funct6[1] ? XLN_RED_FWOSUM : XLN_RED_FWUSUM, 1'b0, 1'b1);
+          shape = fp_op(UNIT_XLANE, funct6[1] ? XLN_RED_FWOSUM : XLN_RED_FWUSUM, 1'b1, 1'b1);
           shape.vd_shape = SHAPE_WIDE_ELEM0;
           shape.vs1_shape = SHAPE_WIDE_ELEM0;
           shape.sew_ok = 4'b0110;
@@ -459,7 +459,7 @@ module spw_decode
       end
       F6_VFSLIDE1UP, F6_VFSLIDE1DOWN: begin
         if (vf_only) begin
-          shape = fp_op(UNIT_XLANE, funct6[0] ? XLN_FSLIDE1DOWN : XLN_FSLIDE1UP, 1'b0, 1'b0);
+          shape = fp_op(UNIT_XLANE, funct6[0] ? XLN_FSLIDE1DOWN : XLN_FSLIDE1UP, 1'b1, 1'b0);
           shape.no_overlap = !funct6[0];
         end
       end

@@ -51,6 +51,7 @@ module spw_decode_stage
   logic lane_fold;
   logic fold_too_long;
   logic elem0_write;
+  logic part_write;
   logic mask_load_bytes;
   layout_e vd_layout;
   layout_req_t layout;
@@ -160,6 +161,10 @@ module spw_decode_stage
   assign elem0_write = (shape.unit == UNIT_XLANE)
       && (shape.vd_shape == SHAPE_ELEM0 || shape.vd_shape == SHAPE_WIDE_ELEM0);
 
+  // A slide up keeps the elements below its offset and a compress those past the packed ones
+  assign part_write = elem0_write || ((shape.unit == UNIT_XLANE)
+      && (shape.op == XLN_SLIDEUP || shape.op == XLN_COMPRESS));
+
   // The permute and reduction units read every operand in its own layout, as the lanes do, and
   // the fold of a split reduction reads its source group and v0 in the lanes
   assign lane_fold = split_reduction(shape.unit, shape.op);
@@ -222,7 +227,7 @@ module spw_decode_stage
         reg_first = (VL_W + 1)'(k) << shift;
         reg_end   = (VL_W + 1)'(k + 1) << shift;
         if (vd.valid && k < 32'(vd.regs)
-            && (elem0_write || masked_write || vd.emul_log2[3]
+            && (part_write || masked_write || vd.emul_log2[3]
                 || (VL_W + 1)'(vstart_i) > reg_first || (VL_W + 1)'(evl) < reg_end)) begin
           layout.want[vd.base+vreg_t'(k)] = 1'b1;
           layout.want_layout[vd.base+vreg_t'(k)] = shape.whole_move ? ew_layout(ew_e'(sew)) :
@@ -350,6 +355,9 @@ module spw_decode_stage
     decoded_o.vinsn.mask_dst = (shape.vd_shape == SHAPE_MASK) && !shape.is_mem;
     decoded_o.vinsn.nf = (shape.is_mem && (shape.mem_mode != MEM_WHOLE)) ? shape.nf : 3'd0;
     decoded_o.vinsn.vl = vl_i;
+    decoded_o.vinsn.vlmax = vtype_i.vlmul[2] ?
+        vl_t'(VLENB >> (32'(sew) + 32'(4'd8 - 4'(vtype_i.vlmul)))) :
+        vl_t'((VLENB << vtype_i.vlmul[1:0]) >> sew);
     decoded_o.vinsn.vstart = vstart_i;
     decoded_o.vinsn.evl = evl;
     decoded_o.vinsn.frm = frm_i;

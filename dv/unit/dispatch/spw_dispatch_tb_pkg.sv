@@ -74,7 +74,7 @@ package spw_dispatch_tb_pkg;
   endfunction
 
   // Classes that the RTL executes now, listed independently of the design
-  function automatic bit executed(input logic [31:0] insn);
+  function automatic bit executed(input logic [31:0] insn, input logic [2:0] vlmul);
     logic [6:0] opcode;
     logic [2:0] f3;
     logic [5:0] f6;
@@ -98,6 +98,10 @@ package spw_dispatch_tb_pkg;
     if (opcode != OP_V) return 0;
     if (f3 == 3'b111) return 1;
     if (f3 == IVV || f3 == IVX || f3 == IVI) begin
+      // Permute classes, and widening sums whose LMUL=8 source is still illegal
+      if (f6 == 6'b001100 || f6 == 6'b001111) return 1;
+      if (f6 == 6'b001110) return 1;
+      if (f6[5:1] == 5'b11000) return f3 == IVV && vlmul != 3'b011;
       case (f6)
         6'b000000, 6'b000010, 6'b000011, 6'b000100, 6'b000101, 6'b000110, 6'b000111,
         6'b001001, 6'b001010, 6'b001011, 6'b010000, 6'b010001, 6'b010010, 6'b010011,
@@ -109,6 +113,13 @@ package spw_dispatch_tb_pkg;
       endcase
     end
     if (f3 == MVV || f3 == MVX) begin
+      // Reductions, slide1, mask scalar results, set-first masks, viota and compress
+      if (f6[5:3] == 3'b000) return f3 == MVV;
+      if (f6 == 6'b001110 || f6 == 6'b001111) return f3 == MVX;
+      if (f6 == 6'b010000 && f3 == MVV && (vs1 == 5'b10000 || vs1 == 5'b10001)) return 1;
+      if (f6 == 6'b010100 && f3 == MVV && (vs1 inside {5'b00001, 5'b00010, 5'b00011, 5'b10000}))
+        return 1;
+      if (f6 == 6'b010111) return f3 == MVV;
       if (f6[5:2] == 4'b1100 || f6[5:2] == 4'b1101) return 1;
       if (f6[5:3] == 3'b011) return f3 == MVV;
       if (f6 == 6'b010010) return f3 == MVV;
@@ -116,6 +127,11 @@ package spw_dispatch_tb_pkg;
       if (f6 == 6'b010000) return (f3 == MVV) ? vs1 == 5'b00000 : 1'b1;
       return 0;
     end
+    // FP reductions and slide1
+    if (f6 == 6'b000001 || f6 == 6'b000011 || f6 == 6'b000101 || f6 == 6'b000111) return f3 == FVV;
+    if (f6 == 6'b110001) return f3 == FVV && vlmul != 3'b011;
+    if (f6 == 6'b110011) return f3 == FVV;
+    if (f6 == 6'b001110 || f6 == 6'b001111) return f3 == FVF;
     case (f6)
       6'b000000, 6'b000010, 6'b100111, 6'b000100, 6'b000110, 6'b001000, 6'b001001,
       6'b001010, 6'b011000, 6'b011001, 6'b011011, 6'b011100, 6'b011101, 6'b011111,

@@ -273,7 +273,8 @@ module tb_spw_dispatch;
             schedule(EV_MEM_REPORT, insn.iid, report_due, '0, mem_rpt, '0);
             schedule(EV_COMPLETE, insn.iid, report_due + delay, flags, '0, '0);
           end else if (insn.unit == UNIT_XLANE
-                       && (insn.op == XLN_MV_X_S || insn.op == XLN_FMV_F_S)) begin
+                       && (insn.op == XLN_MV_X_S || insn.op == XLN_FMV_F_S
+                           || insn.op == XLN_CPOP || insn.op == XLN_FIRST)) begin
             report_due = cycle + 1 + $urandom_range(max_delay);
             schedule(EV_SCALAR, insn.iid, report_due, '0, '0,
                      64'hf00d_0000_0000_0000 | xlen_t'(insn.iid));

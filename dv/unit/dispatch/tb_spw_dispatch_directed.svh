@@ -258,8 +258,8 @@
     check(value == 3, $sformatf("vstart keeps 3 after an illegal instruction, got %0d", value));
     csr_write(CSR_VSTART, 0);
     run1(opv(6'b000000, 1'b1, 5'd8, 5'd4, MVV, 5'd2), result);
-    check(result.status == RPT_ILLEGAL && probe_legal && !probe_supported,
-          "vredsum with vstart 0 passes the check, then waits for its unit");
+    check(result.status == RPT_DONE && probe_legal && probe_supported,
+          "vredsum with vstart 0 is legal and executed");
 
     // NaN-boxing of .vf scalars
     setvl(8, 16, 0, vl);
@@ -928,8 +928,8 @@
     csr_write(CSR_FRM, 0);
   endtask
 
-  // Fault-only-first loads and reductions are still reported unsupported by decode, so these two
-  // tests force the support verdict on to reach the dispatch logic behind it.
+  // Fault-only-first loads are still reported unsupported by decode, so the hold test forces the
+  // support verdict on to reach the dispatch logic behind it.
   task automatic force_supported(input bit on);
     if (on) force dut.u_decode_stage.shape.supported = dut.u_decode_stage.shape.known;
     else release dut.u_decode_stage.shape.supported;
@@ -978,7 +978,6 @@
     vinsn_t fold[$];
     vinsn_t combine[$];
     $display("dispatch: reduction fold and combine");
-    force_supported(1'b1);
     setvl(32, 16, 1, vl);
     first = sent_log.size();
     run1(opv(6'b000000, 1'b1, 5'd8, 5'd2, MVV, 5'd1), result);
@@ -1018,5 +1017,4 @@
     expect_verdict(opv(6'b110000, 1'b1, 5'd8, 5'd2, IVV, 5'd1), 0,
                    "vwredsumu with an LMUL=8 source is not executed");
     drain("after the reductions");
-    force_supported(1'b0);
   endtask

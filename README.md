@@ -132,12 +132,12 @@ data buffer, and the sequencer has no figure yet.
 Features not yet built:
 
 - Strided, indexed, segment and fault-only-first loads and stores (reported
-  as illegal instructions, the LSU also traps them with an access fault), and
-  the fault-only-first hold of younger instructions.
+  as illegal instructions, the LSU also traps them with an access fault).
+  Dispatch already holds younger instructions behind a fault-only-first load.
 - Integer multiply, multiply-add and divide, fixed point, FP conversions,
-  divide and square root, `vfrec7` and `vfrsqrt7`, reductions, slides,
-  gathers, compress, `viota`, `vcpop.m`, `vfirst.m`, `vmsbf`, `vmsif` and
-  `vmsof` (all reported as illegal instructions).
+  divide and square root, `vfrec7` and `vfrsqrt7`, and the widening
+  unordered reductions over an LMUL=8 source (all reported as illegal
+  instructions).
 - `make coverage` is not built.
 - Mutant M11 (`spw_lsu_load`, the bad mark of an unsent read slot) survives
   `test-lsu`. It is equivalent by the argument in `dv/mutants/README.rst`,
@@ -176,8 +176,6 @@ Other weaknesses:
   already low sees the async reset only at its first edge.
 - `test-sw` and `test-top` each build the whole design, so `make test` takes
   well over ten minutes on a loaded machine.
-- The reference model adds unordered FP reductions in element order, not in
-  the tree order of doc/interface.rst. No executed class depends on it yet.
 
 ## Documents
 
