@@ -54,9 +54,10 @@ module spw_lane
   localparam int unsigned NumCollectors = NumFu + NumRaw;
   localparam int unsigned NumWbSources = NumFu + NumRaw;
 
-  localparam int unsigned FmaLatency = FMA_LATENCY;
-  localparam int unsigned FpuLatency = FP_ADD_LATENCY;
-  localparam int unsigned IntLatency = INT_ALU_LATENCY;
+  // Result buffers cover the longest pipelined latency plus the issue register and two spare
+  localparam int unsigned FmaRbDepth = FMA_LATENCY + 3;
+  localparam int unsigned FpuRbDepth = FCVT_LATENCY + 3;
+  localparam int unsigned IntRbDepth = INT_MUL_LATENCY + 3;
 
   // ---------------------------------------------------------------------------
   // Input register slice
@@ -276,31 +277,37 @@ module spw_lane
   // Functional units
   // ---------------------------------------------------------------------------
 
-  logic [NumFu-1:0] unit_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the FPU port steers micro-ops to more than one unit.
+  logic [NumFu-1:0][NUM_FPU_UNITS-1:0] unit_valid;
+  // verilator lint_on UNUSEDSIGNAL
   fu_ctrl_t [NumFu-1:0] unit_ctrl;
   lane_word_t [NumFu-1:0] unit_a;
   lane_word_t [NumFu-1:0] unit_b;
   lane_word_t [NumFu-1:0] unit_c;
   // verilator lint_off UNUSEDSIGNAL
-  // Only the integer unit takes the upper narrowing word.
+  // The FMA takes neither the upper narrowing word nor a ready.
   lane_word_t [NumFu-1:0] unit_a_hi;
+  logic [NumFu-1:0] unit_ready;
   // verilator lint_on UNUSEDSIGNAL
-  lane_word_t [NumFu-1:0] unit_result;
-  fflags_t [NumFu-1:0][FP_SLOTS-1:0] unit_flags;
-  slot_mask_t [NumFu-1:0] unit_bits;
-  slot_mask_t [NumFu-1:0] unit_sat;
-  logic [NumFu-1:0] unit_valid_out;
+  logic [NumFu-1:0][NUM_FPU_UNITS-1:0] unit_valid_out;
+  lane_word_t [NumFu-1:0][NUM_FPU_UNITS-1:0] unit_result;
+  fflags_t [NumFu-1:0][NUM_FPU_UNITS-1:0][MAX_SLOTS-1:0] unit_flags;
+  slot_mask_t [NumFu-1:0][NUM_FPU_UNITS-1:0] unit_bits;
+  slot_mask_t [NumFu-1:0][NUM_FPU_UNITS-1:0] unit_sat;
 
   logic [NumFu-1:0] rb_valid;
   wb_entry_t [NumFu-1:0] rb_head;
   logic [NumWbSources-1:0] wb_done;
 
   for (genvar fu = 0; fu < NumFu; fu++) begin : g_fu_port
-    localparam int unsigned Latency = (fu == FuFma) ? FmaLatency
-                                    : (fu == FuFpu) ? FpuLatency : IntLatency;
+    localparam lane_port_e Port = (fu == FuFma) ? PORT_FMA : (fu == FuFpu) ? PORT_FPU : PORT_INT;
+    localparam int unsigned RbDepth = (fu == FuFma) ? FmaRbDepth
+                                    : (fu == FuFpu) ? FpuRbDepth : IntRbDepth;
 
     spw_lane_fu_port #(
-        .Latency(Latency),
+        .Port(Port),
+        .RbDepth(RbDepth),
         .MaskResults(fu != FuFma),
         .LaneMerge(fu == FuFpu)
     ) u_port (
@@ -317,6 +324,7 @@ module spw_lane
         .unit_a_hi_o(unit_a_hi[fu]),
         .unit_b_o(unit_b[fu]),
         .unit_c_o(unit_c[fu]),
+        .unit_ready_i(unit_ready[fu]),
         .unit_valid_i(unit_valid_out[fu]),
         .unit_result_i(unit_result[fu]),
         .unit_flags_i(unit_flags[fu]),
@@ -326,12 +334,21 @@ module spw_lane
         .wb_o(rb_head[fu]),
         .wb_done_i(wb_done[fu])
     );
+
+    // Tie off the unit slots of the single-unit ports
+    if (fu != FuFpu) begin : g_tie
+      assign unit_valid_out[fu][NUM_FPU_UNITS-1:1] = '0;
+      assign unit_result[fu][NUM_FPU_UNITS-1:1] = '0;
+      assign unit_flags[fu][NUM_FPU_UNITS-1:1] = '0;
+      assign unit_bits[fu][NUM_FPU_UNITS-1:1] = '0;
+      assign unit_sat[fu][NUM_FPU_UNITS-1:1] = '0;
+    end
   end
 
   spw_fma_unit u_fma (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i(unit_valid[FuFma]),
+      .valid_i(unit_valid[FuFma][0]),
       .op_i(fma_op_e'(unit_ctrl[FuFma].op)),
       .fmt_i(fp_fmt_e'(unit_ctrl[FuFma].sew)),
       .wide_dst_i(unit_ctrl[FuFma].wide_dst),
@@ -339,19 +356,21 @@ module spw_lane
       .b_i(unit_b[FuFma]),
       .c_i(unit_c[FuFma]),
       .rm_i(unit_ctrl[FuFma].frm),
-      .valid_o(unit_valid_out[FuFma]),
-      .result_o(unit_result[FuFma]),
-      .flags_o(unit_flags[FuFma])
+      .valid_o(unit_valid_out[FuFma][0]),
+      .result_o(unit_result[FuFma][0]),
+      .flags_o(unit_flags[FuFma][0][FP_SLOTS-1:0])
   );
 
-  assign unit_bits[FuFma] = '0;
-  assign unit_sat[FuFma]  = '0;
+  assign unit_flags[FuFma][0][MAX_SLOTS-1:FP_SLOTS] = '0;
+  assign unit_bits[FuFma][0] = '0;
+  assign unit_sat[FuFma][0] = '0;
+  assign unit_ready[FuFma] = 1'b1;
 
-  // Conversion and divide units join the FPU port beside the adder
+  // FPU port: adder, converter and divider
   spw_fp_add_unit u_fp_add (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i(unit_valid[FuFpu]),
+      .valid_i(unit_valid[FuFpu][FPU_UNIT_ADD]),
       .op_i(fpu_op_e'(unit_ctrl[FuFpu].op)),
       .fmt_i(fp_fmt_e'(unit_ctrl[FuFpu].sew)),
       .wide_dst_i(unit_ctrl[FuFpu].wide_dst),
@@ -359,27 +378,61 @@ module spw_lane
       .a_i(unit_a[FuFpu]),
       .b_i(unit_b[FuFpu]),
       .rm_i(unit_ctrl[FuFpu].frm),
-      .valid_o(unit_valid_out[FuFpu]),
-      .result_o(unit_result[FuFpu]),
-      .flags_o(unit_flags[FuFpu]),
-      .cmp_o(unit_bits[FuFpu][FP_SLOTS-1:0])
+      .valid_o(unit_valid_out[FuFpu][FPU_UNIT_ADD]),
+      .result_o(unit_result[FuFpu][FPU_UNIT_ADD]),
+      .flags_o(unit_flags[FuFpu][FPU_UNIT_ADD][FP_SLOTS-1:0]),
+      .cmp_o(unit_bits[FuFpu][FPU_UNIT_ADD][FP_SLOTS-1:0])
   );
 
-  assign unit_bits[FuFpu][MAX_SLOTS-1:FP_SLOTS] = '0;
-  assign unit_sat[FuFpu] = '0;
+  assign unit_flags[FuFpu][FPU_UNIT_ADD][MAX_SLOTS-1:FP_SLOTS] = '0;
+  assign unit_bits[FuFpu][FPU_UNIT_ADD][MAX_SLOTS-1:FP_SLOTS] = '0;
+  assign unit_sat[FuFpu][FPU_UNIT_ADD] = '0;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The integer port issues against the divider once the divider is in.
-  logic int_ready;
-  // verilator lint_on UNUSEDSIGNAL
+  spw_fcvt_unit u_fcvt (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(unit_valid[FuFpu][FPU_UNIT_FCVT]),
+      .op_i(fpu_op_e'(unit_ctrl[FuFpu].op)),
+      .sew_i(unit_ctrl[FuFpu].sew),
+      .wide_dst_i(unit_ctrl[FuFpu].wide_dst),
+      .narrow_i(unit_ctrl[FuFpu].narrow),
+      .a_i(unit_a[FuFpu]),
+      .a_hi_i(unit_a_hi[FuFpu]),
+      .rm_i(unit_ctrl[FuFpu].frm),
+      .valid_o(unit_valid_out[FuFpu][FPU_UNIT_FCVT]),
+      .result_o(unit_result[FuFpu][FPU_UNIT_FCVT]),
+      .flags_o(unit_flags[FuFpu][FPU_UNIT_FCVT])
+  );
+
+  assign unit_bits[FuFpu][FPU_UNIT_FCVT] = '0;
+  assign unit_sat[FuFpu][FPU_UNIT_FCVT]  = '0;
+
+  spw_fdiv_unit u_fdiv (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(unit_valid[FuFpu][FPU_UNIT_FDIV]),
+      .ready_o(unit_ready[FuFpu]),
+      .op_i(fpu_op_e'(unit_ctrl[FuFpu].op)),
+      .fmt_i(fp_fmt_e'(unit_ctrl[FuFpu].sew)),
+      .a_i(unit_a[FuFpu]),
+      .b_i(unit_b[FuFpu]),
+      .rm_i(unit_ctrl[FuFpu].frm),
+      .valid_o(unit_valid_out[FuFpu][FPU_UNIT_FDIV]),
+      .result_o(unit_result[FuFpu][FPU_UNIT_FDIV]),
+      .flags_o(unit_flags[FuFpu][FPU_UNIT_FDIV][FP_SLOTS-1:0])
+  );
+
+  assign unit_flags[FuFpu][FPU_UNIT_FDIV][MAX_SLOTS-1:FP_SLOTS] = '0;
+  assign unit_bits[FuFpu][FPU_UNIT_FDIV] = '0;
+  assign unit_sat[FuFpu][FPU_UNIT_FDIV] = '0;
 
   spw_int_unit #(
       .LaneId(LaneId)
   ) u_int (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i(unit_valid[FuInt]),
-      .ready_o(int_ready),
+      .valid_i(unit_valid[FuInt][0]),
+      .ready_o(unit_ready[FuInt]),
       .op_i(int_op_e'(unit_ctrl[FuInt].op)),
       .sew_i(unit_ctrl[FuInt].sew),
       .wide_dst_i(unit_ctrl[FuInt].wide_dst),
@@ -395,13 +448,13 @@ module spw_lane
       .b_i(unit_b[FuInt]),
       .c_i(unit_c[FuInt]),
       .vxrm_i(unit_ctrl[FuInt].vxrm),
-      .valid_o(unit_valid_out[FuInt]),
-      .result_o(unit_result[FuInt]),
-      .mask_o(unit_bits[FuInt]),
-      .sat_o(unit_sat[FuInt])
+      .valid_o(unit_valid_out[FuInt][0]),
+      .result_o(unit_result[FuInt][0]),
+      .mask_o(unit_bits[FuInt][0]),
+      .sat_o(unit_sat[FuInt][0])
   );
 
-  assign unit_flags[FuInt] = '0;
+  assign unit_flags[FuInt][0] = '0;
 
   // ---------------------------------------------------------------------------
   // Raw writes and writeback
@@ -519,7 +572,7 @@ module spw_lane
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  localparam int unsigned PendingW = $clog2(LANE_QUEUE_DEPTH + FmaLatency + 8);
+  localparam int unsigned PendingW = $clog2(LANE_QUEUE_DEPTH + FmaRbDepth + 8);
 
   logic [NumFu-1:0][PendingW-1:0] fu_reads_pending_q;
   logic [NumFu-1:0][PendingW-1:0] fu_writes_pending_q;
@@ -538,11 +591,6 @@ module spw_lane
       end
     end
   end
-
-  // Conversion and divide micro-ops need units the FPU port does not have yet
-  fpu_ops_built :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    unit_valid[FuFpu] |-> unit_ctrl[FuFpu].op <= uop_code_t'(FPU_MV));
 
   for (genvar fu = 0; fu < NumFu; fu++) begin : g_check
     read_done_has_uop :

@@ -1,4 +1,4 @@
-// Lane issue and result path of one functional unit
+// Lane issue and result path of one functional unit port
 
 module spw_lane_fu_port
   import spw_pkg::*;
@@ -6,10 +6,11 @@ module spw_lane_fu_port
   import spw_if_pkg::*;
   import spw_lane_pkg::*;
 #(
-    parameter int unsigned Latency = 2,
-    parameter int unsigned RbDepth = Latency + 3,
+    parameter lane_port_e Port = PORT_FMA,
+    parameter int unsigned RbDepth = 8,
     parameter bit MaskResults = 1'b0,
-    parameter bit LaneMerge = 1'b0
+    parameter bit LaneMerge = 1'b0,
+    localparam int unsigned NumUnits = NUM_FPU_UNITS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,18 +22,19 @@ module spw_lane_fu_port
     output logic pop_o,
     input mask_share_t v0_i,
 
-    // Functional unit
-    output logic unit_valid_o,
+    // Functional units, sharing the issue register
+    output logic [NumUnits-1:0] unit_valid_o,
     output fu_ctrl_t unit_ctrl_o,
     output lane_word_t unit_a_o,
     output lane_word_t unit_a_hi_o,
     output lane_word_t unit_b_o,
     output lane_word_t unit_c_o,
-    input logic unit_valid_i,
-    input lane_word_t unit_result_i,
-    input fflags_t [FP_SLOTS-1:0] unit_flags_i,
-    input slot_mask_t unit_bits_i,
-    input slot_mask_t unit_sat_i,
+    input logic unit_ready_i,
+    input logic [NumUnits-1:0] unit_valid_i,
+    input lane_word_t [NumUnits-1:0] unit_result_i,
+    input fflags_t [NumUnits-1:0][MAX_SLOTS-1:0] unit_flags_i,
+    input slot_mask_t [NumUnits-1:0] unit_bits_i,
+    input slot_mask_t [NumUnits-1:0] unit_sat_i,
 
     // Result buffer head
     output logic wb_valid_o,
@@ -43,12 +45,55 @@ module spw_lane_fu_port
   localparam int unsigned ReservedW = $clog2(RbDepth + 1);
   localparam int unsigned HalfW = LANE_WORD_W / 2;
 
-  if (Latency < 2) begin : g_latency_check
-    $error("spw_lane_fu_port needs a unit latency of at least 2");
-  end
+  // Latency and unit of one micro-op on this port
+  function automatic int unsigned op_latency(input uop_code_t op, input ew_e sew);
+    unique case (Port)
+      PORT_FPU: return fpu_latency(op, sew);
+      PORT_INT: return int_latency(op, sew);
+      default:  return FMA_LATENCY;
+    endcase
+  endfunction
+
+  function automatic unit_sel_t op_unit(input uop_code_t op);
+    if (Port == PORT_FPU) begin
+      if (op >= uop_code_t'(FPU_DIV)) return unit_sel_t'(FPU_UNIT_FDIV);
+      if (op >= uop_code_t'(FPU_CVT_XU_F)) return unit_sel_t'(FPU_UNIT_FCVT);
+    end
+    return unit_sel_t'(FPU_UNIT_ADD);
+  endfunction
+
+  function automatic logic op_divide(input uop_code_t op);
+    unique case (Port)
+      PORT_FPU: return op >= uop_code_t'(FPU_DIV);
+      PORT_INT: return (op >= uop_code_t'(INT_DIVU)) && (op <= uop_code_t'(INT_REM));
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  // Longest latency of any micro-op on this port
+  function automatic int unsigned port_max_latency();
+    int unsigned longest;
+    longest = 0;
+    for (int op = 0; op < 128; op++) begin
+      for (int sew = 0; sew < 4; sew++) begin
+        if (op_latency(uop_code_t'(op), ew_e'(sew)) > longest) begin
+          longest = op_latency(uop_code_t'(op), ew_e'(sew));
+        end
+      end
+    end
+    return longest;
+  endfunction
+
+  localparam int unsigned MaxLatency = port_max_latency();
+  localparam int unsigned DueW = $clog2(MaxLatency + 1);
 
   logic [ReservedW-1:0] reserved_q;
+  logic [DueW-1:0] last_due_q;
+  logic [DueW-1:0] divider_wait_q;
+  logic [MaxLatency:0] due_q;
   logic issue;
+  logic [DueW-1:0] latency;
+  logic divide;
 
   ew_e elem_ew;
   slot_mask_t v0_bits;
@@ -60,17 +105,21 @@ module spw_lane_fu_port
   lane_word_t operand_b;
 
   logic unit_valid_q;
+  unit_sel_t unit_q;
+  logic divide_q;
   fu_ctrl_t ctrl_q;
   lane_word_t a_q;
   lane_word_t a_hi_q;
   lane_word_t b_q;
   lane_word_t c_q;
-  fu_side_t side_q;
-  logic [Latency-1:0] pipe_valid_q;
-  fu_side_t pipe_side_q[Latency];
 
+  logic side_empty;
   fu_side_t out_side;
-  lane_word_t out_bits;
+  lane_word_t out_data;
+  fflags_t [MAX_SLOTS-1:0] out_flags;
+  slot_mask_t out_bits;
+  slot_mask_t out_sat;
+  lane_word_t out_mask;
   wb_entry_t result;
   logic rb_full;
   logic rb_empty;
@@ -80,8 +129,11 @@ module spw_lane_fu_port
   wb_entry_t rb_head;
   logic [$clog2(RbDepth+1)-1:0] rb_count;
 
-  // Issue the head against free result buffer space
-  assign issue = head_valid_i && (reserved_q < ReservedW'(RbDepth));
+  // Issue when the result leaves after every older one and buffer space is free
+  assign latency = DueW'(op_latency(head_i.op, head_i.sew));
+  assign divide = op_divide(head_i.op);
+  assign issue = head_valid_i && (reserved_q < ReservedW'(RbDepth)) && (latency >= last_due_q)
+                 && !(divide && (divider_wait_q != '0));
   assign pop_o = issue;
 
   // Active slots and operand packing
@@ -117,6 +169,7 @@ module spw_lane_fu_port
     ctrl.masked = head_i.masked;
     ctrl.v0 = v0_bits;
 
+    side.unit = op_unit(head_i.op);
     side.vd_word = head_i.vd_word;
     side.mask_dst = mask_dst;
     side.mask_first = mask_dst && head_i.mask_first;
@@ -143,46 +196,82 @@ module spw_lane_fu_port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unit_valid_q <= 1'b0;
-      pipe_valid_q <= '0;
     end else begin
       unit_valid_q <= issue;
-      pipe_valid_q <= {pipe_valid_q[Latency-2:0], unit_valid_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
+      unit_q <= side.unit;
+      divide_q <= divide;
       ctrl_q <= ctrl;
       a_q <= operand_a;
       a_hi_q <= head_data_i[OPND_VS2_HI];
       b_q <= operand_b;
       c_q <= head_data_i[OPND_VD];
-      side_q <= side;
     end
   end
 
-  // Side pipeline matching the unit latency
-  always_ff @(posedge clk_i) begin
-    pipe_side_q[0] <= side_q;
-    for (int unsigned stage = 1; stage < Latency; stage++) begin
-      pipe_side_q[stage] <= pipe_side_q[stage-1];
-    end
+  for (genvar unit = 0; unit < NumUnits; unit++) begin : g_unit_valid
+    assign unit_valid_o[unit] = unit_valid_q && (unit_q == unit_sel_t'(unit));
   end
-
-  assign unit_valid_o = unit_valid_q;
   assign unit_ctrl_o = ctrl_q;
   assign unit_a_o = a_q;
   assign unit_a_hi_o = a_hi_q;
   assign unit_b_o = b_q;
   assign unit_c_o = c_q;
 
+  // Track when each result leaves, the last one and the divider
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_q <= '0;
+      last_due_q <= '0;
+      divider_wait_q <= '0;
+    end else begin
+      due_q <= (due_q >> 1) | ((MaxLatency + 1)'(issue) << latency);
+      if (issue) begin
+        last_due_q <= latency;
+      end else if (last_due_q != '0) begin
+        last_due_q <= last_due_q - 1'b1;
+      end
+      if (issue && divide) begin
+        divider_wait_q <= latency - 1'b1;
+      end else if (divider_wait_q != '0) begin
+        divider_wait_q <= divider_wait_q - 1'b1;
+      end
+    end
+  end
+
+  // Side data waits in issue order for its result
+  // verilator lint_off PINCONNECTEMPTY
+  spw_fifo #(
+      .data_t(fu_side_t),
+      .Depth (RbDepth)
+  ) u_side (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (issue),
+      .data_i (side),
+      .full_o (),
+      .pop_i  (due_q[0]),
+      .data_o (out_side),
+      .empty_o(side_empty),
+      .count_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
   // Shape the unit output into a bank write or mask update
   always_comb begin
-    out_side = pipe_side_q[Latency-1];
+    out_data  = unit_result_i[out_side.unit];
+    out_flags = unit_flags_i[out_side.unit];
+    out_bits  = unit_bits_i[out_side.unit];
+    out_sat   = unit_sat_i[out_side.unit];
     if (out_side.mask_logic) begin
-      out_bits = unit_result_i;
+      out_mask = out_data;
     end else begin
-      out_bits = lane_word_t'(unit_bits_i) << out_side.mask_offset;
+      out_mask = lane_word_t'(out_bits) << out_side.mask_offset;
     end
 
     result.word = out_side.vd_word;
@@ -190,29 +279,29 @@ module spw_lane_fu_port
     result.mask_last = out_side.mask_last;
     result.enable = out_side.enable;
     if (!out_side.mask_dst) begin
-      result.data = out_side.lane_result ? out_side.lane_data : unit_result_i;
+      result.data = out_side.lane_result ? out_side.lane_data : out_data;
     end else if (out_side.mask_first) begin
       // Fold the old mask word in here, so the accumulator restarts from it
-      result.data   = (out_side.old_vd & ~out_side.enable) | (out_bits & out_side.enable);
+      result.data   = (out_side.old_vd & ~out_side.enable) | (out_mask & out_side.enable);
       result.enable = '1;
     end else begin
-      result.data = out_bits;
+      result.data = out_mask;
     end
 
     result.fflags = '0;
     if (!out_side.lane_result) begin
-      for (int unsigned k = 0; k < FP_SLOTS; k++) begin
+      for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
         if (out_side.active[k]) begin
-          result.fflags |= unit_flags_i[k];
+          result.fflags |= out_flags[k];
         end
       end
     end
-    result.vxsat = |(unit_sat_i & out_side.active);
+    result.vxsat = |(out_sat & out_side.active);
   end
 
   // Offer a result to the writeback in the cycle it leaves the unit when the buffer is empty
-  assign rb_bypass = rb_empty && pipe_valid_q[Latency-1];
-  assign rb_push = pipe_valid_q[Latency-1] && !(rb_bypass && wb_done_i);
+  assign rb_bypass = rb_empty && due_q[0];
+  assign rb_push = due_q[0] && !(rb_bypass && wb_done_i);
   assign rb_pop = wb_done_i && !rb_empty;
 
   spw_fifo #(
@@ -244,8 +333,19 @@ module spw_lane_fu_port
   end
 
 `ifndef SYNTHESIS
-  unit_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_valid_i == pipe_valid_q[Latency-1]);
+  unit_results_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    due_q[0] |-> !side_empty && unit_valid_i[out_side.unit]);
+  unit_result_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|unit_valid_i) |-> due_q[0]);
+  one_unit_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(unit_valid_i));
+  divider_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    unit_valid_q && divide_q |-> unit_ready_i);
+  latency_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid_i |-> latency >= DueW'(2) && latency <= DueW'(MaxLatency));
   result_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rb_push |-> !rb_full || rb_pop);
   reserved_covers_buffer :

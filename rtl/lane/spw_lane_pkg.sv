@@ -12,6 +12,14 @@ package spw_lane_pkg;
   localparam int unsigned MASK_SHARE_W = 2 * LANE_WORD_W;
   localparam int unsigned SLOT_COUNT_W = $clog2(LANE_WORD_W + 1);
 
+  // Units behind the FPU port
+  localparam int unsigned FPU_UNIT_ADD = 0;
+  localparam int unsigned FPU_UNIT_FCVT = 1;
+  localparam int unsigned FPU_UNIT_FDIV = 2;
+  localparam int unsigned NUM_FPU_UNITS = 3;
+
+  typedef logic [1:0] unit_sel_t;
+
   typedef logic [BANK_IDX_W-1:0] row_t;
   typedef logic [$clog2(NUM_BANKS)-1:0] bank_t;
   typedef logic [MAX_SLOTS-1:0] slot_mask_t;
@@ -66,6 +74,7 @@ package spw_lane_pkg;
 
   // Result handling that runs beside a functional unit
   typedef struct packed {
+    unit_sel_t unit;
     word_idx_t vd_word;
     logic mask_dst;
     logic mask_first;
