@@ -34,7 +34,7 @@ The port types are defined in ``spw_if_pkg``.
    * - ``fpu_uop_valid_i``, ``fpu_uop_i``
      - in
      - 1, ``uop_t``
-     - FP add, compare and sign micro-op
+     - FP add, compare, sign, conversion, estimate, divide and square root micro-op
    * - ``int_uop_valid_i``, ``int_uop_i``
      - in
      - 1, ``uop_t``
@@ -73,7 +73,18 @@ Register file
 
 ``spw_lane_vrf`` stores 96 words of 64 bits in four flop banks of 24 rows,
 two words for each of the 32 architectural and 16 scratch registers. The lane
-does not tell them apart. Word ``n = 2r + w`` of physical register ``r`` sits
+does not tell them apart.
+
+Sixteen scratch registers are the most that one instruction can need.
+Dispatch moves only vs2 and vs1, each as a whole group of at most eight
+registers, and ``vmseq.vv v8, v8, v0, v0.t`` at LMUL=8 moves both. Its vs1
+group (v0 to v7) is read at SEW while v0 is the mask, and its vs2 group (v8
+to v15) is read at SEW while v8 takes the mask result. Both overlaps are
+legal, because sources may overlap the mask register and a mask destination
+may overlap the lowest register of a wider source group. No instruction can
+move more, so the count stays at 16.
+
+Word ``n = 2r + w`` of physical register ``r`` sits
 in bank
 ``(n + n div 4 + n div 16) mod 4`` at row ``n div 4``, as computed by
 ``spw_pkg::word_bank`` and ``spw_pkg::word_row``. Each bank has one read port,
@@ -133,43 +144,103 @@ Functional unit ports
 ---------------------
 
 ``spw_lane_fu_port`` takes the head entry of an FU collector, packs the
-operands into the issue register and runs a side pipeline beside the unit
-that carries the destination word, the enables and the mask controls. The
-unit results land in a result buffer. The port issues only while the number
-of micro-ops in the issue register, the unit and the result buffer is below
-the buffer depth, so the units never stall. A result that leaves the unit
-while the buffer is empty goes to the writeback in the same cycle and enters
-the buffer only if its bank is not granted.
+operands into the issue register and steers it to one of the port's units.
+The FMA and integer ports have one unit each. The FPU port has three, which
+share the issue register and its operands. Each port writes its results in
+micro-op order, one per cycle at most.
 
 .. list-table::
    :header-rows: 1
 
    * - Port
      - Unit
-     - Unit latency (cycles)
+     - Operations
+     - Latency (cycles)
      - Result buffer entries
    * - FMA
      - ``spw_fma_unit``
+     - every ``fma_op_e``
      - 5
      - 8
    * - FPU
      - ``spw_fp_add_unit``
+     - ``FPU_ADD`` to ``FPU_MV``
      - 2
-     - 5
+     - 6
+   * - FPU
+     - ``spw_fcvt_unit``
+     - ``FPU_CVT_*``, ``FPU_REC7``, ``FPU_RSQRT7``
+     - 3
+     - (shared)
+   * - FPU
+     - ``spw_fdiv_unit``
+     - ``FPU_DIV``, ``FPU_RDIV``, ``FPU_SQRT``
+     - 9, 13 and 20 at FP16, FP32 and FP64
+     - (shared)
    * - INT
      - ``spw_int_unit``
-     - 2
-     - 5
+     - ALU and fixed point, multiplier, divider
+     - 2, 3, and 6 to 34 by SEW
+     - 6
+
+The latency of each micro-op comes from ``fpu_latency`` and ``int_latency``
+in ``spw_if_pkg``, counted from the cycle the micro-op enters the unit. The
+head issues when all of these hold:
+
+- its result leaves the unit after that of every older micro-op on the port,
+  so results stay in order and no two units deliver in the same cycle;
+- the count of micro-ops in the issue register, the units and the result
+  buffer is below the buffer depth, so no unit ever stalls;
+- for a divide, the divider takes it in the cycle it enters.
+
+The first rule is kept with one down-counter per port that holds the cycles
+until the last issued result leaves. A head of latency ``L`` issues while the
+counter is at most ``L``. Micro-ops of one latency therefore issue back to
+back, a shorter one behind a longer one waits for the difference, and a
+micro-op behind a divide waits at most for that divide. The port keeps a
+second counter for its divider, loaded with ``L - 1`` when a divide issues,
+because the divider accepts the next divide in the cycle its result leaves.
+Non-divide micro-ops enter the integer unit while its divider is busy.
+
+The destination word, the enables, the active slots and the mask controls
+wait in a side FIFO in issue order. A shift register of one bit per cycle of
+the longest latency marks the cycle in which each result leaves, and that
+bit pops the side FIFO and pushes the result buffer. A result that leaves
+the unit while the buffer is empty goes to the writeback in the same cycle
+and enters the buffer only if its bank is not granted.
 
 The operands reach every unit the same way. ``a`` is vs2, ``b`` is vs1 or the
 replicated scalar, and ``c`` is the old vd. For a widening micro-op the lane
 moves half ``src_part[0]`` of vs1 into ``b[31:0]``, and of vs2 into
-``a[31:0]`` unless ``wide_vs2`` is set. The integer unit also receives the
-upper narrowing word and the v0 bits of the destination slots.
+``a[31:0]`` unless ``wide_vs2`` is set. The converter and the integer unit
+also receive the upper narrowing word (``a_hi``). The integer unit receives
+the v0 bits of the destination slots and ``vxrm``.
 
 On the FPU port, ``FPU_MERGE`` and ``FPU_MV`` are selected in the lane from
-``a``, ``b`` and v0, and the adder result of those micro-ops is dropped. The
-conversion and divide units will join this port beside the adder.
+``a``, ``b`` and v0, and the adder result of those micro-ops is dropped.
+
+Flags come as one ``fflags_t`` per destination slot. The converter gives
+eight, because a narrowing conversion to 8-bit integers has eight
+destination slots, and the adder, FMA and divider give four. The port ORs the
+flags of the active slots into the result.
+
+These assertions run in every simulation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``unit_results_in_order``
+     - A result leaves exactly when the port expects it, from the unit the side FIFO names
+   * - ``unit_result_expected``
+     - No unit delivers a result that the port does not expect
+   * - ``one_unit_result``
+     - At most one unit of a port delivers in a cycle
+   * - ``divider_free``
+     - A divide enters only while the unit's ``ready_o`` is high
+   * - ``latency_fits``
+     - Every latency lies between 2 and the port's longest
 
 Writeback
 ---------
@@ -213,8 +284,8 @@ pulse on its port, in micro-op order.
 
 ``fma_fflags`` and ``fpu_fflags`` are valid in the cycle of their port's
 ``write_done``. They are the OR of the unit flags over the active slots of the
-result. ``int_vxsat`` follows the same rule and is zero until the fixed-point
-datapath is built. An issuer may hold 8 credits per port. It spends one for
+result. ``int_vxsat`` follows the same rule with the saturation bits of the
+integer unit. An issuer may hold 8 credits per port. It spends one for
 every micro-op and gets it back when all four lanes have pulsed ``read_done``
 (``write_done`` for the raw write ports).
 
@@ -339,6 +410,28 @@ conflicts occur between collectors and within one micro-op, operands and
 raw accesses reach every row including the scratch registers, and v0 is
 written by every port. The second phase resets the lanes with micro-ops in
 flight and writes in the first cycle after the reset ends.
+
+The model also computes integer multiply, multiply-add, widening multiply
+and divide results element by element from the specification, including
+division by zero and overflow. Narrowing conversions from FP16 to 8-bit
+integers (``FPU_CVT_XU_F``, ``FPU_CVT_X_F`` and the RTZ forms with
+``narrow``) are computed by the model in every rounding mode, and their
+flags are checked per lane over the eight destination slots. For the other
+conversions, the estimates, FP divide and square root and the fixed-point
+operations, the model predicts only the enables. Their written bits become
+unknown, the test checks only the bits around them and the result order, and
+their flags and ``vxsat`` are not predicted. Before an instruction with a
+modelled result reads a word that holds unknown bits, the test rewrites that
+word through a raw port. Each of these classes joins the random traffic
+once its unit is on the branch (``FcvtBuilt``, ``FdivBuilt`` and
+``IntuBuilt`` in the testbench).
+
+A fourth phase sends sixteen micro-ops of one latency, each reading one word
+of a free bank, to each port at full rate and requires their writebacks to
+span at most 17 cycles. It then runs random traffic with most FPU and
+integer instructions taken from the new classes, so divides have other FP
+and integer work queued behind them and latencies of 2, 3 and up to 34
+cycles mix on one port.
 
 Rounded FP arithmetic is not checked by this test, because it needs an FP
 reference, and the FP units have their own tests. You can run the test

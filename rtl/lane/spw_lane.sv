@@ -144,7 +144,7 @@ module spw_lane
       entry.src_part = uop.src_part;
       entry.vd_word = uop.vd_word;
       entry.masked = uop.masked;
-      entry.eg = uop.eg;
+      entry.eg = lane_eg_t'(uop.eg);
       entry.frm = uop.frm;
       entry.vxrm = uop.vxrm;
       entry.mask_dst = uop.mask_dst;
@@ -159,8 +159,16 @@ module spw_lane
         entry.mask_logic = 1'b0;
         entry.v0_data = (fu == FuFpu) && (uop.op == uop_code_t'(FPU_MERGE));
       end
-      entry.body = body_bits(uop.eg, LaneBits, elem_width(uop.sew, uop.wide_dst), entry.mask_logic,
-                             uop.vstart, uop.vl);
+      entry.body = body_bits(
+        lane_eg_t'(uop.eg),
+        LaneBits,
+        elem_width(
+          uop.sew, uop.wide_dst
+        ),
+        entry.mask_logic,
+        uop.vstart,
+        uop.vl
+      );
 
       need[OPND_VS1] = uop.rd_vs1 && !uop.scalar_op;
       need[OPND_VS2] = uop.rd_vs2;
@@ -440,7 +448,7 @@ module spw_lane
       .narrow_i(unit_ctrl[FuInt].narrow),
       .ext_ratio_i(unit_ctrl[FuInt].ext_ratio),
       .src_part_i(unit_ctrl[FuInt].src_part),
-      .eg_i(unit_ctrl[FuInt].eg),
+      .eg_i(eg_idx_t'(unit_ctrl[FuInt].eg)),
       .masked_i(unit_ctrl[FuInt].masked),
       .v0_i(unit_ctrl[FuInt].v0),
       .a_i(unit_a[FuInt]),

@@ -175,7 +175,7 @@ module spw_lane_fu_port
     side.mask_first = mask_dst && head_i.mask_first;
     side.mask_last = mask_dst && head_i.mask_last;
     side.mask_logic = mask_dst && head_i.mask_logic;
-    side.mask_offset = 6'(7'(head_i.eg) << (2'd3 - 2'(head_i.sew)));
+    side.mask_offset = 6'(8'(head_i.eg) << (2'd3 - 2'(head_i.sew)));
     if (!mask_dst) begin
       side.enable = byte_bits(slot_bytes(active, elem_ew));
     end else if (head_i.mask_logic) begin

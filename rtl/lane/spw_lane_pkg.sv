@@ -20,6 +20,9 @@ package spw_lane_pkg;
 
   typedef logic [1:0] unit_sel_t;
 
+  // Destination-style EG index, which reaches 2 * MAX_EGS - 1 in widening reduction folds
+  typedef logic [EG_IDX_W:0] lane_eg_t;
+
   typedef logic [BANK_IDX_W-1:0] row_t;
   typedef logic [$clog2(NUM_BANKS)-1:0] bank_t;
   typedef logic [MAX_SLOTS-1:0] slot_mask_t;
@@ -46,7 +49,7 @@ package spw_lane_pkg;
     word_idx_t vd_word;
     logic masked;
     logic v0_data;
-    eg_idx_t eg;
+    lane_eg_t eg;
     rm_e frm;
     logic [1:0] vxrm;
     logic mask_dst;
@@ -65,7 +68,7 @@ package spw_lane_pkg;
     logic narrow;
     logic [1:0] ext_ratio;
     logic [2:0] src_part;
-    eg_idx_t eg;
+    lane_eg_t eg;
     rm_e frm;
     logic [1:0] vxrm;
     logic masked;
@@ -142,9 +145,9 @@ package spw_lane_pkg;
   endfunction
 
   // Body of one lane word, per slot or per bit of the mask layout
-  function automatic lane_word_t body_bits(input eg_idx_t eg, input logic [1:0] lane, input ew_e ew,
-                                           input logic mask_layout, input vl_t vstart,
-                                           input vl_t vl);
+  function automatic lane_word_t body_bits(input lane_eg_t eg, input logic [1:0] lane,
+                                           input ew_e ew, input logic mask_layout,
+                                           input vl_t vstart, input vl_t vl);
     vl_t base;
     slot_count_t slots;
     if (mask_layout) begin
@@ -162,8 +165,10 @@ package spw_lane_pkg;
   endfunction
 
   // v0 bits of the slots of one destination word
-  function automatic slot_mask_t v0_slots(input mask_share_t v0, input eg_idx_t eg, input ew_e ew);
-    return v0[(7'(eg)<<(2'd3-2'(ew)))+:MAX_SLOTS];
+  function automatic slot_mask_t v0_slots(input mask_share_t v0, input lane_eg_t eg, input ew_e ew);
+    logic [2*MASK_SHARE_W-1:0] padded;
+    padded = {{MASK_SHARE_W{1'b0}}, v0};
+    return padded[(8'(eg)<<(2'd3-2'(ew)))+:MAX_SLOTS];
   endfunction
 
   // Take b where the slot is selected, a elsewhere

@@ -41,6 +41,15 @@ package spw_lane_tb_pkg;
     return ((op >= INT_MSEQ) && (op <= INT_MSGT)) || (op == INT_MADC) || (op == INT_MSBC);
   endfunction
 
+  function automatic bit is_fixed_point(input int_op_e op);
+    return (op >= INT_SADDU) && (op <= INT_NCLIP);
+  endfunction
+
+  function automatic bit is_narrow_f16_int8(input uop_t uop);
+    return uop.narrow && (uop.sew == EW8) && (uop.op >= uop_code_t'(FPU_CVT_XU_F))
+        && (uop.op <= uop_code_t'(FPU_CVT_RTZ_X_F));
+  endfunction
+
   function automatic bit uses_v0_data(input int_op_e op);
     return (op == INT_ADC) || (op == INT_SBC) || (op == INT_MADC) || (op == INT_MSBC)
         || (op == INT_MERGE);
@@ -93,6 +102,172 @@ package spw_lane_tb_pkg;
       default: r = '0;
     endcase
     return word_t'(r) & width_mask(width);
+  endfunction
+
+  // Multiply, multiply-add and divide at SEW, a is vs2, b is vs1 or the scalar, c is the old vd
+  function automatic word_t mul_div(input int_op_e op, input int unsigned width, input word_t a,
+                                    input word_t b, input word_t c);
+    /* verilator no_inline_task */
+    wide_t ua;
+    wide_t ub;
+    wide_t uc;
+    wide_t sa;
+    wide_t sb;
+    wide_t r;
+    ua = wide_t'(a) & wide_t'(width_mask(width));
+    ub = wide_t'(b) & wide_t'(width_mask(width));
+    uc = wide_t'(c) & wide_t'(width_mask(width));
+    sa = sign_ext(a, width);
+    sb = sign_ext(b, width);
+    unique case (op)
+      INT_MUL: r = ua * ub;
+      INT_MULH: r = (sa * sb) >> width;
+      INT_MULHU: r = (ua * ub) >> width;
+      INT_MULHSU: r = (sa * ub) >> width;
+      INT_MACC: r = uc + ua * ub;
+      INT_NMSAC: r = uc - ua * ub;
+      INT_MADD: r = ub * uc + ua;
+      INT_NMSUB: r = ua - ub * uc;
+      INT_DIVU: r = (ub == 0) ? '1 : ua / ub;
+      INT_DIV: r = (ub == 0) ? '1 : wide_t'($signed(sa) / $signed(sb));
+      INT_REMU: r = (ub == 0) ? ua : ua % ub;
+      INT_REM: r = (ub == 0) ? ua : wide_t'($signed(sa) % $signed(sb));
+      default: r = '0;
+    endcase
+    return word_t'(r) & width_mask(width);
+  endfunction
+
+  // Widening multiply and multiply-add, sources at SEW and c at 2 * SEW
+  function automatic word_t widen_mul(input int_op_e op, input int unsigned width, input word_t a,
+                                      input word_t b, input word_t c);
+    /* verilator no_inline_task */
+    wide_t ua;
+    wide_t ub;
+    wide_t sa;
+    wide_t sb;
+    wide_t r;
+    ua = wide_t'(a) & wide_t'(width_mask(width));
+    ub = wide_t'(b) & wide_t'(width_mask(width));
+    sa = sign_ext(a, width);
+    sb = sign_ext(b, width);
+    unique case (op)
+      INT_WMUL: r = sa * sb;
+      INT_WMULU: r = ua * ub;
+      INT_WMULSU: r = sa * ub;
+      INT_WMACC: r = wide_t'(c) + sa * sb;
+      INT_WMACCU: r = wide_t'(c) + ua * ub;
+      INT_WMACCSU: r = wide_t'(c) + ua * sb;
+      default: r = wide_t'(c) + sa * ub;
+    endcase
+    return word_t'(r) & width_mask(2 * width);
+  endfunction
+
+  // Enables of a micro-op whose result the model does not compute
+  function automatic effect_t exec_enables(input int unsigned lane, input uop_t uop,
+                                           input word_t regs[NUM_WORDS]);
+    /* verilator no_inline_task */
+    effect_t effect;
+    int unsigned dest_w;
+    wide_t v0;
+    dest_w = uop.wide_dst ? 16 << uop.sew : 8 << uop.sew;
+    v0 = {regs[1], regs[0]};
+    effect = '0;
+    for (int unsigned k = 0; k < 64 / dest_w; k++) begin
+      int unsigned index;
+      index = uop.eg * (256 / dest_w) + 4 * k + lane;
+      if (index >= uop.vstart && index < uop.vl && (!uop.masked || v0[index/4])) begin
+        effect.enable |= width_mask(dest_w) << (k * dest_w);
+      end
+    end
+    return effect;
+  endfunction
+
+  // FP16 to an 8-bit integer, rounded in mode rm, with its flags
+  function automatic word_t f16_to_int8(input word_t x, input bit is_signed, input int unsigned rm,
+                                        output logic [4:0] flags);
+    /* verilator no_inline_task */
+    int unsigned exponent;
+    int unsigned mantissa;
+    real value;
+    real floor_value;
+    real fraction;
+    real rounded;
+    longint whole;
+    longint low;
+    longint high;
+    exponent = int'((x >> 10) & 64'h1f);
+    mantissa = int'(x & 64'h3ff);
+    low = is_signed ? -128 : 0;
+    high = is_signed ? 127 : 255;
+    flags = '0;
+
+    // Saturate NaN and infinity with the invalid flag
+    if (exponent == 31) begin
+      flags[4] = 1'b1;
+      if (mantissa != 0 || !x[15]) return word_t'(high) & 64'hff;
+      return word_t'(low) & 64'hff;
+    end
+    value = real'((exponent == 0) ? mantissa : 1024 + mantissa);
+    for (int e = (exponent == 0) ? 1 : int'(exponent); e < 25; e++) value = value * 0.5;
+    if (x[15]) value = -value;
+
+    // Round to an integer
+    floor_value = $floor(value);
+    fraction = value - floor_value;
+    unique case (rm)
+      1: rounded = (value >= 0.0) ? floor_value : $ceil(value);
+      2: rounded = floor_value;
+      3: rounded = $ceil(value);
+      4: begin
+        if (fraction > 0.5 || (fraction == 0.5 && value >= 0.0)) rounded = floor_value + 1.0;
+        else rounded = floor_value;
+      end
+      default: begin
+        if (fraction > 0.5) rounded = floor_value + 1.0;
+        else if (fraction < 0.5) rounded = floor_value;
+        else if ((longint'(floor_value) % 2) != 0) rounded = floor_value + 1.0;
+        else rounded = floor_value;
+      end
+    endcase
+    whole = longint'(rounded);
+    if (whole > high || whole < low) begin
+      flags[4] = 1'b1;
+      return word_t'((whole > high) ? high : low) & 64'hff;
+    end
+    if (rounded != value) flags[0] = 1'b1;
+    return word_t'(whole) & 64'hff;
+  endfunction
+
+  // Narrowing conversion of FP16 pairs to 8-bit integers, the flags ORed over active elements
+  function automatic effect_t exec_narrow_f16_int8(input int unsigned lane, input uop_t uop,
+                                                   input word_t regs[NUM_WORDS],
+                                                   output logic [4:0] flags);
+    /* verilator no_inline_task */
+    effect_t effect;
+    wide_t v0;
+    bit is_signed;
+    int unsigned rm;
+    v0 = {regs[1], regs[0]};
+    is_signed = (uop.op == uop_code_t'(FPU_CVT_X_F)) || (uop.op == uop_code_t'(FPU_CVT_RTZ_X_F));
+    rm = ((uop.op == uop_code_t'(FPU_CVT_RTZ_X_F)) || (uop.op == uop_code_t'(FPU_CVT_RTZ_XU_F)))
+        ? 1 : int'(uop.frm);
+    effect = '0;
+    flags = '0;
+    for (int unsigned k = 0; k < 8; k++) begin
+      int unsigned index;
+      word_t a;
+      word_t r;
+      logic [4:0] element_flags;
+      index = uop.eg * 32 + 4 * k + lane;
+      a = (k < 4) ? get_elem(regs[uop.vs2_word], 16, k) : get_elem(regs[uop.vs2_word+1], 16, k - 4);
+      r = f16_to_int8(a, is_signed, rm, element_flags);
+      if (index >= uop.vstart && index < uop.vl && (!uop.masked || v0[index/4])) begin
+        effect.data |= r << (8 * k);
+        effect.enable |= 64'hff << (8 * k);
+        flags |= element_flags;
+      end
+    end
+    return effect;
   endfunction
 
   // Execute one integer micro-op of one lane on the register words
@@ -179,6 +354,11 @@ package spw_lane_tb_pkg;
       end
 
       unique case (op)
+        INT_MUL, INT_MULH, INT_MULHU, INT_MULHSU, INT_MACC, INT_NMSAC, INT_MADD, INT_NMSUB,
+        INT_DIVU, INT_DIV, INT_REMU, INT_REM:
+        r = mul_div(op, sew, a, b, get_elem(regs[uop.vd_word], sew, k));
+        INT_WMUL, INT_WMULU, INT_WMULSU, INT_WMACC, INT_WMACCU, INT_WMACCSU, INT_WMACCUS:
+        r = widen_mul(op, sew, a, b, get_elem(regs[uop.vd_word], 2 * sew, k));
         INT_WADDU, INT_WADD, INT_WSUBU, INT_WSUB: begin
           wide_t wa;
           wide_t wb;
@@ -189,8 +369,8 @@ package spw_lane_tb_pkg;
           r = word_t'((op == INT_WADDU || op == INT_WADD) ? wa + wb : wa - wb) &
               width_mask(2 * sew);
         end
-        INT_ZEXT:  r = a;
-        INT_SEXT:  r = word_t'(sign_ext(a, sew >> uop.ext_ratio)) & width_mask(sew);
+        INT_ZEXT: r = a;
+        INT_SEXT: r = word_t'(sign_ext(a, sew >> uop.ext_ratio)) & width_mask(sew);
         INT_NSRL, INT_NSRA: begin
           int unsigned amount;
           wide_t wa;
@@ -199,7 +379,7 @@ package spw_lane_tb_pkg;
           r = word_t'($signed(wa) >>> amount) & width_mask(sew);
         end
         INT_MERGE: r = alu(op, sew, a, b, !uop.masked || mask_bit, index);
-        default:   r = alu(op, sew, a, b, uop.masked && mask_bit, index);
+        default: r = alu(op, sew, a, b, uop.masked && mask_bit, index);
       endcase
 
       if (uop.mask_dst) begin

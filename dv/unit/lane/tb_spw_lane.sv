@@ -10,6 +10,11 @@ module tb_spw_lane;
   localparam int unsigned WindowLimit = 48;
   localparam int unsigned StallLimit = 5000;
 
+  // Units that are still placeholders on this branch get no traffic
+  localparam bit FcvtBuilt = 1'b0;
+  localparam bit FdivBuilt = 1'b0;
+  localparam bit IntuBuilt = 1'b0;
+
   // One micro-op or raw request in program order
   class tb_uop;
     int unsigned seq;
@@ -21,6 +26,7 @@ module tb_spw_lane;
     int reads[$];
     int write_word;
     bit mask_dst;
+    bit unknown;
     bit issued;
     bit read_done;
     bit write_done;
@@ -92,14 +98,21 @@ module tb_spw_lane;
   // ---------------------------------------------------------------------------
 
   word_t model[NUM_LANES][NUM_WORDS];
+  word_t known[NUM_LANES][NUM_WORDS];
+  bit gen_known[NUM_WORDS];
   word_t mask_acc[NUM_LANES];
+  uop_t pending_uops[$];
+  lane_port_e pending_ports[$];
   string last_writer[NUM_WORDS];
   tb_uop window[$];
   tb_uop todo[NUM_PORTS][$];
   tb_uop await_read[NUM_PORTS][$];
   tb_uop await_write[NUM_PORTS][$];
   word_t expect_data[NUM_PORTS][NUM_LANES][$];
+  word_t expect_known[NUM_PORTS][NUM_LANES][$];
   logic [4:0] expect_fflags[NUM_LANES][$];
+  bit expect_fflags_check[NUM_LANES][$];
+  bit expect_vxsat_allowed[NUM_LANES][$];
   logic [4:0] expect_fma_fflags[NUM_LANES][$];
   string expect_note[NUM_PORTS][$];
   int unsigned issued[NUM_PORTS];
@@ -114,6 +127,7 @@ module tb_spw_lane;
   int unsigned cycle;
   int unsigned op_hits[int_op_e];
   int unsigned fpu_hits[fpu_op_e];
+  int unsigned narrow_flag_hits;
   int unsigned fma_hits;
   int unsigned sew_hits[4];
   int unsigned masked_hits;
@@ -178,6 +192,7 @@ module tb_spw_lane;
       entry.wr[lane].be   = full ? '1 : lane_be_t'($urandom());
     end
     entry.write_word = word;
+    if (full) gen_known[word] = 1'b1;
     next_insn++;
   endfunction
 
@@ -225,21 +240,49 @@ module tb_spw_lane;
     return {$urandom(), $urandom()};
   endfunction
 
-  function automatic void push_uop(input lane_port_e port, input uop_t uop);
-    tb_uop entry;
-    entry = new_entry(port);
-    uop.iid = iid_t'(next_insn);
-    entry.uop = uop;
-    if (uop.rd_vs1 && !uop.scalar_op) entry.reads.push_back(int'(uop.vs1_word));
-    if (uop.rd_vs2) entry.reads.push_back(int'(uop.vs2_word));
-    if (uop.rd_vs2 && uop.narrow) entry.reads.push_back(int'(uop.vs2_word) + 1);
-    if (uop.rd_vd) entry.reads.push_back(int'(uop.vd_word));
+  function automatic void uop_reads(input uop_t uop, ref int reads[$]);
+    if (uop.rd_vs1 && !uop.scalar_op) reads.push_back(int'(uop.vs1_word));
+    if (uop.rd_vs2) reads.push_back(int'(uop.vs2_word));
+    if (uop.rd_vs2 && uop.narrow) reads.push_back(int'(uop.vs2_word) + 1);
+    if (uop.rd_vd) reads.push_back(int'(uop.vd_word));
     if (uop.masked) begin
-      entry.reads.push_back(0);
-      entry.reads.push_back(1);
+      reads.push_back(0);
+      reads.push_back(1);
     end
-    entry.write_word = int'(uop.vd_word);
-    entry.mask_dst   = uop.mask_dst;
+  endfunction
+
+  // Collect the micro-ops of one instruction
+  function automatic void push_uop(input lane_port_e port, input uop_t uop);
+    pending_uops.push_back(uop);
+    pending_ports.push_back(port);
+  endfunction
+
+  // Queue the collected micro-ops. An instruction whose result the model computes first gets
+  // full raw writes of every word it reads that an unmodelled result left unknown.
+  function automatic void commit_insn(input bit unknown);
+    if (!unknown) begin
+      int reads[$];
+      foreach (pending_uops[i]) uop_reads(pending_uops[i], reads);
+      foreach (reads[i]) begin
+        if (!gen_known[reads[i]]) add_raw_write(reads[i], 1'b1);
+      end
+    end
+    foreach (pending_uops[i]) begin
+      tb_uop entry;
+      uop_t  uop;
+      uop = pending_uops[i];
+      entry = new_entry(pending_ports[i]);
+      uop.iid = iid_t'(next_insn);
+      entry.uop = uop;
+      uop_reads(uop, entry.reads);
+      entry.write_word = int'(uop.vd_word);
+      entry.mask_dst = uop.mask_dst;
+      entry.unknown = unknown;
+      if (unknown) gen_known[uop.vd_word] = 1'b0;
+    end
+    pending_uops.delete();
+    pending_ports.delete();
+    next_insn++;
   endfunction
 
   int_op_e plain_ops[] = '{
@@ -371,7 +414,226 @@ module tb_spw_lane;
       end
       push_uop(PORT_FMA, uop);
     end
-    next_insn++;
+    commit_insn(1'b0);
+  endfunction
+
+  fpu_op_e divide_ops[] = '{FPU_DIV, FPU_RDIV, FPU_SQRT};
+  fpu_op_e convert_ops[] = '{
+      FPU_CVT_XU_F,
+      FPU_CVT_X_F,
+      FPU_CVT_RTZ_XU_F,
+      FPU_CVT_RTZ_X_F,
+      FPU_CVT_F_XU,
+      FPU_CVT_F_X,
+      FPU_CVT_F_F,
+      FPU_CVT_ROD_F_F,
+      FPU_REC7,
+      FPU_RSQRT7
+  };
+  int_op_e multiply_ops[] = '{
+      INT_MUL,
+      INT_MULH,
+      INT_MULHU,
+      INT_MULHSU,
+      INT_MACC,
+      INT_NMSAC,
+      INT_MADD,
+      INT_NMSUB
+  };
+  int_op_e widen_multiply_ops[] = '{
+      INT_WMUL,
+      INT_WMULU,
+      INT_WMULSU,
+      INT_WMACC,
+      INT_WMACCU,
+      INT_WMACCSU,
+      INT_WMACCUS
+  };
+  int_op_e divide_int_ops[] = '{INT_DIVU, INT_DIV, INT_REMU, INT_REM};
+  int_op_e fixed_ops[] = '{
+      INT_SADDU,
+      INT_SADD,
+      INT_SSUBU,
+      INT_SSUB,
+      INT_AADDU,
+      INT_AADD,
+      INT_ASUBU,
+      INT_ASUB,
+      INT_SMUL,
+      INT_SSRL,
+      INT_SSRA,
+      INT_NCLIPU,
+      INT_NCLIP
+  };
+  int unsigned new_unit_percent;
+
+  // Conversion, estimate, divide and square root instructions on the FPU port
+  function automatic void add_fpu_unit_insn();
+    uop_t base;
+    fpu_op_e op;
+    int unsigned sew;
+    int unsigned lmul;
+    int unsigned vd;
+    int unsigned vs1;
+    int unsigned vs2;
+    int unsigned dest_regs;
+    int unsigned source_regs;
+    int unsigned uops;
+    bit divide;
+
+    base   = '0;
+    divide = FdivBuilt && (!FcvtBuilt || $urandom_range(2) == 0);
+    if (divide) begin
+      op  = divide_ops[$urandom_range(divide_ops.size()-1)];
+      sew = 1 + $urandom_range(2);
+    end else begin
+      op = convert_ops[$urandom_range(convert_ops.size()-1)];
+      unique case ((op == FPU_REC7 || op == FPU_RSQRT7) ? 0 : $urandom_range(
+          2
+      ))
+        1: base.wide_dst = (op != FPU_CVT_ROD_F_F);
+        2: base.narrow = 1'b1;
+        default: ;
+      endcase
+      if (!base.wide_dst && !base.narrow && (op == FPU_CVT_F_F || op == FPU_CVT_ROD_F_F)) begin
+        base.narrow = 1'b1;
+      end
+
+      // Integer sides may be 8 bits wide, FP sides are FP16 and up
+      if (base.wide_dst) begin
+        sew = (op == FPU_CVT_F_XU || op == FPU_CVT_F_X) ? $urandom_range(2) : 1 + $urandom_range(1);
+      end else if (base.narrow) begin
+        sew = (op <= FPU_CVT_RTZ_X_F) ? $urandom_range(2) : 1 + $urandom_range(1);
+      end else begin
+        sew = 1 + $urandom_range(2);
+      end
+    end
+    lmul = rand_lmul((base.wide_dst || base.narrow) ? 4 : 8);
+    dest_regs = base.wide_dst ? 2 * lmul : lmul;
+    source_regs = base.narrow ? 2 * lmul : lmul;
+    uops = 2 * dest_regs;
+    base.op = uop_code_t'(op);
+    base.sew = ew_e'(sew);
+    base.frm = spw_fp_pkg::rm_e'($urandom_range(4));
+    base.masked = ($urandom_range(99) < 35);
+    base.rd_vs2 = 1'b1;
+    base.rd_vs1 = (op == FPU_DIV || op == FPU_RDIV);
+    base.scalar_op = (op == FPU_RDIV) || (op == FPU_DIV && $urandom_range(1) != 0);
+    base.scalar = rand_fp_scalar(8 << sew);
+    base.vl = rand_vl(dest_regs * VLEN / (8 << (sew + base.wide_dst)));
+    base.vstart = rand_vstart(base.vl);
+    vs1 = rand_group(lmul);
+    do begin
+      vd  = rand_group(dest_regs);
+      vs2 = rand_group(source_regs);
+    end while ((base.masked && vd == 0) || ((base.wide_dst || base.narrow) && overlap(
+        vd, dest_regs, vs2, source_regs
+    )));
+    fpu_hits[op]++;
+    sew_hits[sew]++;
+    if (base.masked) masked_hits++;
+    if (is_narrow_f16_int8(base)) narrow_flag_hits++;
+
+    for (int unsigned eg = 0; eg < uops; eg++) begin
+      uop_t uop;
+      uop = base;
+      uop.eg = eg_idx_t'(eg);
+      uop.vd_word = word_idx_t'(2 * vd + eg);
+      uop.vs1_word = word_idx_t'(2 * vs1 + eg);
+      if (base.wide_dst) begin
+        uop.src_part = 3'(eg % 2);
+        uop.vs2_word = word_idx_t'(2 * vs2 + eg / 2);
+      end else if (base.narrow) begin
+        uop.vs2_word = word_idx_t'(2 * vs2 + 2 * eg);
+      end else begin
+        uop.vs2_word = word_idx_t'(2 * vs2 + eg);
+      end
+      push_uop(PORT_FPU, uop);
+    end
+    commit_insn(!is_narrow_f16_int8(base));
+  endfunction
+
+  // Multiply, divide and fixed-point instructions on the integer port
+  function automatic void add_int_unit_insn();
+    uop_t base;
+    int_op_e op;
+    int unsigned kind;
+    int unsigned sew;
+    int unsigned lmul;
+    int unsigned vd;
+    int unsigned vs1;
+    int unsigned vs2;
+    int unsigned dest_regs;
+    int unsigned source_regs;
+    int unsigned uops;
+    int unsigned form;
+
+    base = '0;
+    kind = $urandom_range(99);
+    form = $urandom_range(2);
+    if (kind < 35) begin
+      op  = multiply_ops[$urandom_range(multiply_ops.size()-1)];
+      sew = $urandom_range(3);
+    end else if (kind < 55) begin
+      op = widen_multiply_ops[$urandom_range(widen_multiply_ops.size()-1)];
+      sew = $urandom_range(2);
+      base.wide_dst = 1'b1;
+      if (op == INT_WMACCUS && form == 0) form = 1;
+    end else if (kind < 75) begin
+      op  = divide_int_ops[$urandom_range(divide_int_ops.size()-1)];
+      sew = $urandom_range(3);
+    end else begin
+      op = fixed_ops[$urandom_range(fixed_ops.size()-1)];
+      base.narrow = (op == INT_NCLIPU || op == INT_NCLIP);
+      sew = base.narrow ? $urandom_range(2) : $urandom_range(3);
+    end
+    lmul = rand_lmul((base.wide_dst || base.narrow) ? 4 : 8);
+    dest_regs = base.wide_dst ? 2 * lmul : lmul;
+    source_regs = base.narrow ? 2 * lmul : lmul;
+    uops = 2 * dest_regs;
+    base.op = uop_code_t'(op);
+    base.sew = ew_e'(sew);
+    base.vxrm = 2'($urandom_range(3));
+    base.masked = ($urandom_range(99) < 35);
+    base.rd_vs1 = 1'b1;
+    base.rd_vs2 = 1'b1;
+    base.rd_vd = ((op >= INT_MACC) && (op <= INT_NMSUB)) || ((op >= INT_WMACC) && (op <= INT_WMACCUS));
+    base.scalar_op = (form != 0);
+    base.scalar = rand_scalar(form == 2);
+    base.vl = rand_vl(dest_regs * VLEN / (8 << (sew + base.wide_dst)));
+    base.vstart = rand_vstart(base.vl);
+    do begin
+      vd  = rand_group(dest_regs);
+      vs1 = rand_group(lmul);
+      vs2 = rand_group(source_regs);
+    end while ((base.masked && vd == 0) || ((base.wide_dst || base.narrow) && (overlap(
+        vd, dest_regs, vs2, source_regs
+    ) || overlap(
+        vd, dest_regs, vs1, lmul
+    ))));
+    op_hits[op]++;
+    sew_hits[sew]++;
+    if (base.masked) masked_hits++;
+
+    for (int unsigned eg = 0; eg < uops; eg++) begin
+      uop_t uop;
+      uop = base;
+      uop.eg = eg_idx_t'(eg);
+      uop.vd_word = word_idx_t'(2 * vd + eg);
+      if (base.wide_dst) begin
+        uop.src_part = 3'(eg % 2);
+        uop.vs1_word = word_idx_t'(2 * vs1 + eg / 2);
+        uop.vs2_word = word_idx_t'(2 * vs2 + eg / 2);
+      end else if (base.narrow) begin
+        uop.vs1_word = word_idx_t'(2 * vs1 + eg);
+        uop.vs2_word = word_idx_t'(2 * vs2 + 2 * eg);
+      end else begin
+        uop.vs1_word = word_idx_t'(2 * vs1 + eg);
+        uop.vs2_word = word_idx_t'(2 * vs2 + eg);
+      end
+      push_uop(PORT_INT, uop);
+    end
+    commit_insn(is_fixed_point(op));
   endfunction
 
   // FP sign, merge, move, classify and compare instructions on the FPU port
@@ -385,6 +647,10 @@ module tb_spw_lane;
     int unsigned vs2;
     bit compare;
 
+    if ((FcvtBuilt || FdivBuilt) && $urandom_range(99) < new_unit_percent) begin
+      add_fpu_unit_insn();
+      return;
+    end
     base = '0;
     op = fpu_ops[$urandom_range(fpu_ops.size()-1)];
     sew = 1 + $urandom_range(2);
@@ -434,7 +700,7 @@ module tb_spw_lane;
       end
       push_uop(PORT_FPU, uop);
     end
-    next_insn++;
+    commit_insn(1'b0);
   endfunction
 
   function automatic void add_int_insn();
@@ -451,6 +717,10 @@ module tb_spw_lane;
     int unsigned form;
     bit masked;
 
+    if (IntuBuilt && $urandom_range(99) < new_unit_percent) begin
+      add_int_unit_insn();
+      return;
+    end
     base   = '0;
     kind   = $urandom_range(99);
     form   = $urandom_range(2);
@@ -631,7 +901,7 @@ module tb_spw_lane;
         push_uop(PORT_INT, uop);
       end
     end
-    next_insn++;
+    commit_insn(is_fixed_point(op));
   endfunction
 
   function automatic void add_random();
@@ -721,6 +991,7 @@ module tb_spw_lane;
       PORT_LSU_RD, PORT_XLN_RD: begin
         for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
           expect_data[entry.port][lane].push_back(model[lane][entry.rd.word]);
+          expect_known[entry.port][lane].push_back(known[lane][entry.rd.word]);
         end
         expect_note[entry.port].push_back(last_writer[entry.rd.word]);
         if (entry.port == PORT_LSU_RD) begin
@@ -740,6 +1011,7 @@ module tb_spw_lane;
           end
           model[lane][entry.wr[lane].word] = (model[lane][entry.wr[lane].word] & ~bits)
                                              | (entry.wr[lane].data & bits);
+          known[lane][entry.wr[lane].word] |= bits;
         end
         last_writer[entry.wr[0].word] = $sformatf("raw write insn %0d", entry.insn);
         if (entry.port == PORT_LSU_WR) begin
@@ -755,10 +1027,23 @@ module tb_spw_lane;
         uop = entry.uop;
         for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
           effect_t effect;
-          if (entry.port == PORT_FPU) begin
+          if (entry.unknown) begin
+            // Only the enables are predicted, so the written bits become unknown
+            effect = exec_enables(lane, uop, model[lane]);
+            known[lane][uop.vd_word] &= ~effect.enable;
+            if (entry.port == PORT_FPU) begin
+              expect_fflags[lane].push_back('0);
+              expect_fflags_check[lane].push_back(1'b0);
+            end
+          end else if (entry.port == PORT_FPU) begin
             logic [4:0] flags;
-            effect = exec_fpu(lane, uop, model[lane], flags);
+            if (is_narrow_f16_int8(uop)) begin
+              effect = exec_narrow_f16_int8(lane, uop, model[lane], flags);
+            end else begin
+              effect = exec_fpu(lane, uop, model[lane], flags);
+            end
             expect_fflags[lane].push_back(flags);
+            expect_fflags_check[lane].push_back(1'b1);
           end else if (entry.port == PORT_FMA) begin
             logic [4:0] flags;
             effect = exec_fma_unit_mul(lane, uop, model[lane], flags);
@@ -766,14 +1051,24 @@ module tb_spw_lane;
           end else begin
             effect = exec_int(lane, uop, model[lane]);
           end
+          if (entry.port == PORT_INT) begin
+            expect_vxsat_allowed[lane].push_back(is_fixed_point(int_op_e'(uop.op)));
+          end
+          if (entry.unknown) begin
+            continue;
+          end
           if (uop.mask_dst) begin
             word_t start;
             start = uop.mask_first ? (uop.rd_vd ? model[lane][uop.vd_word] : '0) : mask_acc[lane];
             mask_acc[lane] = (start & ~effect.enable) | (effect.data & effect.enable);
-            if (uop.mask_last) model[lane][uop.vd_word] = mask_acc[lane];
+            if (uop.mask_last) begin
+              model[lane][uop.vd_word] = mask_acc[lane];
+              known[lane][uop.vd_word] = '1;
+            end
           end else begin
             model[lane][uop.vd_word] = (model[lane][uop.vd_word] & ~effect.enable)
                                        | (effect.data & effect.enable);
+            known[lane][uop.vd_word] |= effect.enable;
           end
         end
         if (!uop.mask_dst || uop.mask_last) begin
@@ -867,7 +1162,12 @@ module tb_spw_lane;
           || write_count[PORT_FMA][lane] > read_count[PORT_FMA][lane]) begin
         error($sformatf("lane %0d write_done ahead of read_done", lane));
       end
-      if (report[lane].int_vxsat) begin
+      // Only fixed-point micro-ops may saturate
+      if (report[lane].write_done[PORT_INT] && expect_vxsat_allowed[lane].size() != 0) begin
+        if (!expect_vxsat_allowed[lane].pop_front() && report[lane].int_vxsat) begin
+          error($sformatf("lane %0d reports vxsat for a micro-op that cannot saturate", lane));
+        end
+      end else if (report[lane].int_vxsat) begin
         error($sformatf("lane %0d reports vxsat without a cause", lane));
       end
       if (report[lane].write_done[PORT_FMA] && expect_fma_fflags[lane].size() != 0) begin
@@ -887,7 +1187,9 @@ module tb_spw_lane;
       if (report[lane].write_done[PORT_FPU] && expect_fflags[lane].size() != 0) begin
         logic [4:0] expected;
         expected = expect_fflags[lane].pop_front();
-        if (report[lane].fpu_fflags !== expected) begin
+        if (!expect_fflags_check[lane].pop_front()) begin
+          // Flags of unmodelled conversions and divides are not predicted
+        end else if (report[lane].fpu_fflags !== expected) begin
           error($sformatf(
                 "lane %0d FPU flags %b expected %b", lane, report[lane].fpu_fflags, expected));
         end else begin
@@ -903,8 +1205,10 @@ module tb_spw_lane;
           error($sformatf("lane %0d unexpected LSU read data", lane));
         end else begin
           word_t expected;
+          word_t care;
           expected = expect_data[PORT_LSU_RD][lane].pop_front();
-          if (lsu_rd_data[lane] !== expected) begin
+          care = expect_known[PORT_LSU_RD][lane].pop_front();
+          if (((lsu_rd_data[lane] ^ expected) & care) != '0) begin
             error($sformatf(
                   "lane %0d LSU read got %h expected %h, last written by %s",
                   lane,
@@ -922,8 +1226,10 @@ module tb_spw_lane;
           error($sformatf("lane %0d unexpected cross-lane read data", lane));
         end else begin
           word_t expected;
+          word_t care;
           expected = expect_data[PORT_XLN_RD][lane].pop_front();
-          if (xln_rd_data[lane] !== expected) begin
+          care = expect_known[PORT_XLN_RD][lane].pop_front();
+          if (((xln_rd_data[lane] ^ expected) & care) != '0) begin
             error($sformatf(
                   "lane %0d cross-lane read got %h expected %h, last written by %s",
                   lane,
@@ -1060,14 +1366,14 @@ module tb_spw_lane;
 
       // Time each alone, then both in one cycle
       push_uop(PORT_INT, uop);
-      next_insn++;
+      commit_insn(1'b0);
       wait_drained();
       alone_uop = probe_uop_done - probe_uop_issue;
       add_raw_read(2 * source + 1);
       wait_drained();
       alone_read = probe_read_done - probe_read_issue;
       push_uop(PORT_INT, uop);
-      next_insn++;
+      commit_insn(1'b0);
       add_raw_read(2 * source + 1);
       wait_drained();
       paired_uop  = probe_uop_done - probe_uop_issue;
@@ -1089,6 +1395,58 @@ module tb_spw_lane;
              passed, failed);
   endtask
 
+  // Write completions of lane 0 per port, for the throughput phase
+  int unsigned done_first[NUM_PORTS];
+  int unsigned done_last [NUM_PORTS];
+
+  always @(posedge clk) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (report[0].write_done[port]) begin
+        if (done_first[port] == 0) done_first[port] = cycle;
+        done_last[port] = cycle;
+      end
+    end
+  end
+
+  // Sixteen micro-ops of one latency, each reading one word of its own bank, must leave the port
+  // at one per cycle
+  task automatic run_back_to_back(input lane_port_e port, input uop_code_t op, input ew_e sew,
+                                  input bit wide_dst, input bit unknown);
+    uop_t base;
+    int unsigned span;
+    base = '0;
+    base.op = op;
+    base.sew = sew;
+    base.wide_dst = wide_dst;
+    base.rd_vs1 = 1'b1;
+    base.rd_vs2 = 1'b1;
+    base.scalar_op = 1'b1;
+    base.scalar = (port == PORT_FMA) ? 64'h3ff0_0000_0000_0000 : 64'h1;
+    base.vl = vl_t'(8 * VLEN / (8 << sew));
+    foreach (active_ports[i]) issue_percent[active_ports[i]] = 100;
+    for (int unsigned eg = 0; eg < 16; eg++) begin
+      uop_t uop;
+      uop = base;
+      uop.eg = eg_idx_t'(eg);
+      uop.vd_word = word_idx_t'(32 + eg);
+      uop.vs2_word = word_idx_t'(wide_dst ? 16 + eg / 2 : 16 + eg);
+      uop.src_part = 3'(eg % 2);
+      push_uop(port, uop);
+    end
+    done_first[port] = 0;
+    commit_insn(unknown);
+    wait_drained();
+    span = done_last[port] - done_first[port] + 1;
+    if (span > 17) begin
+      error($sformatf("port %0d op %0d: 16 micro-ops took %0d cycles to write back", port, op, span
+            ));
+    end else begin
+      passed++;
+    end
+    $display("phase 4: port %0d op %0d e%0d, 16 micro-ops written back over %0d cycles", port, op,
+             8 << sew, span);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -1099,6 +1457,8 @@ module tb_spw_lane;
       todo[port].delete();
       if (port < NUM_LANES) begin
         expect_fflags[port].delete();
+        expect_fflags_check[port].delete();
+        expect_vxsat_allowed[port].delete();
         expect_fma_fflags[port].delete();
       end
       await_read[port].delete();
@@ -1106,12 +1466,17 @@ module tb_spw_lane;
       issued[port] = 0;
       for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
         expect_data[port][lane].delete();
+        expect_known[port][lane].delete();
         expect_note[port].delete();
         read_count[port][lane]  = 0;
         write_count[port][lane] = 0;
       end
     end
     stall_cycles = 0;
+    for (int unsigned word = 0; word < NUM_WORDS; word++) begin
+      gen_known[word] = 1'b0;
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) known[lane][word] = '0;
+    end
   endfunction
 
   function automatic void shuffle_timing();
@@ -1189,6 +1554,8 @@ module tb_spw_lane;
     fma_hits = 0;
     next_seq = 0;
     next_insn = 0;
+    new_unit_percent = 25;
+    narrow_flag_hits = 0;
     shuffle_timing();
 
     expect_first_issue = 1'b0;
@@ -1228,6 +1595,28 @@ module tb_spw_lane;
     run_paired_reads(16);
     sweep_registers("phase 3");
 
+    // Rate of each port at one latency, then mixed latencies at full issue rate
+    $display("phase 4: back-to-back micro-ops and mixed unit latencies");
+    run_back_to_back(PORT_INT, uop_code_t'(INT_ADD), EW32, 1'b0, 1'b0);
+    run_back_to_back(PORT_FPU, uop_code_t'(FPU_SGNJ), EW32, 1'b0, 1'b0);
+    run_back_to_back(PORT_FMA, uop_code_t'(FMA_MUL), EW64, 1'b0, 1'b0);
+    if (IntuBuilt) begin
+      run_back_to_back(PORT_INT, uop_code_t'(INT_MUL), EW16, 1'b0, 1'b0);
+      run_back_to_back(PORT_INT, uop_code_t'(INT_WMULU), EW8, 1'b1, 1'b0);
+    end
+    if (FcvtBuilt) begin
+      run_back_to_back(PORT_FPU, uop_code_t'(FPU_CVT_F_X), EW32, 1'b0, 1'b1);
+      run_back_to_back(PORT_FPU, uop_code_t'(FPU_CVT_F_F), EW16, 1'b1, 1'b1);
+    end
+    if (!int_only && (IntuBuilt || FcvtBuilt || FdivBuilt)) begin
+      new_unit_percent = 70;
+      run_random(count / 4, "phase 4");
+      wait_drained();
+      new_unit_percent = 25;
+      sweep_registers("phase 4");
+      check_counts("phase 4");
+    end
+
     $display("coverage: %0d masked instructions, %0d same-bank operand pairs", masked_hits,
              conflict_hits);
     $display("coverage: SEW 8/16/32/64 instructions %0d/%0d/%0d/%0d", sew_hits[0], sew_hits[1],
@@ -1243,6 +1632,28 @@ module tb_spw_lane;
       else passed++;
     end
     if (fma_hits == 0 && !int_only) error("no FMA multiply generated");
+    if (IntuBuilt) begin
+      foreach (multiply_ops[i]) check_generated(multiply_ops[i]);
+      foreach (widen_multiply_ops[i]) check_generated(widen_multiply_ops[i]);
+      foreach (divide_int_ops[i]) check_generated(divide_int_ops[i]);
+      foreach (fixed_ops[i]) check_generated(fixed_ops[i]);
+    end
+    if (FdivBuilt && !int_only) begin
+      foreach (divide_ops[i]) begin
+        if (!fpu_hits.exists(divide_ops[i]))
+          error($sformatf("%s never generated", divide_ops[i].name()));
+        else passed++;
+      end
+    end
+    if (FcvtBuilt && !int_only) begin
+      foreach (convert_ops[i]) begin
+        if (!fpu_hits.exists(convert_ops[i]))
+          error($sformatf("%s never generated", convert_ops[i].name()));
+        else passed++;
+      end
+      if (narrow_flag_hits == 0) error("no narrowing conversion to 8-bit integers generated");
+      else passed++;
+    end
     $display("coverage: %0d integer and %0d FPU operations, %0d FMA multiplies generated",
              op_hits.num(), fpu_hits.num(), fma_hits);
     $display("%0d passed, %0d failed", passed, failed);
