@@ -357,9 +357,6 @@ because their unit does not execute them yet:
   ``vnclip``)
 * FP conversions, ``vfdiv``, ``vfrdiv``, ``vfsqrt``, ``vfrec7`` and
   ``vfrsqrt7``
-* widening integer and FP unordered reductions (``vwredsum[u]``,
-  ``vfwredusum``) whose source has LMUL=8, because their 32 fold steps need
-  the wider micro-op EG index in the lanes
 
 Sequencer and LSU fields
 ------------------------

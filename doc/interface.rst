@@ -539,9 +539,9 @@ element 0 and, when ``vm`` is 0, the v0 mask, folds them as below and writes
 element 0 of ``vd``. Its ``done_fflags`` are ORed into the completion of the
 combine, and the fold's own flags complete with the fold, so a later flag
 access waits for both. The ordered FP sums run in the reduction unit alone,
-over the source group. A widening reduction whose source has LMUL=8 needs 32
-fold steps, more than the 4-bit ``eg`` of a micro-op holds, so dispatch
-reports it illegal for now.
+over the source group. A widening reduction whose source has LMUL=8 has 32
+fold steps, which is why ``uop_t.eg`` (``uop_eg_t``) is one bit wider than
+``eg_idx_t``.
 
 Sequencer, LSU and permute unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -48,8 +48,6 @@ module spw_decode_stage
   logic [1:0] sew;
   logic lanes;
   logic lane_reads;
-  logic lane_fold;
-  logic fold_too_long;
   logic elem0_write;
   logic part_write;
   logic mask_load_bytes;
@@ -105,7 +103,7 @@ module spw_decode_stage
   assign csr_o.operand = funct3[2] ? xlen_t'(insn[19:15]) : issue_i.rs1;
 
   assign legal_o = is_vset ? vset_legal : is_csr ? csr_legal_i : shape_legal;
-  assign supported_o = is_vset || is_csr || (shape.supported && !fold_too_long);
+  assign supported_o = is_vset || is_csr || shape.supported;
 
   // Scalar operand, NaN-box checked at SEW
   always_comb begin
@@ -167,13 +165,9 @@ module spw_decode_stage
 
   // The permute and reduction units read every operand in its own layout, as the lanes do, and
   // the fold of a split reduction reads its source group and v0 in the lanes
-  assign lane_fold = split_reduction(shape.unit, shape.op);
   assign lane_reads = lanes || ((shape.unit == UNIT_XLANE)
       && (((shape.op >= uop_code_t'(XLN_SLIDEUP)) && (shape.op <= uop_code_t'(XLN_MSOF)))
           || (shape.op >= uop_code_t'(XLN_RED_SUM))));
-
-  // A widening fold over an LMUL=8 source has 32 steps, more than the micro-op EG index holds
-  assign fold_too_long = lane_fold && widening_reduction(shape.op) && (vtype_i.vlmul == LMUL_8);
 
   // A lane byte of the mask layout holds four register bytes, so the LSU cannot keep a prestart
   // or tail byte that shares one with the body. Load such a vlm.v in the e8 layout instead. An
@@ -327,7 +321,7 @@ module spw_decode_stage
       decoded_o.result_valid = 1'b1;
       decoded_o.result = csr_rdata_i;
     end else begin
-      decoded_o.kind = (shape_legal && shape.supported && !fold_too_long) ? KIND_SEQ : KIND_ILLEGAL;
+      decoded_o.kind = (shape_legal && shape.supported) ? KIND_SEQ : KIND_ILLEGAL;
     end
     decoded_o.is_mem = shape.is_mem;
     decoded_o.wait_scalar = shape.wait_scalar;
@@ -388,7 +382,7 @@ module spw_decode_stage
   always_comb begin
     if (decoded_o.kind == KIND_SEQ) begin
       seq_is_legal :
-      assert (shape_legal && shape.supported && !fold_too_long && !is_vset && !is_csr);
+      assert (shape_legal && shape.supported && !is_vset && !is_csr);
     end
   end
 `endif

@@ -74,7 +74,7 @@ package spw_dispatch_tb_pkg;
   endfunction
 
   // Classes that the RTL executes now, listed independently of the design
-  function automatic bit executed(input logic [31:0] insn, input logic [2:0] vlmul);
+  function automatic bit executed(input logic [31:0] insn);
     logic [6:0] opcode;
     logic [2:0] f3;
     logic [5:0] f6;
@@ -98,10 +98,9 @@ package spw_dispatch_tb_pkg;
     if (opcode != OP_V) return 0;
     if (f3 == 3'b111) return 1;
     if (f3 == IVV || f3 == IVX || f3 == IVI) begin
-      // Permute classes, and widening sums whose LMUL=8 source is still illegal
-      if (f6 == 6'b001100 || f6 == 6'b001111) return 1;
-      if (f6 == 6'b001110) return 1;
-      if (f6[5:1] == 5'b11000) return f3 == IVV && vlmul != 3'b011;
+      // Permute classes and widening sums
+      if (f6 == 6'b001100 || f6 == 6'b001110 || f6 == 6'b001111) return 1;
+      if (f6[5:1] == 5'b11000) return f3 == IVV;
       case (f6)
         6'b000000, 6'b000010, 6'b000011, 6'b000100, 6'b000101, 6'b000110, 6'b000111,
         6'b001001, 6'b001010, 6'b001011, 6'b010000, 6'b010001, 6'b010010, 6'b010011,
@@ -129,8 +128,7 @@ package spw_dispatch_tb_pkg;
     end
     // FP reductions and slide1
     if (f6 == 6'b000001 || f6 == 6'b000011 || f6 == 6'b000101 || f6 == 6'b000111) return f3 == FVV;
-    if (f6 == 6'b110001) return f3 == FVV && vlmul != 3'b011;
-    if (f6 == 6'b110011) return f3 == FVV;
+    if (f6 == 6'b110001 || f6 == 6'b110011) return f3 == FVV;
     if (f6 == 6'b001110 || f6 == 6'b001111) return f3 == FVF;
     case (f6)
       6'b000000, 6'b000010, 6'b100111, 6'b000100, 6'b000110, 6'b001000, 6'b001001,

@@ -974,7 +974,6 @@
     int vl;
     int first;
     int fold_count;
-    int red_count;
     vinsn_t fold[$];
     vinsn_t combine[$];
     $display("dispatch: reduction fold and combine");
@@ -1013,8 +1012,17 @@
       check(fold[4].op == FPU_MIN && fold[4].scalar == 64'h7e00 && combine[5].vd.base == 0
             && combine[5].dst_layout == LAYOUT_MASK, "masked vfredmin into v0 keeps the mask layout");
     end
-    setvl(8, 8, 3, vl);
-    expect_verdict(opv(6'b110000, 1'b1, 5'd8, 5'd2, IVV, 5'd1), 0,
-                   "vwredsumu with an LMUL=8 source is not executed");
+    setvl(512, 8, 3, vl);
+    first = sent_log.size();
+    run1(opv(6'b110000, 1'b1, 5'd8, 5'd2, IVV, 5'd1), result);
+    fold_count = 0;
+    for (int i = first; i < sent_log.size(); i++) begin
+      if (sent_log[i].insn.fold && sent_log[i].insn.vl == 512
+          && sent_log[i].insn.vs1.emul_log2 == 3) begin
+        fold_count++;
+      end
+    end
+    check(result.status == RPT_DONE && fold_count == 1,
+          "vwredsumu over an LMUL=8 source folds all 512 elements");
     drain("after the reductions");
   endtask

@@ -142,7 +142,7 @@
                    word, ref_vtype, ref_vl, vstart_value, frm_value, probe_legal, ref_legal);
         end
       end
-      if (!ref_legal || executed(word, ref_vtype[2:0])) begin
+      if (!ref_legal || executed(word)) begin
         compared++;
         if ((result.status == RPT_ILLEGAL) != !ref_legal) begin
           verdict_mismatch++;

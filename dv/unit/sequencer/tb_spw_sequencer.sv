@@ -390,7 +390,7 @@ module tb_spw_sequencer;
         end
         2: begin
           split = model.chance(70);
-          wide = (sew < 3) && (emul < 3) && model.chance(40);
+          wide = (sew < 3) && model.chance(40);
           fold_unit = model.chance(50) ? UNIT_FPU : UNIT_INT;
           v.op  = uop_code_t'(split ? XLN_RED_SUM : XLN_RED_FOSUM);
           v.vd  = opnd(model.rand_range(0, 15), sew + int'(wide), 0);

@@ -135,8 +135,7 @@ Features not yet built:
   as illegal instructions, the LSU also traps them with an access fault).
   Dispatch already holds younger instructions behind a fault-only-first load.
 - Integer multiply, multiply-add and divide, fixed point, FP conversions,
-  divide and square root, `vfrec7` and `vfrsqrt7`, and the widening
-  unordered reductions over an LMUL=8 source (all reported as illegal
+  divide and square root, `vfrec7` and `vfrsqrt7` (all reported as illegal
   instructions).
 - `make coverage` is not built.
 - Mutant M11 (`spw_lsu_load`, the bad mark of an unsent read slot) survives
