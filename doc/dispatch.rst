@@ -365,7 +365,9 @@ Sequencer and LSU fields
 element width and group size of each. Masks set ``mask_layout``, and a fractional group has
 ``emul_log2`` = 0. ``vfmerge.vfm`` and ``vfmv.v.f`` go to the integer unit as
 ``INT_MERGE`` and ``INT_MV`` with the checked scalar. ``vl`` and ``vstart``
-are the speculative values at decode, and ``evl`` depends on the class.
+are the speculative values at decode, ``vlmax`` is VLEN*LMUL/SEW of the
+speculative ``vtype`` (also for fractional LMUL), and ``evl`` depends on the
+class.
 
 .. list-table::
    :header-rows: 1
@@ -547,7 +549,10 @@ copies for a source under a partly written destination, a narrow source in a
 widening accumulator, ``v0`` as data and mask, two full slots and a shared
 copy, ``vmv.s.x``
 and ``vmv.x.s`` at e64 on a group copied by ``vmv4r.v`` with an e16 tag, the
-layout of ``vlm.v``, and pipelined traffic with backpressure everywhere. A
+layout of ``vlm.v``, the fold and combine of every reduction kind with their
+accumulators and identities, the fault-only-first hold (with the decoder's
+support verdict forced on in the testbench, because the LSU does not execute
+those loads yet), and pipelined traffic with backpressure everywhere. A
 monitor checks the ``vstart`` field of every report in every part.
 
 The sweep runs 100,000 random encodings of the OP-V, LOAD-FP and STORE-FP
@@ -570,7 +575,7 @@ compares the decode stage's own verdict with the model for every encoding.
    * - ``vsetvl*`` results against the model
      - 100,000 compared, no mismatch
    * - Report verdicts against the model
-     - about 85,000 compared, about 15,000 skipped as not yet executed, no
+     - about 86,000 compared, about 14,000 skipped as not yet executed, no
        mismatch
    * - Decode-stage verdicts against the model
      - 100,000 compared, no mismatch

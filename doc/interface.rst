@@ -352,6 +352,11 @@ of the memory access), and the first micro-op masks elements below
      - Source width ratio of ``vzext`` and ``vsext`` (1, 2 or 3 for vf2, vf4, vf8)
    * - ``mask_dst``
      - The result is a mask (compares, ``vmadc``, ``vmsbc``, mask logicals)
+   * - ``fold``
+     - Internal fold of a split reduction into an accumulator register (see
+       Reductions in the lanes). Never sent to the permute unit
+   * - ``vlmax``
+     - VLEN*LMUL/SEW of the instruction's ``vtype``, also for fractional LMUL
    * - ``nf``
      - Fields minus one of a segment access, whose data group spans
        ``(nf + 1) * EMUL`` registers. Zero for every other instruction,
