@@ -404,7 +404,7 @@ module tb_spw_lane;
     for (int unsigned eg = 0; eg < 2 * dest_size; eg++) begin
       uop_t uop;
       uop = base;
-      uop.eg = eg_idx_t'(eg);
+      uop.eg = uop_eg_t'(eg);
       uop.vd_word = word_idx_t'(2 * vd + eg);
       if (base.wide_dst) begin
         uop.src_part = 3'(eg % 2);
@@ -537,7 +537,7 @@ module tb_spw_lane;
     for (int unsigned eg = 0; eg < uops; eg++) begin
       uop_t uop;
       uop = base;
-      uop.eg = eg_idx_t'(eg);
+      uop.eg = uop_eg_t'(eg);
       uop.vd_word = word_idx_t'(2 * vd + eg);
       uop.vs1_word = word_idx_t'(2 * vs1 + eg);
       if (base.wide_dst) begin
@@ -618,7 +618,7 @@ module tb_spw_lane;
     for (int unsigned eg = 0; eg < uops; eg++) begin
       uop_t uop;
       uop = base;
-      uop.eg = eg_idx_t'(eg);
+      uop.eg = uop_eg_t'(eg);
       uop.vd_word = word_idx_t'(2 * vd + eg);
       if (base.wide_dst) begin
         uop.src_part = 3'(eg % 2);
@@ -686,7 +686,7 @@ module tb_spw_lane;
       int unsigned bits_per_eg;
       bits_per_eg = 8 >> sew;
       uop = base;
-      uop.eg = eg_idx_t'(eg);
+      uop.eg = uop_eg_t'(eg);
       uop.vs1_word = word_idx_t'(2 * vs1 + eg);
       uop.vs2_word = word_idx_t'(2 * vs2 + eg);
       if (compare) begin
@@ -846,7 +846,7 @@ module tb_spw_lane;
       for (int unsigned w = 0; w < words; w++) begin
         uop_t uop;
         uop = base;
-        uop.eg = eg_idx_t'(w);
+        uop.eg = uop_eg_t'(w);
         uop.vd_word = word_idx_t'(2 * vd + w);
         uop.vs1_word = word_idx_t'(2 * vs1 + w);
         uop.vs2_word = word_idx_t'(2 * vs2 + w);
@@ -862,7 +862,7 @@ module tb_spw_lane;
       for (int unsigned eg = 0; eg < 2 * lmul; eg++) begin
         uop_t uop;
         uop = base;
-        uop.eg = eg_idx_t'(eg);
+        uop.eg = uop_eg_t'(eg);
         uop.vs1_word = word_idx_t'(2 * vs1 + eg);
         uop.vs2_word = word_idx_t'(2 * vs2 + eg);
         uop.vd_word = word_idx_t'(2 * vd + (eg * bits_per_eg) / 64);
@@ -876,7 +876,7 @@ module tb_spw_lane;
       for (int unsigned eg = 0; eg < 4 * lmul; eg++) begin
         uop_t uop;
         uop = base;
-        uop.eg = eg_idx_t'(eg);
+        uop.eg = uop_eg_t'(eg);
         uop.src_part = 3'(eg % 2);
         uop.vd_word = word_idx_t'(2 * vd + eg);
         uop.vs1_word = word_idx_t'(2 * vs1 + eg / 2);
@@ -887,7 +887,7 @@ module tb_spw_lane;
       for (int unsigned eg = 0; eg < 2 * lmul; eg++) begin
         uop_t uop;
         uop = base;
-        uop.eg = eg_idx_t'(eg);
+        uop.eg = uop_eg_t'(eg);
         uop.vd_word = word_idx_t'(2 * vd + eg);
         uop.vs1_word = word_idx_t'(2 * vs1 + eg);
         if (base.narrow) begin
@@ -1427,7 +1427,7 @@ module tb_spw_lane;
     for (int unsigned eg = 0; eg < 16; eg++) begin
       uop_t uop;
       uop = base;
-      uop.eg = eg_idx_t'(eg);
+      uop.eg = uop_eg_t'(eg);
       uop.vd_word = word_idx_t'(32 + eg);
       uop.vs2_word = word_idx_t'(wide_dst ? 16 + eg / 2 : 16 + eg);
       uop.src_part = 3'(eg % 2);
