@@ -385,6 +385,7 @@ package spw_if_pkg;
     logic narrow;
     logic [1:0] ext_ratio;
     logic mask_dst;
+    logic fold;
     logic [2:0] nf;
     vl_t vl;
     vl_t vstart;
@@ -393,6 +394,7 @@ package spw_if_pkg;
     logic [1:0] vxrm;
     layout_e src_layout;
     layout_e dst_layout;
+    vl_t vlmax;
   } vinsn_t;
 
   // ---------------------------------------------------------------------------
@@ -472,6 +474,9 @@ package spw_if_pkg;
 
   localparam int unsigned NUM_PORTS = 7;
 
+  // EG index of a micro-op, one bit wider than eg_idx_t for the 32 steps of a widening fold
+  typedef logic [EG_IDX_W:0] uop_eg_t;
+
   // Micro-op for the FMA, FPU and integer ports, broadcast to every lane
   typedef struct packed {
     iid_t iid;
@@ -491,7 +496,7 @@ package spw_if_pkg;
     logic scalar_op;
     xlen_t scalar;
     logic masked;
-    eg_idx_t eg;
+    uop_eg_t eg;
     vl_t vstart;
     vl_t vl;
     rm_e frm;
