@@ -34,6 +34,7 @@ module spw_lsu
     output axi_req_t  axi_req_o,
     input  axi_resp_t axi_resp_i,
 
+    output ldw_count_t [WINDOW_DEPTH-1:0] ldw_count_o,
     input logic ldw_valid_i,
     output logic ldw_ready_o,
     input ldw_grant_t ldw_i,
@@ -295,6 +296,9 @@ module spw_lsu
       .ar_ready_i(axi_resp_i.ar_ready),
       .r_valid_i(axi_resp_i.r_valid && started_q),
       .r_i(axi_resp_i.r),
+      .new_load_i(accept && !mem_i.is_store),
+      .new_iid_i(mem_i.iid),
+      .ldw_count_o(ldw_count_o),
       .ldw_valid_i(ldw_valid_i && started_q),
       .ldw_ready_o(load_ldw_ready),
       .ldw_i(ldw_i),

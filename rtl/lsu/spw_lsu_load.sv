@@ -39,6 +39,9 @@ module spw_lsu_load
     input axi_r_t r_i,
 
     // Lane writes
+    input logic new_load_i,
+    input iid_t new_iid_i,
+    output ldw_count_t [WINDOW_DEPTH-1:0] ldw_count_o,
     input logic ldw_valid_i,
     output logic ldw_ready_o,
     input ldw_grant_t ldw_i,
@@ -362,15 +365,84 @@ module spw_lsu_load
   xlate_state_t gxs;
   rel_byte_t grant_byte_end;
   rblk_t grant_rblk_end;
-  rblk_t grant_block[2];
   logic [1:0] grant_need;
   logic [1:0] grant_ready;
   slot_t [1:0] grant_slot;
   logic grant_empty;
-  logic grant_data_ready;
   logic credit_available;
   logic credit_idle;
   logic grant_fire;
+
+  // Count the ready element groups of every load
+  // An element group is ready when it has no active bytes or when every block it reads is back
+  // and its mask is in. A beat that arrives in this cycle already counts, because the count is
+  // registered and the buffer is read after the grant.
+  logic [QUEUE_DEPTH-1:0][EG_IDX_W:0] ready_count_q;
+  logic [QUEUE_DEPTH-1:0][EG_IDX_W:0] ready_count_d;
+  qmask_t ready_advance;
+
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      rblk_t eg;
+      rblk_t block;
+      rblk_t index;
+      rblk_t block_end;
+      rel_byte_t byte_end;
+      logic [1:0] need;
+      logic [1:0] back;
+      logic empty;
+      slot_t slot;
+      eg = rblk_t'(ent_i[q].eg_lo) + rblk_t'(ready_count_q[q]);
+      byte_end = end_byte(ent_i[q], xstate_i[q]);
+      block_end = end_rblk(ent_i[q], xstate_i[q]);
+      empty = (rel_byte_t'({eg, {BLOCK_OFF_W{1'b0}}}) + rel_byte_t'(EG_BYTES) <= ent_i[q].byte_lo)
+          || (rel_byte_t'({eg, {BLOCK_OFF_W{1'b0}}}) >= byte_end);
+      for (int b = 0; b < 2; b++) begin
+        block = eg + rblk_t'(b);
+        index = block - ent_i[q].rblk_lo;
+        slot = first_slot_q[q] + slot_t'(index);
+        need[b] = (block >= ent_i[q].rblk_lo) && (block < block_end)
+            && ((b == 0) || (ent_i[q].base[BLOCK_OFF_W-1:0] != '0));
+        back[b] = !need[b] || ((index < alloc_count_q[q])
+            && (slot_back_q[slot] || (r_valid_i && (r_slot == slot))));
+      end
+      ready_advance[q] = ent_valid_i[q] && !ent_i[q].is_store && !ent_discarded_i[q]
+          && (32'(ready_count_q[q]) < MAX_EGS)
+          && (empty || (&back && (!ent_i[q].masked || mask_ready_i[q])));
+      ready_count_d[q] = alloc_i[q] ? '0 : ready_count_q[q] + (EG_IDX_W + 1)'(ready_advance[q]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_count_q <= '0;
+    end else begin
+      ready_count_q <= ready_count_d;
+    end
+  end
+
+  // Publish the counts by iid from registers
+  ldw_count_t [WINDOW_DEPTH-1:0] ldw_count_d;
+
+  always_comb begin
+    ldw_count_d = '{default: LDW_COUNT_ALL};
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      if (ent_valid_i[q] && !ent_i[q].is_store && !ent_discarded_i[q] && !done_o[q]) begin
+        ldw_count_d[ent_i[q].iid] = ldw_count_t'(ready_count_d[q]);
+      end
+    end
+    if (new_load_i) begin
+      ldw_count_d[new_iid_i] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ldw_count_o <= '{default: '0};
+    end else begin
+      ldw_count_o <= ldw_count_d;
+    end
+  end
 
   // Find the live load of the granted iid
   always_comb begin
@@ -393,14 +465,14 @@ module spw_lsu_load
       || (rel_byte_t'({ldw_i.eg, {BLOCK_OFF_W{1'b0}}}) + rel_byte_t'(EG_BYTES) <= gent.byte_lo)
       || (rel_byte_t'({ldw_i.eg, {BLOCK_OFF_W{1'b0}}}) >= grant_byte_end);
 
-  // An element group reads its own block and, when the base is not aligned, the next one. A beat
-  // that arrives in this cycle already counts, because the buffer is read one cycle later.
+  // Locate the one or two blocks of the granted element group
   always_comb begin
     for (int b = 0; b < 2; b++) begin
+      rblk_t block;
       rblk_t index;
-      grant_block[b] = rblk_t'(ldw_i.eg) + rblk_t'(b);
-      index = grant_block[b] - gent.rblk_lo;
-      grant_need[b] = (grant_block[b] >= gent.rblk_lo) && (grant_block[b] < grant_rblk_end)
+      block = rblk_t'(ldw_i.eg) + rblk_t'(b);
+      index = block - gent.rblk_lo;
+      grant_need[b] = (block >= gent.rblk_lo) && (block < grant_rblk_end)
           && ((b == 0) || (gent.base[BLOCK_OFF_W-1:0] != '0));
       grant_slot[b] = first_slot_q[grant_qidx] + slot_t'(index);
       grant_ready[b] = !grant_need[b] || ((index < alloc_count_q[grant_qidx])
@@ -408,10 +480,9 @@ module spw_lsu_load
     end
   end
 
-  assign grant_data_ready = grant_empty
-      || (&grant_ready && (!gent.masked || mask_ready_i[grant_qidx]));
-  assign ldw_ready_o = grant_data_ready && credit_available;
-  assign grant_fire = ldw_valid_i && ldw_ready_o;
+  // Accept any grant while a lane write credit is free
+  assign ldw_ready_o = credit_available;
+  assign grant_fire  = ldw_valid_i && ldw_ready_o;
 
   spw_lsu_credit #(
       .Credits(RAW_CREDITS)
@@ -592,7 +663,7 @@ module spw_lsu_load
     rec_push_i |-> rec_i.first_rblk < rec_i.end_rblk);
   grant_waits_for_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    grant_fire && !grant_empty |-> &grant_ready);
+    grant_fire && !grant_empty |-> &grant_ready && (!gent.masked || mask_ready_i[grant_qidx]));
 
   // Check that bytes of a slot whose read was never sent are already disabled before the bad
   // mark applies. Skip slots hold only inactive elements and discarded loads get no grants.

@@ -535,6 +535,11 @@ package spw_if_pkg;
     word_idx_t word;
   } ldw_grant_t;
 
+  // Element groups of one load, in grant order, whose data is in the load buffer. A load the
+  // LSU no longer holds shows the all-ones value, so any grant for it is accepted.
+  typedef logic [EG_IDX_W:0] ldw_count_t;
+  localparam ldw_count_t LDW_COUNT_ALL = '1;
+
   typedef enum logic [1:0] {
     LSU_RD_DATA  = 2'd0,
     LSU_RD_INDEX = 2'd1,

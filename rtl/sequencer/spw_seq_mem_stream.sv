@@ -28,6 +28,7 @@ module spw_seq_mem_stream
     input word_mask_t grant_pend_read_i,
 
     // Load-store unit
+    input ldw_count_t [WINDOW_DEPTH-1:0] ldw_count_i,
     output logic ldw_valid_o,
     input logic ldw_ready_i,
     output ldw_grant_t ldw_o,
@@ -229,6 +230,7 @@ module spw_seq_mem_stream
   iid_t grant_iid_q;
   entry_t grant_entry_q;
   eg_idx_t grant_eg_q;
+  ldw_count_t grant_count_q;
   logic grant_valid_d;
   iid_t grant_iid_d;
   entry_t grant_entry_d;
@@ -266,10 +268,11 @@ module spw_seq_mem_stream
   assign grant_last = (grant_eg_q == grant_entry_q.last_eg);
   assign query_o[2] = grant_valid_q ? (iid_mask_t'(1) << grant_iid_q) : '0;
 
-  // Grant once older readers and writers of the word are done. A load also waits for its own
-  // mask and index reads, because its destination may overlap its index register.
+  // Grant once older readers and writers of the word are done and the LSU holds the data. A
+  // load also waits for its own mask and index reads, because its destination may overlap its
+  // index register.
   assign grant_issue = grant_valid_q && permit_i[grant_iid_q] && !discard_i[grant_iid_q]
-      && load_reads_done_i[grant_iid_q]
+      && load_reads_done_i[grant_iid_q] && (grant_count_q < ldw_count_i[grant_iid_q])
       && !pend_write_i[2][grant_word] && !grant_pend_read_i[grant_word]
       && (!ldw_valid_o || ldw_ready_i) && !grant_fifo_full;
 
@@ -296,10 +299,16 @@ module spw_seq_mem_stream
     if (!rst_ni) begin
       grant_valid_q <= 1'b0;
       grant_iid_q   <= '0;
+      grant_count_q <= '0;
       ldw_valid_o   <= 1'b0;
     end else begin
       grant_valid_q <= grant_valid_d;
       grant_iid_q   <= grant_iid_d;
+      if (grant_issue && !grant_last) begin
+        grant_count_q <= grant_count_q + 1'b1;
+      end else if (grant_issue || !grant_valid_q) begin
+        grant_count_q <= '0;
+      end
       if (grant_issue) begin
         ldw_valid_o <= 1'b1;
       end else if (ldw_ready_i) begin

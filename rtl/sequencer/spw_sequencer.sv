@@ -30,6 +30,7 @@ module spw_sequencer
     input lane_report_t [NUM_LANES-1:0] lane_report_i,
 
     // Load-store unit
+    input ldw_count_t [WINDOW_DEPTH-1:0] ldw_count_i,
     output logic ldw_valid_o,
     input logic ldw_ready_i,
     output ldw_grant_t ldw_o,
@@ -364,6 +365,7 @@ module spw_sequencer
       .query_o            (query[QueryLoadRead+:3]),
       .pend_write_i       (pend_write[QueryLoadRead+:3]),
       .grant_pend_read_i  (pend_read[QueryLoadWrite]),
+      .ldw_count_i        (ldw_count_i),
       .ldw_valid_o        (ldw_valid_o),
       .ldw_ready_i        (ldw_ready_i),
       .ldw_o              (ldw_o),

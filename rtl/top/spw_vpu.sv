@@ -93,6 +93,7 @@ module spw_vpu
   lane_report_t [NUM_LANES-1:0] lane_report;
 
   // Sequencer to LSU and permute unit
+  ldw_count_t [WINDOW_DEPTH-1:0] ldw_count;
   logic ldw_valid;
   logic ldw_ready;
   ldw_grant_t ldw;
@@ -174,6 +175,7 @@ module spw_vpu
       .int_uop_valid_o(int_uop_valid),
       .int_uop_o(int_uop),
       .lane_report_i(lane_report),
+      .ldw_count_i(ldw_count),
       .ldw_valid_o(ldw_valid),
       .ldw_ready_i(ldw_ready),
       .ldw_o(ldw),
@@ -242,6 +244,7 @@ module spw_vpu
       .tlb_resp_i(tlb_resp_i),
       .axi_req_o(axi_req_o),
       .axi_resp_i(axi_resp_i),
+      .ldw_count_o(ldw_count),
       .ldw_valid_i(ldw_valid),
       .ldw_ready_o(ldw_ready),
       .ldw_i(ldw),

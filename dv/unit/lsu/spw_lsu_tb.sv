@@ -34,6 +34,7 @@ module spw_lsu_tb;
   tlb_resp_t tlb_resp;
   axi_req_t axi_req;
   axi_resp_t axi_resp;
+  ldw_count_t [WINDOW_DEPTH-1:0] ldw_count;
   logic ldw_valid;
   logic ldw_ready;
   ldw_grant_t ldw;
@@ -79,6 +80,7 @@ module spw_lsu_tb;
       .tlb_resp_i(tlb_resp),
       .axi_req_o(axi_req),
       .axi_resp_i(axi_resp),
+      .ldw_count_o(ldw_count),
       .ldw_valid_i(ldw_valid),
       .ldw_ready_o(ldw_ready),
       .ldw_i(ldw),
@@ -777,7 +779,11 @@ module spw_lsu_tb;
           insn_t i;
           i = insns[window[w]];
           if (i.spec.m.is_store || i.next_grant >= i.end_eg) continue;
-          if (next_permit[i.iid] && ($urandom_range(99) >= grant_stall_pct)) begin
+          // Grant only element groups that the LSU counts as ready, from the cycle after the
+          // handshake as in the sequencer
+          if (next_permit[i.iid] && (cycle > i.issue_cycle)
+              && (i.next_grant - i.first_eg < 32'(ldw_count[i.iid]))
+              && ($urandom_range(99) >= grant_stall_pct)) begin
             int unsigned word;
             word = i.spec.m.vd * 2 + i.next_grant;
             if (older_reads_done(w, word) && older_writes_done(w, word)) begin

@@ -56,6 +56,7 @@ module tb_spw_sequencer;
       .int_uop_valid_o   (int_uop_valid),
       .int_uop_o         (int_uop),
       .lane_report_i     (lane_report),
+      .ldw_count_i       ('{default: LDW_COUNT_ALL}),
       .ldw_valid_o       (ldw_valid),
       .ldw_ready_i       (ldw_ready),
       .ldw_o             (ldw),
