@@ -193,11 +193,19 @@ module spw_lsu_load
   assign r_error = r_i.resp[1];
 
   // Slot release
+  // A slot is freed in the cycle its last grant is taken, one cycle before the buffer read. The
+  // buffer entry is safe because a new read of the slot returns at least 30 cycles later.
   logic  free_fire;
+  logic  free_granted;
   qidx_t free_qidx;
+  logic  grant_hit;
+  qidx_t grant_qidx;
+  logic  grant_fire;
   assign free_qidx = slot_qidx_q[slot_head_q];
+  assign free_granted = grant_fire && grant_hit && (grant_qidx == free_qidx)
+      && (slot_rblk_q[slot_head_q] <= rblk_t'(ldw_i.eg));
   assign free_fire = (slot_count_q != '0) && slot_back_q[slot_head_q]
-      && (ent_discarded_i[free_qidx] || done_o[free_qidx]
+      && (ent_discarded_i[free_qidx] || done_o[free_qidx] || free_granted
           || ((RBLK_W + 1)'(slot_rblk_q[slot_head_q]) < (RBLK_W + 1)'(eg_next_q[free_qidx])));
 
   // Record release
@@ -359,8 +367,6 @@ module spw_lsu_load
   // Lane writes
   // ---------------------------------------------------------------------------
 
-  logic grant_hit;
-  qidx_t grant_qidx;
   lsu_entry_t gent;
   xlate_state_t gxs;
   rel_byte_t grant_byte_end;
@@ -371,7 +377,6 @@ module spw_lsu_load
   logic grant_empty;
   logic credit_available;
   logic credit_idle;
-  logic grant_fire;
 
   // Count the ready element groups of every load
   // An element group is ready when it has no active bytes or when every block it reads is back
