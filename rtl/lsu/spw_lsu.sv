@@ -93,8 +93,10 @@ module spw_lsu
   logic accept;
   logic release_head;
   lsu_entry_t new_ent;
+  logic mask_slot_free;
+  mslot_t mask_free_slot;
 
-  assign mem_ready_o = started_q && (32'(count_q) < QUEUE_DEPTH);
+  assign mem_ready_o = started_q && (32'(count_q) < QUEUE_DEPTH) && mask_slot_free;
   assign accept = mem_valid_i && mem_ready_o;
   assign alloc = accept ? (qmask_t'(1) << tail_q) : '0;
   assign finished = load_done | store_done;
@@ -109,6 +111,7 @@ module spw_lsu
     new_ent.is_store = mem_i.is_store;
     new_ent.fof = (mem_i.mode == MEM_FOF);
     new_ent.masked = !mem_i.vm && (mem_i.mode != MEM_WHOLE) && (mem_i.mode != MEM_MASK);
+    new_ent.mask_slot = mask_free_slot;
     new_ent.unsupported = !((mem_i.mode == MEM_UNIT) || (mem_i.mode == MEM_FOF)
                             || (mem_i.mode == MEM_WHOLE) || (mem_i.mode == MEM_MASK))
         || (((mem_i.mode == MEM_UNIT) || (mem_i.mode == MEM_FOF)) && (mem_i.nf != '0));
@@ -169,16 +172,45 @@ module spw_lsu
   // Mask words of masked accesses
   // ---------------------------------------------------------------------------
 
-  // Each mask word has its own array, so neither exceeds 4,096 bits
-  logic [QUEUE_DEPTH-1:0][EG_W-1:0] mask_low_q;
-  logic [QUEUE_DEPTH-1:0][EG_W-1:0] mask_high_q;
-  vmask_t [QUEUE_DEPTH-1:0] mask_q;
+  // Masked accesses share a few mask slots instead of one mask per queue entry. Dispatch waits
+  // while every slot is taken, whether or not its instruction is masked, so that the ready does
+  // not depend on the instruction offered.
+  logic [MASK_SLOTS-1:0][EG_W-1:0] mask_low_q;
+  logic [MASK_SLOTS-1:0][EG_W-1:0] mask_high_q;
+  vmask_t [MASK_SLOTS-1:0] mask_q;
+  logic [MASK_SLOTS-1:0] mask_busy_q;
   logic [QUEUE_DEPTH-1:0][1:0] mask_have_q;
   qmask_t mask_ready;
   logic mask_fill;
   qidx_t mask_fill_qidx;
   logic mask_fill_word;
   logic [EG_W-1:0] mask_fill_data;
+  mslot_t mask_fill_slot;
+
+  // Pick the lowest free slot
+  always_comb begin
+    mask_slot_free = 1'b0;
+    mask_free_slot = '0;
+    for (int m = MASK_SLOTS - 1; m >= 0; m--) begin
+      if (!mask_busy_q[m]) begin
+        mask_slot_free = 1'b1;
+        mask_free_slot = mslot_t'(m);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_busy_q <= '0;
+    end else begin
+      if (release_head && ent_q[head_q].masked) begin
+        mask_busy_q[ent_q[head_q].mask_slot] <= 1'b0;
+      end
+      if (accept && new_ent.masked) begin
+        mask_busy_q[mask_free_slot] <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -194,18 +226,22 @@ module spw_lsu
     end
   end
 
+  assign mask_fill_slot = ent_q[mask_fill_qidx].mask_slot;
+
   always_ff @(posedge clk_i) begin
     if (mask_fill && !mask_fill_word) begin
-      mask_low_q[mask_fill_qidx] <= mask_fill_data;
+      mask_low_q[mask_fill_slot] <= mask_fill_data;
     end
     if (mask_fill && mask_fill_word) begin
-      mask_high_q[mask_fill_qidx] <= mask_fill_data;
+      mask_high_q[mask_fill_slot] <= mask_fill_data;
     end
   end
 
   always_comb begin
+    for (int m = 0; m < MASK_SLOTS; m++) begin
+      mask_q[m] = {mask_high_q[m], mask_low_q[m]};
+    end
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
-      mask_q[q] = {mask_high_q[q], mask_low_q[q]};
       mask_ready[q] = &mask_have_q[q];
     end
   end
@@ -492,6 +528,14 @@ module spw_lsu
       same_iid[q] = live[q] && (ent_q[q].iid == mem_i.iid);
     end
   end
+  qmask_t mask_slot_lost;
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      mask_slot_lost[q] = valid_q[q] && ent_q[q].masked && !mask_busy_q[ent_q[q].mask_slot];
+    end
+  end
+  masked_entries_own_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mask_slot_lost == '0);
   one_entry_per_iid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> same_iid == '0);
 `endif

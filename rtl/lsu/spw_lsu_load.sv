@@ -17,7 +17,7 @@ module spw_lsu_load
     input lsu_entry_t [QUEUE_DEPTH-1:0] ent_i,
     input qmask_t alloc_i,
     input xlate_state_t [QUEUE_DEPTH-1:0] xstate_i,
-    input vmask_t [QUEUE_DEPTH-1:0] mask_i,
+    input vmask_t [MASK_SLOTS-1:0] mask_i,
     input qmask_t mask_ready_i,
     output qmask_t done_o,
     output qmask_t busy_o,
@@ -331,8 +331,8 @@ module spw_lsu_load
   assign rec_o = rec_q;
 
   // Load buffer
-  logic [1:0][SlotW-1:0] buf_read_idx;
-  logic [1:0][ EG_W-1:0] buf_read_data;
+  slot_t buf_read_idx;
+  logic [1:0][EG_W-1:0] buf_read_data;
 
   spw_lsu_rdbuf #(
       .Depth(Slots)
@@ -537,7 +537,7 @@ module spw_lsu_load
     end
   end
 
-  assign buf_read_idx = w1_slot_q;
+  assign buf_read_idx = w1_slot_q[0];
 
   // Rotate the two blocks into register byte order and form the byte enables
   lsu_entry_t w1_ent;
@@ -555,7 +555,7 @@ module spw_lsu_load
 
   always_comb begin
     logic upper;
-    w1_be = eg_enables(w1_ent, w1_byte_end_q, rblk_t'(w1_grant_q.eg), mask_i[w1_qidx_q]);
+    w1_be = eg_enables(w1_ent, w1_byte_end_q, rblk_t'(w1_grant_q.eg), mask_i[w1_ent.mask_slot]);
     for (int b = 0; b < EG_BYTES; b++) begin
       upper = ({1'b0, 5'(b)} + {1'b0, w1_off}) >= 6'(EG_BYTES);
       if (w1_empty_q || !w1_need_q[upper] || slot_bad_q[w1_slot_q[upper]]) begin
@@ -677,13 +677,17 @@ module spw_lsu_load
   always_comb begin
     eg_be_t body;
     logic   upper;
-    body = eg_enables(w1_ent, w1_byte_end_q, rblk_t'(w1_grant_q.eg), mask_i[w1_qidx_q]);
+    body = eg_enables(w1_ent, w1_byte_end_q, rblk_t'(w1_grant_q.eg), mask_i[w1_ent.mask_slot]);
     for (int b = 0; b < EG_BYTES; b++) begin
       upper = ({1'b0, 5'(b)} + {1'b0, w1_off}) >= 6'(EG_BYTES);
       w1_unread_enabled[b] = body[b] && !w1_empty_q && w1_need_q[upper]
           && !slot_sent_q[w1_slot_q[upper]];
     end
   end
+
+  neighbour_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w1_valid_q |-> w1_slot_q[1] == w1_slot_q[0] + 1'b1);
 
   unsent_slots_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w1_valid_q |-> w1_unread_enabled == '0);

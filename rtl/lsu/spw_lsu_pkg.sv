@@ -26,6 +26,10 @@ package spw_lsu_pkg;
   typedef logic [MASK_BITS-1:0] vmask_t;
   typedef logic [EG_BYTES-1:0] eg_be_t;
 
+  // Mask words of masked accesses, shared by the queue entries
+  localparam int unsigned MASK_SLOTS = 4;
+  typedef logic [$clog2(MASK_SLOTS)-1:0] mslot_t;
+
   // Page records
   localparam int unsigned LOAD_RECS = 8;
   localparam int unsigned STORE_RECS = 8;
@@ -47,6 +51,7 @@ package spw_lsu_pkg;
     logic is_store;
     logic fof;
     logic masked;
+    mslot_t mask_slot;
     logic unsupported;
     logic empty;
     ew_e eew;
@@ -129,6 +134,26 @@ package spw_lsu_pkg;
     return limit[REL_BYTE_W-1:0];
   endfunction
 
+  // Mask bits of the elements of one element group
+  // Each element width picks its bits with a plain multiplexer over the element groups, which is
+  // far smaller than a shifter across the whole mask.
+  function automatic logic [EG_BYTES-1:0] eg_mask_bits(input ew_e eew, input rblk_t eg,
+                                                       input vmask_t mask);
+    logic [EG_BYTES-1:0] bits;
+    bits = '0;
+    for (int g = 0; g < MAX_EGS; g++) begin
+      if (eg == rblk_t'(g)) begin
+        unique case (eew)
+          EW8: bits = mask[g*EG_BYTES+:EG_BYTES];
+          EW16: bits = EG_BYTES'(mask[g*EG_BYTES/2+:EG_BYTES/2]);
+          EW32: bits = EG_BYTES'(mask[g*EG_BYTES/4+:EG_BYTES/4]);
+          default: bits = EG_BYTES'(mask[g*EG_BYTES/8+:EG_BYTES/8]);
+        endcase
+      end
+    end
+    return bits;
+  endfunction
+
   // Byte enables of one element group in memory order
   // Bytes below byte_lo, at or past byte_end and of inactive elements stay disabled.
   function automatic eg_be_t eg_enables(input lsu_entry_t ent, input rel_byte_t byte_end,
@@ -138,7 +163,7 @@ package spw_lsu_pkg;
     logic [RBLK_W+BLOCK_OFF_W-1:0] first_byte;
     logic [EG_BYTES-1:0] active;
     first_byte = {eg, {BLOCK_OFF_W{1'b0}}};
-    active = EG_BYTES'(mask >> (first_byte >> ent.eew));
+    active = eg_mask_bits(ent.eew, eg, mask);
     for (int b = 0; b < EG_BYTES; b++) begin
       rel = first_byte + (RBLK_W + BLOCK_OFF_W)'(b);
       be[b] = (rel >= (RBLK_W + BLOCK_OFF_W)'(ent.byte_lo))

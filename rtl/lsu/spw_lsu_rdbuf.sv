@@ -12,23 +12,42 @@ module spw_lsu_rdbuf
     input logic [IdxW-1:0] write_idx_i,
     input logic [EG_W-1:0] write_data_i,
 
-    input  logic [1:0][IdxW-1:0] read_idx_i,
-    output logic [1:0][EG_W-1:0] read_data_o
+    // Entries read_idx_i and read_idx_i + 1, in that order
+    input  logic [IdxW-1:0]           read_idx_i,
+    output logic [     1:0][EG_W-1:0] read_data_o
 );
+
+  localparam int unsigned HalfDepth = Depth / 2;
+  localparam int unsigned HalfIdxW = IdxW - 1;
+
+  logic [HalfIdxW-1:0] even_idx;
+  logic [HalfIdxW-1:0] odd_idx;
+  logic [EG_W-1:0] even_data;
+  logic [EG_W-1:0] odd_data;
+
+  // Read one even and one odd entry, since two neighbours are never in the same half
+  assign even_idx = HalfIdxW'((read_idx_i + 1'b1) >> 1);
+  assign odd_idx  = HalfIdxW'(read_idx_i >> 1);
 
   // Each quarter holds one 64-bit word of every entry, so no array exceeds Depth x 64 bits
   for (genvar quarter = 0; quarter < NUM_LANES; quarter++) begin : g_quarter
-    lane_word_t storage_q[Depth];
+    lane_word_t even_q[HalfDepth];
+    lane_word_t odd_q [HalfDepth];
 
     always_ff @(posedge clk_i) begin
-      if (write_i) begin
-        storage_q[write_idx_i] <= write_data_i[quarter*LANE_WORD_W+:LANE_WORD_W];
+      if (write_i && !write_idx_i[0]) begin
+        even_q[write_idx_i[IdxW-1:1]] <= write_data_i[quarter*LANE_WORD_W+:LANE_WORD_W];
+      end
+      if (write_i && write_idx_i[0]) begin
+        odd_q[write_idx_i[IdxW-1:1]] <= write_data_i[quarter*LANE_WORD_W+:LANE_WORD_W];
       end
     end
 
-    for (genvar port = 0; port < 2; port++) begin : g_port
-      assign read_data_o[port][quarter*LANE_WORD_W+:LANE_WORD_W] = storage_q[read_idx_i[port]];
-    end
+    assign even_data[quarter*LANE_WORD_W+:LANE_WORD_W] = even_q[even_idx];
+    assign odd_data[quarter*LANE_WORD_W+:LANE_WORD_W]  = odd_q[odd_idx];
   end
+
+  assign read_data_o[0] = read_idx_i[0] ? odd_data : even_data;
+  assign read_data_o[1] = read_idx_i[0] ? even_data : odd_data;
 
 endmodule

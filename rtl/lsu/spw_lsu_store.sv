@@ -17,7 +17,7 @@ module spw_lsu_store
     input lsu_entry_t [QUEUE_DEPTH-1:0] ent_i,
     input qmask_t alloc_i,
     input xlate_state_t [QUEUE_DEPTH-1:0] xstate_i,
-    input vmask_t [QUEUE_DEPTH-1:0] mask_i,
+    input vmask_t [MASK_SLOTS-1:0] mask_i,
     input qmask_t mask_ready_i,
     input iid_mask_t permit_i,
     output qmask_t done_o,
@@ -305,7 +305,7 @@ module spw_lsu_store
   qidx_t bq;
   lsu_entry_t bent;
   logic beat_fire;
-  logic [1:0][SEG_IDX_W-1:0] ring_read_idx;
+  seg_idx_t ring_read_idx;
   logic [1:0][EG_W-1:0] ring_read_data;
   logic [4:0] boff;
   logic [2*EG_W-1:0] beat_pair;
@@ -326,10 +326,9 @@ module spw_lsu_store
   always_comb begin
     rblk_t low_eg;
     low_eg = beat_rblk - 1'b1;
-    ring_read_idx[0] = first_seg_q[bq] + seg_idx_t'(low_eg - rblk_t'(first_eg_q[bq]));
-    ring_read_idx[1] = first_seg_q[bq] + seg_idx_t'(beat_rblk - rblk_t'(first_eg_q[bq]));
-    be_low = (beat_rblk == '0) ? '0 : eg_enables(bent, bbyte_end, low_eg, mask_i[bq]);
-    be_high = eg_enables(bent, bbyte_end, beat_rblk, mask_i[bq]);
+    ring_read_idx = first_seg_q[bq] + seg_idx_t'(low_eg - rblk_t'(first_eg_q[bq]));
+    be_low = (beat_rblk == '0) ? '0 : eg_enables(bent, bbyte_end, low_eg, mask_i[bent.mask_slot]);
+    be_high = eg_enables(bent, bbyte_end, beat_rblk, mask_i[bent.mask_slot]);
   end
 
   spw_lsu_rdbuf #(

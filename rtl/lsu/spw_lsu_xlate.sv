@@ -16,7 +16,7 @@ module spw_lsu_xlate
     input qmask_t ent_discarded_i,
     input lsu_entry_t [QUEUE_DEPTH-1:0] ent_i,
     input qmask_t alloc_i,
-    input vmask_t [QUEUE_DEPTH-1:0] mask_i,
+    input vmask_t [MASK_SLOTS-1:0] mask_i,
     input qmask_t mask_ready_i,
     output xlate_state_t [QUEUE_DEPTH-1:0] state_o,
     output qmask_t busy_o,
@@ -361,23 +361,68 @@ module spw_lsu_xlate
   end
 
   // First active element of the faulting range, since masked-off elements never fault
+  // The search looks for the first active element at or above first_elem in two levels, one
+  // 32-bit chunk of the mask at a time, and compares the result with end_elem afterwards. This
+  // avoids two shifters and a priority encoder across all 512 mask bits.
+  localparam int unsigned ChunkW = 32;
+  localparam int unsigned Chunks = MASK_BITS / ChunkW;
+  localparam int unsigned ChunkIdxW = $clog2(Chunks);
+  localparam int unsigned ChunkOffW = $clog2(ChunkW);
+
+  vmask_t r2_mask;
+  assign r2_mask = mask_i[r2_ent.mask_slot];
+
   always_comb begin
-    vmask_t range;
-    vmask_t active;
-    range = ({MASK_BITS{1'b1}} << r2_item_q.first_elem)
-        & ~({MASK_BITS{1'b1}} << r2_item_q.end_elem);
-    if (r2_item_q.end_elem > ElemW'(MASK_BITS)) begin
-      range = {MASK_BITS{1'b1}} << r2_item_q.first_elem;
+    logic [ChunkIdxW-1:0] first_chunk;
+    logic [ChunkW-1:0] first_bits;
+    logic [Chunks-1:0] chunk_any;
+    logic [ChunkIdxW-1:0] found_chunk;
+    logic [ChunkW-1:0] found_bits;
+    logic found;
+    logic [ElemW-1:0] found_elem;
+
+    first_chunk = r2_item_q.first_elem[ChunkOffW+:ChunkIdxW];
+    first_bits  = '0;
+    for (int c = 0; c < Chunks; c++) begin
+      chunk_any[c] = |r2_mask[c*ChunkW+:ChunkW];
+      if (first_chunk == ChunkIdxW'(c)) begin
+        first_bits = r2_mask[c*ChunkW+:ChunkW];
+      end
     end
-    active = r2_ent.masked ? (mask_i[r2_item_q.qidx] & range) : range;
-    r2_any_active = (active != '0);
-    r2_elem = r2_item_q.first_elem;
-    if (r2_ent.masked) begin
-      for (int i = MASK_BITS - 1; i >= 0; i--) begin
-        if (active[i]) begin
-          r2_elem = ElemW'(i);
+    first_bits = first_bits & ({ChunkW{1'b1}} << r2_item_q.first_elem[ChunkOffW-1:0]);
+
+    // Take the chunk of first_elem if it has an active element, else the next chunk with one
+    found = (first_bits != '0) && (r2_item_q.first_elem < ElemW'(MASK_BITS));
+    found_chunk = first_chunk;
+    for (int c = Chunks - 1; c >= 0; c--) begin
+      if (!(first_bits != '0) && chunk_any[c] && (ChunkIdxW'(c) > first_chunk)
+          && (r2_item_q.first_elem < ElemW'(MASK_BITS))) begin
+        found = 1'b1;
+        found_chunk = ChunkIdxW'(c);
+      end
+    end
+    found_bits = first_bits;
+    if (found_chunk != first_chunk) begin
+      for (int c = 0; c < Chunks; c++) begin
+        if (found_chunk == ChunkIdxW'(c)) begin
+          found_bits = r2_mask[c*ChunkW+:ChunkW];
         end
       end
+    end
+
+    found_elem = '0;
+    for (int i = ChunkW - 1; i >= 0; i--) begin
+      if (found_bits[i]) begin
+        found_elem = ElemW'({found_chunk, ChunkOffW'(i)});
+      end
+    end
+
+    if (r2_ent.masked) begin
+      r2_any_active = found && (found_elem < r2_item_q.end_elem);
+      r2_elem = found_elem;
+    end else begin
+      r2_any_active = r2_item_q.first_elem < r2_item_q.end_elem;
+      r2_elem = r2_item_q.first_elem;
     end
   end
 
