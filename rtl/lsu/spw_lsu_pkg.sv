@@ -158,16 +158,35 @@ package spw_lsu_pkg;
   // Bytes below byte_lo, at or past byte_end and of inactive elements stay disabled.
   function automatic eg_be_t eg_enables(input lsu_entry_t ent, input rel_byte_t byte_end,
                                         input rblk_t eg, input vmask_t mask);
+    localparam int unsigned OffW = BLOCK_OFF_W + 1;
     eg_be_t be;
-    logic [RBLK_W+BLOCK_OFF_W-1:0] rel;
     logic [RBLK_W+BLOCK_OFF_W-1:0] first_byte;
+    logic [RBLK_W+BLOCK_OFF_W-1:0] lo;
+    logic [RBLK_W+BLOCK_OFF_W-1:0] hi;
+    logic [OffW-1:0] lo_off;
+    logic [OffW-1:0] hi_off;
     logic [EG_BYTES-1:0] active;
+
+    // Clip the body to the group first, so each byte compares a small offset with a constant
     first_byte = {eg, {BLOCK_OFF_W{1'b0}}};
+    lo = (RBLK_W + BLOCK_OFF_W)'(ent.byte_lo);
+    hi = (RBLK_W + BLOCK_OFF_W)'(byte_end);
+    lo_off = '0;
+    if (lo >= first_byte + (RBLK_W + BLOCK_OFF_W)'(EG_BYTES)) begin
+      lo_off = OffW'(EG_BYTES);
+    end else if (lo > first_byte) begin
+      lo_off = OffW'(lo - first_byte);
+    end
+    hi_off = '0;
+    if (hi >= first_byte + (RBLK_W + BLOCK_OFF_W)'(EG_BYTES)) begin
+      hi_off = OffW'(EG_BYTES);
+    end else if (hi > first_byte) begin
+      hi_off = OffW'(hi - first_byte);
+    end
+
     active = eg_mask_bits(ent.eew, eg, mask);
     for (int b = 0; b < EG_BYTES; b++) begin
-      rel = first_byte + (RBLK_W + BLOCK_OFF_W)'(b);
-      be[b] = (rel >= (RBLK_W + BLOCK_OFF_W)'(ent.byte_lo))
-          && (rel < (RBLK_W + BLOCK_OFF_W)'(byte_end))
+      be[b] = (OffW'(b) >= lo_off) && (OffW'(b) < hi_off)
           && (!ent.masked || active[BLOCK_OFF_W'(b) >> ent.eew]);
     end
     return be;
