@@ -129,6 +129,7 @@ module spw_lsu
     new_ent.rblk_lo = rel_block(mem_i.base[BLOCK_OFF_W-1:0], lo);
     new_ent.rblk_hi = rel_block_end(mem_i.base[BLOCK_OFF_W-1:0], hi);
     new_ent.eg_lo = eg_idx_t'(lo >> BLOCK_OFF_W);
+    new_ent.eg_end = (EG_IDX_W + 1)'(({1'b0, hi} + (REL_BYTE_W + 1)'(EG_BYTES - 1)) >> BLOCK_OFF_W);
   end
 
   // Free the oldest entry once nothing refers to it

@@ -378,62 +378,137 @@ module spw_lsu_load
   logic credit_available;
   logic credit_idle;
 
-  // Count the ready element groups of every load
-  // An element group is ready when it has no active bytes or when every block it reads is back
-  // and its mask is in. A beat that arrives in this cycle already counts, because the count is
-  // registered and the buffer is read after the grant.
+  // Count the ready element groups of the loads being granted
+  // The sequencer grants loads in program order, so only the two oldest loads with grants left
+  // are evaluated. The second one covers the cycles in which the last grant of the first is
+  // still on its way. An element group is ready when it has no active bytes or when every block
+  // it reads is back and its mask is in. A beat that arrives in this cycle already counts,
+  // because the count is registered and the buffer is read after the grant.
+  localparam int unsigned Evaluators = 2;
+
   logic [QUEUE_DEPTH-1:0][EG_IDX_W:0] ready_count_q;
   logic [QUEUE_DEPTH-1:0][EG_IDX_W:0] ready_count_d;
-  qmask_t ready_advance;
+  qmask_t closed_q;
+  qmask_t candidate;
+  logic [Evaluators-1:0] eval_valid;
+  qidx_t [Evaluators-1:0] eval_qidx;
+  logic [Evaluators-1:0] eval_advance;
 
+  // Find the two oldest loads with grants left
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
-      rblk_t eg;
-      rblk_t block;
-      rblk_t index;
-      rblk_t block_end;
-      rel_byte_t byte_end;
-      logic [1:0] need;
-      logic [1:0] back;
-      logic empty;
-      slot_t slot;
-      eg = rblk_t'(ent_i[q].eg_lo) + rblk_t'(ready_count_q[q]);
-      byte_end = end_byte(ent_i[q], xstate_i[q]);
-      block_end = end_rblk(ent_i[q], xstate_i[q]);
-      empty = (rel_byte_t'({eg, {BLOCK_OFF_W{1'b0}}}) + rel_byte_t'(EG_BYTES) <= ent_i[q].byte_lo)
-          || (rel_byte_t'({eg, {BLOCK_OFF_W{1'b0}}}) >= byte_end);
-      for (int b = 0; b < 2; b++) begin
-        block = eg + rblk_t'(b);
-        index = block - ent_i[q].rblk_lo;
-        slot = first_slot_q[q] + slot_t'(index);
-        need[b] = (block >= ent_i[q].rblk_lo) && (block < block_end)
-            && ((b == 0) || (ent_i[q].base[BLOCK_OFF_W-1:0] != '0));
-        back[b] = !need[b] || ((index < alloc_count_q[q])
-            && (slot_back_q[slot] || (r_valid_i && (r_slot == slot))));
+      candidate[q] = ent_valid_i[q] && !ent_i[q].is_store && !ent_discarded_i[q] && !done_o[q]
+          && !ent_i[q].empty && !closed_q[q] && (eg_next_q[q] < ent_i[q].eg_end);
+    end
+    eval_valid = '0;
+    eval_qidx  = '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      qidx_t q;
+      q = head_i + qidx_t'(k);
+      if (candidate[q] && !eval_valid[0]) begin
+        eval_valid[0] = 1'b1;
+        eval_qidx[0]  = q;
+      end else if (candidate[q] && !eval_valid[1]) begin
+        eval_valid[1] = 1'b1;
+        eval_qidx[1]  = q;
       end
-      ready_advance[q] = ent_valid_i[q] && !ent_i[q].is_store && !ent_discarded_i[q]
-          && (32'(ready_count_q[q]) < MAX_EGS)
-          && (empty || (&back && (!ent_i[q].masked || mask_ready_i[q])));
-      ready_count_d[q] = alloc_i[q] ? '0 : ready_count_q[q] + (EG_IDX_W + 1)'(ready_advance[q]);
     end
   end
 
+  // Check the next element group of each
+  for (genvar e = 0; e < Evaluators; e++) begin : g_eval
+    lsu_entry_t ent;
+    xlate_state_t xs;
+    rblk_t eg;
+    rel_byte_t byte_end;
+    rblk_t block_end;
+    logic [1:0] back;
+    logic empty;
+
+    assign ent = ent_i[eval_qidx[e]];
+    assign xs = xstate_i[eval_qidx[e]];
+    assign eg = rblk_t'(ent.eg_lo) + rblk_t'(ready_count_q[eval_qidx[e]]);
+    assign byte_end = end_byte(ent, xs);
+    assign block_end = end_rblk(ent, xs);
+    assign empty = (rel_byte_t'({eg, {BLOCK_OFF_W{1'b0}}}) + rel_byte_t'(EG_BYTES) <= ent.byte_lo)
+        || (rel_byte_t'({eg, {BLOCK_OFF_W{1'b0}}}) >= byte_end);
+
+    always_comb begin
+      for (int b = 0; b < 2; b++) begin
+        rblk_t block;
+        rblk_t index;
+        slot_t slot;
+        logic  need;
+        block = eg + rblk_t'(b);
+        index = block - ent.rblk_lo;
+        slot = first_slot_q[eval_qidx[e]] + slot_t'(index);
+        need = (block >= ent.rblk_lo) && (block < block_end)
+            && ((b == 0) || (ent.base[BLOCK_OFF_W-1:0] != '0));
+        back[b] = !need || ((index < alloc_count_q[eval_qidx[e]])
+            && (slot_back_q[slot] || (r_valid_i && (r_slot == slot))));
+      end
+    end
+
+    assign eval_advance[e] = eval_valid[e] && (32'(ready_count_q[eval_qidx[e]]) < MAX_EGS)
+        && (empty || (&back && (!ent.masked || mask_ready_i[eval_qidx[e]])));
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      ready_count_d[q] = ready_count_q[q];
+      for (int e = 0; e < Evaluators; e++) begin
+        if (eval_advance[e] && (eval_qidx[e] == qidx_t'(q))) begin
+          ready_count_d[q] = ready_count_q[q] + 1'b1;
+        end
+      end
+      if (alloc_i[q]) begin
+        ready_count_d[q] = '0;
+      end
+    end
+  end
+
+  // Close every older load once a younger one takes a grant, whatever its own count says
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_count_q <= '0;
+      closed_q <= '0;
     end else begin
       ready_count_q <= ready_count_d;
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (alloc_i[q]) begin
+          closed_q[q] <= 1'b0;
+        end else if (grant_fire && grant_hit && older(qidx_t'(q), grant_qidx, head_i)) begin
+          closed_q[q] <= 1'b1;
+        end
+      end
     end
   end
 
   // Publish the counts by iid from registers
+  // A load with grants left shows its count, or zero until it is evaluated. Every other iid
+  // shows the all-ones value, and any grant for it writes nothing.
   ldw_count_t [WINDOW_DEPTH-1:0] ldw_count_d;
+  iid_mask_t waiting;
+  iid_t [Evaluators-1:0] eval_iid;
+  ldw_count_t [Evaluators-1:0] eval_count;
 
   always_comb begin
-    ldw_count_d = '{default: LDW_COUNT_ALL};
+    waiting = '0;
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
-      if (ent_valid_i[q] && !ent_i[q].is_store && !ent_discarded_i[q] && !done_o[q]) begin
-        ldw_count_d[ent_i[q].iid] = ldw_count_t'(ready_count_d[q]);
+      if (candidate[q]) begin
+        waiting[ent_i[q].iid] = 1'b1;
+      end
+    end
+    for (int e = 0; e < Evaluators; e++) begin
+      eval_iid[e]   = ent_i[eval_qidx[e]].iid;
+      eval_count[e] = ldw_count_t'(ready_count_d[eval_qidx[e]]);
+    end
+    for (int i = 0; i < WINDOW_DEPTH; i++) begin
+      ldw_count_d[i] = waiting[i] ? '0 : LDW_COUNT_ALL;
+      for (int e = Evaluators - 1; e >= 0; e--) begin
+        if (eval_valid[e] && (eval_iid[e] == iid_t'(i))) begin
+          ldw_count_d[i] = eval_count[e];
+        end
       end
     end
     if (new_load_i) begin

@@ -65,6 +65,7 @@ package spw_lsu_pkg;
     rblk_t rblk_lo;
     rblk_t rblk_hi;
     eg_idx_t eg_lo;
+    logic [EG_IDX_W:0] eg_end;
   } lsu_entry_t;
 
   // Translated page of one instruction
