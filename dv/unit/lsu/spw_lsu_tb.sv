@@ -1383,6 +1383,26 @@ module spw_lsu_tb;
     run_and_check();
     discard_delay = 1;
     finish_test();
+
+    // A fault-only-first load writes nothing at or past the element it trims vl to
+    start_test("model_fof_stops_at_fault");
+    reset_all();
+    init_registers();
+    u_mem.set_latency(5, 40);
+    u_mem.set_reorder(1'b1);
+    u_tlb.set_fault((RegionBase >> 12) + 1, 1);
+    for (int e = 0; e < 4; e++) begin
+      // Fault past element 0, at several elements and widths
+      pending.push_back(make(1'b0, MEM_FOF, ew_e'(e), 8, 8,
+                             RegionBase + 64'h1000 - 64'((e + 1) * 40), 200 >> e));
+      // Fault at element 0 traps
+      pending.push_back(make(1'b0, MEM_FOF, ew_e'(e), 16, 4, RegionBase + 64'h1000, 16));
+      // Masked, with the trimmed element inactive
+      pending.push_back(make(1'b0, MEM_FOF, ew_e'(e), 24, 4,
+                             RegionBase + 64'h0fc0 + 64'(e * 8), 96 >> e, 0, 1'b0));
+    end
+    run_and_check();
+    finish_test();
   endtask
 
   task automatic test_traps();
