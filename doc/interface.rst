@@ -512,8 +512,9 @@ Sequencer, LSU and permute unit
 The sequencer grants each EG write of a load to the LSU (``ldw_grant_t``) in
 program order once its hazards clear and the load holds permission. The LSU
 publishes from registers, for every load, how many of its EGs in grant order
-have their data in the load buffer, and the sequencer grants an EG only below
-that count. The LSU's ready for grants never depends on the grant offered. It
+have their data in the load buffer (``ldw_count_o``, one ``ldw_count_t`` per
+iid), and the sequencer grants an EG only below that count. An iid without a
+load that still needs grants shows ``LDW_COUNT_ALL``. The LSU's ready for grants never depends on the grant offered. It
 writes each granted EG through the raw write port. EGs past a fault, masked EGs and error beats
 are written with the matching byte enables low, so every grant is answered.
 

@@ -19,11 +19,11 @@ The LSU is built from these modules.
    * - Module
      - Contents
    * - ``spw_lsu``
-     - Instruction queue, mask words, error merge, status outputs
+     - Instruction queue, mask slots, error merge, status outputs
    * - ``spw_lsu_xlate``
      - Page walker, translation port, misalignment check, reports
    * - ``spw_lsu_load``
-     - Load page records, read slots, ``AR`` and ``R``, load buffer, lane writes
+     - Load page records, read slots, ``AR`` and ``R``, load buffer, ready counts, lane writes
    * - ``spw_lsu_lane_rd``
      - Register reads for store data and masks, lane read credits
    * - ``spw_lsu_store``
@@ -31,7 +31,7 @@ The LSU is built from these modules.
    * - ``spw_axi_id_tracker``
      - Outstanding AXI IDs, written against ``spw_cfg_t`` so that formal can run it small
    * - ``spw_lsu_rdbuf``
-     - Element-group buffer stored as four 64-bit arrays
+     - Element-group buffer stored as even and odd halves of four 64-bit arrays
    * - ``spw_lsu_credit``
      - Credits of one raw lane port
    * - ``spw_trap_ctrl``
@@ -54,7 +54,11 @@ Sizes
    * - Read slots (``ARID``)
      - 32 single-beat reads
      - In program order, one per 32-byte block
-     - In order, once the beat is back and every element group that needs it is written
+     - In order, once the beat is back and the grant of every element group that needs it is taken
+   * - Mask slots
+     - 4 pairs of v0 words
+     - On the ``mem_valid_i`` handshake of a masked access
+     - With the queue entry
    * - Load page records
      - 8
      - One per translated page of a load
@@ -78,7 +82,9 @@ Sizes
 
 The load buffer holds one 256-bit beat per read slot, and the store data
 buffer one element group per entry. Both are split into four arrays of 64-bit
-words, so no array exceeds 2,048 bits. A store data group stays in the buffer
+words, and each array into its even and odd entries, so no array exceeds
+1,024 bits. An element group that spans two blocks always reads one even and
+one odd entry, so each half needs a single read port. A store data group stays in the buffer
 for the lane read round trip, the wait for the rest of its burst and the burst
 itself, which is about 18 cycles at one group per cycle. The buffer therefore
 holds 32 groups, so that a store can fill it while the bursts of the previous
@@ -108,7 +114,10 @@ an access fault at ``vstart`` so that they can never corrupt state silently.
 
 Masked-off elements never fault. When a masked instruction meets a faulting
 page or a misaligned base, the walker waits for its two v0 words and searches
-the page's element range for the first active element. If there is none, the
+the page's element range for the first active element. The search picks the
+32-bit chunk of the mask that holds the first element of the range, or the
+next chunk with an active bit, and compares the element it finds with the end
+of the range afterwards. If there is none, the
 page becomes a skip record, which takes read slots or beats without any AXI
 traffic, and the instruction goes on. An unmasked or fault-free instruction
 never waits for its mask in translation.
@@ -134,20 +143,48 @@ always high, and each returning beat is written into the load buffer at its
 ``RID``, in any order.
 
 The sequencer grants each element group of a load in order once the load holds
-permission and the group's hazards are clear. The LSU accepts a grant only
-when a raw write credit is free and every block the group needs is back (one
-block, or two when the base is not 32-byte aligned). A beat that arrives in the
-cycle of the grant counts as back, because the load buffer is read one cycle
-later. Grants for element groups
-with no active bytes, for groups past a fault and for instructions the LSU no
-longer holds are accepted at once with all byte enables low. Two cycles later
-the group goes to the lanes through ``spw_unstripe`` with these byte enables:
+permission, the group's hazards are clear and the LSU holds its data. The LSU
+publishes the last condition from registers as a count per iid
+(``ldw_count_o``), so ``ldw_ready_o`` depends only on the raw write credits
+and never on the grant offered. The sequencer grants an element group only
+while the number of groups it has granted to the load is below the count.
+A group needs one block, or two when the base is not 32-byte aligned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - iid holds
+     - ``ldw_count_o``
+   * - A load with grants left, evaluated
+     - Element groups, in grant order from the group of ``vstart``, that have no active bytes or whose blocks are all back and whose mask words are in
+   * - A load with grants left, not yet evaluated
+     - 0
+   * - A load accepted in the cycle before
+     - 0
+   * - Anything else
+     - ``LDW_COUNT_ALL`` (all ones)
+
+The sequencer grants loads in program order, so only the two oldest loads
+with grants left are evaluated, each by one group per cycle. The second one
+covers the cycles in which the last grant of the first is still on its way.
+A load has no grants left once the group holding its last element has been
+granted, once it is finished or discarded, or once a younger load has taken a
+grant. A beat that arrives in cycle c counts from cycle c+1, so the earliest
+grant reaches the LSU in cycle c+2. A grant for an iid that shows the
+all-ones count (a group past a fault, or an instruction the LSU no longer
+holds) is written with all byte enables low. The assertion
+``grant_waits_for_data`` checks that every other grant finds its data.
+
+Two cycles after the grant the group goes to the lanes through
+``spw_unstripe`` with these byte enables:
 
 * bytes in the body ``vstart`` to ``evl``, and below the fault,
 * of active elements, from v0,
 * from a block whose beat returned OKAY.
 
-A read slot whose request is never sent (a skip slot, or a slot of a discarded
+The read slots of a group are released in the cycle its grant is taken, one
+cycle before the buffer is read, because a new read of the slot returns at
+least 30 cycles later. A read slot whose request is never sent (a skip slot, or a slot of a discarded
 load) is marked bad, so its stale buffer data is never enabled. The byte
 enables already exclude such data, because a skip page holds only inactive
 elements and a discarded load never receives a grant. The assertion
@@ -172,6 +209,11 @@ with ``spw_stripe`` from the register's layout tag, and fills the buffer. Mask
 reads (``LSU_RD_MASK``) for v0 words 0 and 1 need no buffer space and fill the
 instruction's mask. Index reads are accepted and dropped until indexed
 accesses are built.
+
+A masked access takes one of the four mask slots when it is accepted and
+frees it with its queue entry. While all four are taken, ``mem_ready_o`` is
+low for every instruction, so that it never depends on the instruction
+offered.
 
 Bursts are cut at every 256-byte boundary, so they hold at most eight beats
 and never cross a 4 KiB page. A burst is sent when the store holds permission,
@@ -212,7 +254,7 @@ neither pipeline ever waits on a younger instruction. Ordered indexed accesses
 (``vloxei``, ``vsoxei`` and their segment forms) must send each element's
 request only after the previous element's response has arrived, because the
 L2 may complete different IDs in any order. The indexed path is not built
-yet, and this rule is part of its design.
+yet, and the rule is checked in the second ordering model below.
 
 Discard, traps and reset
 ------------------------
@@ -284,10 +326,10 @@ Ordering model
 --------------
 
 The ordering protocol was model-checked with Murphi before the LSU ordering
-logic was written. You run it with ``make model``, which builds
-``dv/model/lsu_order.m`` with rumur and runs it, then switches each check off
-in turn and expects a counterexample. It explores 1,429,308 states in about
-ten seconds.
+logic was written. You run it with ``make model``, which builds the two models
+in ``dv/model`` with rumur and runs them, then switches each check off in turn
+and expects a counterexample. ``lsu_order.m`` explores 1,429,308 states in
+about 12 seconds, and the whole target takes about 30 seconds.
 
 The model holds two instructions, each a load or a store of two 32-byte
 blocks, overlapping in one or both blocks. Each block is its own page, at most
@@ -341,6 +383,49 @@ Writing the model settled these choices, which the RTL follows.
 * Permission comes from the reports of older instructions only, so a store
   that traps at element k still writes its elements below k.
 * A discarded load's slots stay allocated until its reads return.
+
+The second model, ``lsu_element.m``, covers the element-wise rules of ordered
+indexed and fault-only-first accesses. It was written before their RTL. It
+holds one access of two elements, each on its own block and page, in one of
+three kinds (ordered indexed load, ordered indexed store, fault-only-first
+load), with a fault at element 0, at element 1 or none. Translation runs in
+element order ahead of the data, the memory performs and answers requests of
+different IDs in any order, and a younger instruction reads ``vl`` when
+dispatch lets it go. Another agent writes block 1 and then block 0 while an
+ordered load runs, and reads block 1 and then block 0 while an ordered store
+runs. It explores 980 states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check switched off
+     - Counterexample
+     - Directed test
+   * - An ordered load sends element i only after element i-1's data is back
+     - The load sends both reads, the memory performs element 1's read before the agent's writes and element 0's after them, so the load sees the new block 0 with the old block 1
+     - Not built (indexed loads)
+   * - An ordered store sends element i only after element i-1's write response
+     - The memory performs element 1's write first, and the agent sees the new block 1 with the old block 0
+     - Not built (indexed stores)
+   * - Dispatch holds younger instructions until a fault-only-first load is reported
+     - The younger instruction reads ``vl`` before the trim and uses the untrimmed length
+     - Top-level tests of the fault-only-first hold
+   * - A fault-only-first load writes no element at or past the fault
+     - The load writes an element it never read after ``vl`` is trimmed below it
+     - ``model_fof_stops_at_fault``
+
+Writing this model settled these choices.
+
+* Translation may run ahead of the ordered requests, because it has no effect
+  outside the VPU. Only the AXI requests wait for the previous response.
+* A fault at element 0 of a fault-only-first load traps, and a fault past
+  element 0 gives a clean report with ``vl`` trimmed to the faulting element.
+  The load's elements below the fault complete in both cases.
+* Elements at or past a fault never reach memory, in every kind.
+
+The model leaves out masks, more than two elements, resumption with
+``vstart`` and AXI errors, which ``lsu_order.m`` and the testbench cover for
+the unit-stride path.
 
 The model leaves out data widths, masks, partial blocks, bursts, error
 responses and more than two instructions. The LSU has no pipeline stage that
@@ -403,34 +488,29 @@ because no instruction behind a trap may receive permission.
      - LMUL=8 ``vle32.v`` and ``vse32.v`` copy at a fixed 30-cycle latency
    * - ``discarded_store_data_0`` to ``_3``
      - A load that page-faults, then 24 stores that read their data before dispatch discards them 12 cycles after the trap report, so that every queue entry and ``iid`` is reused
+   * - ``model_fof_stops_at_fault``
+     - Fault-only-first loads at every EEW that fault past element 0, at element 0 and with the trimmed element inactive, with reordering
    * - ``masked_skip_pages_0`` and ``_1``
      - Masked loads and stores whose faulting second or first page holds only inactive elements, with element groups that take one block from each page
 
-All 24 tests pass. The copy moves 32,768 bytes in 1,086 cycles, which is
-94.3% of 32 bytes per cycle against the target of 80%. At the top level the
-same copy (``perf_copy``, seed 95) reaches 84.6%, because there each store
+All 25 tests pass. The copy moves 32,768 bytes in 1,117 cycles, which is
+91.7% of 32 bytes per cycle against the target of 80%. At the top level the
+same copy (``perf_copy``, seed 95) reaches 82.5%, because there each store
 data read also goes through the sequencer and a lane collector, and each load
-write waits for the previous store's read of that group. The table accounts
-for the 1,210 cycles from the first read request to the last write beat.
+write waits for the previous store's read of that group. The SGEMM loop
+(``perf_sgemm``, seed 91) keeps the FMA units 90.6% busy against the target of
+90%.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Cycles
-     - Count
-   * - Write beat sent
-     - 1,024
-   * - Start, from the first read request to the first write beat
-     - 68
-   * - No write beat after the start, while the reads wait for a free slot
-     - 118
-
-A read slot is held for about 34 cycles, from its allocation through the read,
-the 30-cycle memory latency and the lane write of its group to its release, so
-32 slots carry at most about 94% of one beat per cycle. The rest of the gaps
-come from load writes that wait for the previous store's read of the same
-group. The AXI ID tracker is
-proved with SymbiYosys at four read IDs (``make formal-axi_id_tracker``).
+The published counts cost throughput, because a beat now reaches its grant
+two cycles later than with a ready computed from the grant. Before this
+change the same runs gave 94.3% in ``copy_rate``, 84.6% in ``perf_copy`` and
+93.2% in ``perf_sgemm``. Releasing the read slots at the grant instead of
+after the lane write won back one of the two cycles in the copy. A read slot
+is now held for about 35 cycles, from its allocation through the read, the
+30-cycle memory latency and the grant of its group, so 32 slots carry at most
+about 91% of one beat per cycle. SGEMM has little margin left, because its
+loads run only about two iterations ahead and each one waits for its data.
+The AXI ID tracker is proved with SymbiYosys at four read IDs (``make formal-axi_id_tracker``).
 
 Both ``drain_dispatch`` and ``axi_error_burst`` were also run against the
 earlier LSU, which queued error events, and a trap control that ignored
@@ -452,18 +532,30 @@ Later access modes
 ------------------
 
 Strided and indexed accesses fit the same structure. The walker produces one
-page record per element instead of one per page, with a block range of one
-block and a byte range inside it, and indices arrive through the index reads
-that are already accepted. Stores of these modes use single-beat bursts with
-byte strobes. Segment accesses assemble fields in a segment buffer between the
-load buffer and the lane writes, and between the store data buffer and the
-bursts. A fault inside a segment reports that segment's index.
+page record per element, with one block and the element's bytes inside it,
+and index words arrive through the index reads that are already accepted.
+Each element takes one read slot. The elements of one group sit in up to 32
+different beats, so an element gather stage between the load buffer and the
+lane writes takes one element per cycle, in element order, from its slot into
+an assembly register for the group and releases the slot. The published count
+of the load rises once a group is complete, which gives about one element per
+cycle. Stores of these modes use single-beat writes with byte strobes, and 16
+write slots held for about 31 cycles limit them to about half an element per
+cycle. The ordered forms send an element's request only after the previous
+element's response, as the second ordering model requires. Segment accesses
+assemble their fields in a segment buffer between the load buffer and the
+lane writes, and between the store data buffer and the bursts, so unit-stride
+segment stores keep the burst path. A fault inside a segment reports that
+segment's index.
 
 Known limitations
 -----------------
 
-* Strided, indexed and segment accesses are not built and trap with an access
-  fault at ``vstart``.
+* Strided, indexed and segment accesses are not built. Dispatch reports them
+  as illegal instructions, and the LSU would trap them with an access fault at
+  ``vstart``. Unit-stride fault-only-first loads are built in the LSU, but
+  dispatch reports them as illegal until it holds younger instructions until
+  their report.
 * A masked access that meets a faulting page waits for its v0 words. If the
   sequencer's register read port is then held by a younger store's data read
   while the store data buffer is full of younger stores' data, the LSU cannot
@@ -473,5 +565,5 @@ Known limitations
   and that meets an error beat sets the bytes of that beat which share a lane
   byte with the body to 1, where the reference model leaves them undisturbed.
   Dispatch avoids this only if it also sends such loads in the e8 layout.
-* The fault search over 512 mask bits and the 64-bit ``tval`` add each take
-  one pipeline stage, but no timing run has been made on the LSU yet.
+* ``perf_sgemm`` meets its target with 0.6 points to spare, because the
+  published counts add two cycles between a beat and its grant.
