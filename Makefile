@@ -62,6 +62,17 @@ pnr:
 	  $(MAKE) --no-print-directory flow-finish FLOW_DESIGN=$$design || exit 1; \
 	done
 
+# Generic synthesis that keeps the hierarchy, to see which module is large
+SIZE_TOP ?= spw_lsu
+.PHONY: size
+size:
+	@mkdir -p $(BUILD)/size
+	@echo "size: generic synthesis of $(SIZE_TOP), module by module"
+	SIZE_TOP=$(SIZE_TOP) SIZE_REPORT=$(BUILD)/size/$(SIZE_TOP).txt \
+		$(YOSYS) -q -l $(BUILD)/size/$(SIZE_TOP).log -c syn/size.tcl
+	@awk '/=== design hierarchy ===/ { found = 1 } found && /^ +[0-9]+ / { list = 1; print } \
+		list && /^$$/ { exit } END { exit !found }' $(BUILD)/size/$(SIZE_TOP).txt
+
 flow-finish:
 	$(MAKE) $(flow_args) $(or $(FLOW_STEPS),finish)
 	$(MAKE) $(flow_args) run RUN_SCRIPT=$(SPW_ROOT)/syn/timing.tcl SPW_STAGE=$(or $(FLOW_STAGE),6_final)
