@@ -386,52 +386,96 @@ module spw_lsu_load
   // because the count is registered and the buffer is read after the grant.
   localparam int unsigned Evaluators = 2;
 
+  typedef struct packed {
+    logic valid;
+    qidx_t qidx;
+    iid_t iid;
+    eg_idx_t eg_lo;
+    rel_byte_t byte_lo;
+    rel_byte_t byte_end;
+    rblk_t rblk_lo;
+    rblk_t block_end;
+    logic unaligned;
+    slot_t first_slot;
+    logic [RBLK_W-1:0] alloc_count;
+    logic mask_missing;
+  } eval_t;
+
   logic [QUEUE_DEPTH-1:0][EG_IDX_W:0] ready_count_q;
   logic [QUEUE_DEPTH-1:0][EG_IDX_W:0] ready_count_d;
   qmask_t closed_q;
   qmask_t candidate;
+  eval_t [Evaluators-1:0] eval_d;
+  eval_t [Evaluators-1:0] eval_q;
   logic [Evaluators-1:0] eval_valid;
-  qidx_t [Evaluators-1:0] eval_qidx;
   logic [Evaluators-1:0] eval_advance;
+  logic [Evaluators-1:0][EG_IDX_W:0] eval_count;
 
-  // Find the two oldest loads with grants left
+  // Pick the two oldest loads with grants left and register what their check needs
+  // The picked fields are one cycle old when they are used. Every field only moves towards
+  // readiness, except the end of the access after a fault, which merely delays a group past the
+  // fault by one cycle.
   always_comb begin
+    logic  [Evaluators-1:0] picked;
+    qidx_t [Evaluators-1:0] pick;
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       candidate[q] = ent_valid_i[q] && !ent_i[q].is_store && !ent_discarded_i[q] && !done_o[q]
           && !ent_i[q].empty && !closed_q[q] && (eg_next_q[q] < ent_i[q].eg_end);
     end
-    eval_valid = '0;
-    eval_qidx  = '0;
+    picked = '0;
+    pick   = '0;
     for (int k = 0; k < QUEUE_DEPTH; k++) begin
       qidx_t q;
       q = head_i + qidx_t'(k);
-      if (candidate[q] && !eval_valid[0]) begin
-        eval_valid[0] = 1'b1;
-        eval_qidx[0]  = q;
-      end else if (candidate[q] && !eval_valid[1]) begin
-        eval_valid[1] = 1'b1;
-        eval_qidx[1]  = q;
+      if (candidate[q] && !picked[0]) begin
+        picked[0] = 1'b1;
+        pick[0]   = q;
+      end else if (candidate[q] && !picked[1]) begin
+        picked[1] = 1'b1;
+        pick[1]   = q;
       end
+    end
+    for (int e = 0; e < Evaluators; e++) begin
+      lsu_entry_t ent;
+      ent = ent_i[pick[e]];
+      eval_d[e].valid = picked[e];
+      eval_d[e].qidx = pick[e];
+      eval_d[e].iid = ent.iid;
+      eval_d[e].eg_lo = ent.eg_lo;
+      eval_d[e].byte_lo = ent.byte_lo;
+      eval_d[e].byte_end = end_byte(ent, xstate_i[pick[e]]);
+      eval_d[e].rblk_lo = ent.rblk_lo;
+      eval_d[e].block_end = end_rblk(ent, xstate_i[pick[e]]);
+      eval_d[e].unaligned = (ent.base[BLOCK_OFF_W-1:0] != '0);
+      eval_d[e].first_slot = first_slot_q[pick[e]];
+      eval_d[e].alloc_count = alloc_count_q[pick[e]];
+      eval_d[e].mask_missing = ent.masked && !mask_ready_i[pick[e]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eval_q <= '0;
+    end else begin
+      eval_q <= eval_d;
     end
   end
 
   // Check the next element group of each
   for (genvar e = 0; e < Evaluators; e++) begin : g_eval
-    lsu_entry_t ent;
-    xlate_state_t xs;
+    // verilator lint_off UNUSEDSIGNAL
+    // The iid is published by the caller
+    eval_t ev;
+    // verilator lint_on UNUSEDSIGNAL
     rblk_t eg;
-    rel_byte_t byte_end;
-    rblk_t block_end;
     logic [1:0] back;
     logic empty;
 
-    assign ent = ent_i[eval_qidx[e]];
-    assign xs = xstate_i[eval_qidx[e]];
-    assign eg = rblk_t'(ent.eg_lo) + rblk_t'(ready_count_q[eval_qidx[e]]);
-    assign byte_end = end_byte(ent, xs);
-    assign block_end = end_rblk(ent, xs);
-    assign empty = (rel_byte_t'({eg, {BLOCK_OFF_W{1'b0}}}) + rel_byte_t'(EG_BYTES) <= ent.byte_lo)
-        || (rel_byte_t'({eg, {BLOCK_OFF_W{1'b0}}}) >= byte_end);
+    assign ev = eval_q[e];
+    assign eval_valid[e] = ev.valid && candidate[ev.qidx];
+    assign eg = rblk_t'(ev.eg_lo) + rblk_t'(ready_count_q[ev.qidx]);
+    assign empty = (rel_byte_t'({eg, {BLOCK_OFF_W{1'b0}}}) + rel_byte_t'(EG_BYTES) <= ev.byte_lo)
+        || (rel_byte_t'({eg, {BLOCK_OFF_W{1'b0}}}) >= ev.byte_end);
 
     always_comb begin
       for (int b = 0; b < 2; b++) begin
@@ -440,24 +484,24 @@ module spw_lsu_load
         slot_t slot;
         logic  need;
         block = eg + rblk_t'(b);
-        index = block - ent.rblk_lo;
-        slot = first_slot_q[eval_qidx[e]] + slot_t'(index);
-        need = (block >= ent.rblk_lo) && (block < block_end)
-            && ((b == 0) || (ent.base[BLOCK_OFF_W-1:0] != '0));
-        back[b] = !need || ((index < alloc_count_q[eval_qidx[e]])
+        index = block - ev.rblk_lo;
+        slot = ev.first_slot + slot_t'(index);
+        need = (block >= ev.rblk_lo) && (block < ev.block_end) && ((b == 0) || ev.unaligned);
+        back[b] = !need || ((index < ev.alloc_count)
             && (slot_back_q[slot] || (r_valid_i && (r_slot == slot))));
       end
     end
 
-    assign eval_advance[e] = eval_valid[e] && (32'(ready_count_q[eval_qidx[e]]) < MAX_EGS)
-        && (empty || (&back && (!ent.masked || mask_ready_i[eval_qidx[e]])));
+    assign eval_advance[e] = eval_valid[e] && (32'(ready_count_q[ev.qidx]) < MAX_EGS)
+        && (empty || (&back && !ev.mask_missing));
+    assign eval_count[e] = ready_count_q[ev.qidx] + (EG_IDX_W + 1)'(eval_advance[e]);
   end
 
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       ready_count_d[q] = ready_count_q[q];
       for (int e = 0; e < Evaluators; e++) begin
-        if (eval_advance[e] && (eval_qidx[e] == qidx_t'(q))) begin
+        if (eval_advance[e] && (eval_q[e].qidx == qidx_t'(q))) begin
           ready_count_d[q] = ready_count_q[q] + 1'b1;
         end
       end
@@ -489,8 +533,6 @@ module spw_lsu_load
   // shows the all-ones value, and any grant for it writes nothing.
   ldw_count_t [WINDOW_DEPTH-1:0] ldw_count_d;
   iid_mask_t waiting;
-  iid_t [Evaluators-1:0] eval_iid;
-  ldw_count_t [Evaluators-1:0] eval_count;
 
   always_comb begin
     waiting = '0;
@@ -499,15 +541,11 @@ module spw_lsu_load
         waiting[ent_i[q].iid] = 1'b1;
       end
     end
-    for (int e = 0; e < Evaluators; e++) begin
-      eval_iid[e]   = ent_i[eval_qidx[e]].iid;
-      eval_count[e] = ldw_count_t'(ready_count_d[eval_qidx[e]]);
-    end
     for (int i = 0; i < WINDOW_DEPTH; i++) begin
       ldw_count_d[i] = waiting[i] ? '0 : LDW_COUNT_ALL;
       for (int e = Evaluators - 1; e >= 0; e--) begin
-        if (eval_valid[e] && (eval_iid[e] == iid_t'(i))) begin
-          ldw_count_d[i] = eval_count[e];
+        if (eval_valid[e] && (eval_q[e].iid == iid_t'(i))) begin
+          ldw_count_d[i] = ldw_count_t'(eval_count[e]);
         end
       end
     end
