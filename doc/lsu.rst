@@ -488,12 +488,14 @@ because no instruction behind a trap may receive permission.
      - LMUL=8 ``vle32.v`` and ``vse32.v`` copy at a fixed 30-cycle latency
    * - ``discarded_store_data_0`` to ``_3``
      - A load that page-faults, then 24 stores that read their data before dispatch discards them 12 cycles after the trap report, so that every queue entry and ``iid`` is reused
+   * - ``mask_slots_full``
+     - Twelve masked loads and stores in a row with slow, reordering memory, so that dispatch waits for a free mask slot
    * - ``model_fof_stops_at_fault``
      - Fault-only-first loads at every EEW that fault past element 0, at element 0 and with the trimmed element inactive, with reordering
    * - ``masked_skip_pages_0`` and ``_1``
      - Masked loads and stores whose faulting second or first page holds only inactive elements, with element groups that take one block from each page
 
-All 25 tests pass. The copy moves 32,768 bytes in 1,117 cycles, which is
+All 26 tests pass. The copy moves 32,768 bytes in 1,117 cycles, which is
 91.7% of 32 bytes per cycle against the target of 80%. At the top level the
 same copy (``perf_copy``, seed 95) reaches 82.5%, because there each store
 data read also goes through the sequencer and a lane collector, and each load

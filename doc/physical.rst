@@ -306,3 +306,79 @@ the flow's hold repair no longer found after global route. The
 requirement of a routed block with no negative setup or hold slack at WC and
 BC and no router violations is not met yet for any block, because no layout
 finished.
+
+LSU size
+~~~~~~~~
+
+The architecture gives ``spw_lsu`` a budget of 150,000 ASAP7 cells with every
+access type. You can see where its cells go with a generic synthesis that
+keeps the hierarchy::
+
+   make size SIZE_TOP=spw_lsu
+
+It runs Yosys's ``synth -noabc -noshare`` without a cell library and lists
+the cells of every module instance. The ASAP7 figures come from the synthesis
+step of ``make synth SYNTH_DESIGNS=spw_lsu``. Both columns below were measured
+on this repository, before and after the changes listed after the tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``spw_lsu``
+     - Generic cells (``make size``)
+     - ASAP7 cells (``make synth``)
+     - Area (um\ :sup:`2`)
+   * - Before
+     - 191,947
+     - 301,084
+     - 36,313
+   * - After
+     - 149,416
+     - ASAP7_AFTER_CELLS
+     - ASAP7_AFTER_AREA
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module, with its buffers and FIFOs
+     - Generic cells before
+     - Generic cells after
+   * - ``spw_lsu`` itself (queue and masks)
+     - 12,429
+     - 6,508
+   * - ``spw_lsu_xlate``
+     - 27,514
+     - 11,896
+   * - ``spw_lsu_load``
+     - 73,839
+     - 69,325
+   * - ``spw_lsu_store``
+     - 70,439
+     - 53,961
+   * - ``spw_lsu_lane_rd``
+     - 7,726
+     - 7,726
+
+These changes made the difference:
+
+* The masks of masked accesses sit in four shared mask slots instead of one
+  512-bit mask per queue entry, which removes 6,144 flops and turns three
+  16-way 512-bit multiplexers into 4-way ones.
+* Each element group picks its mask bits with a multiplexer over the groups
+  instead of shifting the whole mask, and the byte range is clipped to the
+  group before the per-byte compares.
+* The walker finds the first active element of a faulting page 32 bits at a
+  time, instead of with two 512-bit shifters and a 512-bit priority encoder.
+* The load buffer and the store data buffer are split into even and odd
+  halves, because their two read ports always read neighbouring entries. Each
+  half needs one read port, which saves about 7,700 generic cells per buffer.
+
+The published load counts of the new grant path add logic to
+``spw_lsu_load``, which is why that module shrank least.
+
+The LSU is still above its budget before any strided, indexed or segment
+logic is added. The two 32-entry buffers take 16,455 generic cells each, of
+which 8,192 are flops, and the rest of the load and store pipelines is mostly
+per-slot and per-entry bookkeeping. Reaching the budget needs the two buffers
+in the PDK's register-file macros behind a RAM wrapper, which the
+architecture does not plan yet.

@@ -1384,6 +1384,19 @@ module spw_lsu_tb;
     discard_delay = 1;
     finish_test();
 
+    // More masked accesses than mask slots, so dispatch waits for a free slot
+    start_test("mask_slots_full");
+    reset_all();
+    init_registers();
+    u_mem.set_latency(30, 60);
+    u_mem.set_reorder(1'b1);
+    for (int i = 0; i < 12; i++) begin
+      pending.push_back(make(i % 3 == 2, MEM_UNIT, ew_e'(i % 4), 8 + (i % 3) * 8, 2,
+                             RegionBase + 64'h4000 + 64'(i * 128), 256 >> (i % 4), 0, 1'b0));
+    end
+    run_and_check();
+    finish_test();
+
     // A fault-only-first load writes nothing at or past the element it trims vl to
     start_test("model_fof_stops_at_fault");
     reset_all();

@@ -96,12 +96,12 @@ in two cycles and the core model keeping up to 32 instructions unreported.
 
 | Figure | Measured | Target | Met |
 |---|---|---|---|
-| SGEMM `vle32` plus eight `vfmacc.vf`, FMA busy over 256 iterations | 93.2% | at least 90% | yes |
+| SGEMM `vle32` plus eight `vfmacc.vf`, FMA busy over 256 iterations | 90.6% | at least 90% | yes |
 | Same with `vfwmacc.vf`, FP16 to FP32 | 95.9% | at least 85% | yes |
 | Single-register SGEMM form, FMA busy | 58.6% | none | reported |
 | LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first bank write | 1 cycle | at most 2 | yes |
-| LMUL=8 `vle32`/`vse32` copy | 84.6% of 32 bytes per cycle | at least 80% | yes |
-| LMUL=8 `vle32`/`vse32` copy in the LSU testbench (`test-lsu`) | 94.3% of 32 bytes per cycle | at least 80% | yes |
+| LMUL=8 `vle32`/`vse32` copy | 82.5% of 32 bytes per cycle | at least 80% | yes |
+| LMUL=8 `vle32`/`vse32` copy in the LSU testbench (`test-lsu`) | 91.7% of 32 bytes per cycle | at least 80% | yes |
 | LMUL=8 `vfmacc.vv` micro-ops per cycle | 54.7% | none | reported |
 
 Test results of the last clean-clone CI run before this README was written:
@@ -132,8 +132,9 @@ data buffer, and the sequencer has no figure yet.
 Features not yet built:
 
 - Strided, indexed, segment and fault-only-first loads and stores (reported
-  as illegal instructions, the LSU also traps them with an access fault), and
-  the fault-only-first hold of younger instructions.
+  as illegal instructions, the LSU also traps them with an access fault). The
+  LSU already executes unit-stride fault-only-first loads, which stay illegal
+  until dispatch holds younger instructions until their report.
 - Integer multiply, multiply-add and divide, fixed point, FP conversions,
   divide and square root, `vfrec7` and `vfrsqrt7`, reductions, slides,
   gathers, compress, `viota`, `vcpop.m`, `vfirst.m`, `vmsbf`, `vmsif` and
