@@ -723,6 +723,20 @@ module spw_lsu_load
   // Entry status
   // ---------------------------------------------------------------------------
 
+  // Count the read slots of each entry instead of searching the ring for it
+  logic [QUEUE_DEPTH-1:0][SlotCountW-1:0] held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        held_q[q] <= held_q[q] + SlotCountW'(alloc_fire && (arec.qidx == qidx_t'(q)))
+            - SlotCountW'(free_fire && (free_qidx == qidx_t'(q)));
+      end
+    end
+  end
+
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       logic [REL_BYTE_W:0] last_eg;
@@ -731,12 +745,7 @@ module spw_lsu_load
       last_eg = ({1'b0, byte_end} + (REL_BYTE_W + 1)'(EG_BYTES - 1)) >> BLOCK_OFF_W;
       done_o[q] = ent_valid_i[q] && !ent_i[q].is_store && xstate_i[q].done
           && ((byte_end <= ent_i[q].byte_lo) || ((REL_BYTE_W + 1)'(eg_next_q[q]) >= last_eg));
-      busy_o[q] = w1_valid_q && (w1_qidx_q == qidx_t'(q));
-      for (int s = 0; s < Slots; s++) begin
-        if (slot_valid_q[s] && (slot_qidx_q[s] == qidx_t'(q))) begin
-          busy_o[q] = 1'b1;
-        end
-      end
+      busy_o[q] = (w1_valid_q && (w1_qidx_q == qidx_t'(q))) || (held_q[q] != '0);
       for (int r = 0; r < LOAD_RECS; r++) begin
         if (rec_valid_q[r] && (rec_q[r].qidx == qidx_t'(q))) begin
           busy_o[q] = 1'b1;
@@ -801,6 +810,22 @@ module spw_lsu_load
   neighbour_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     w1_valid_q |-> w1_slot_q[1] == w1_slot_q[0] + 1'b1);
+
+  qmask_t held_mismatch;
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      logic found;
+      found = 1'b0;
+      for (int s = 0; s < Slots; s++) begin
+        if (slot_valid_q[s] && (slot_qidx_q[s] == qidx_t'(q))) begin
+          found = 1'b1;
+        end
+      end
+      held_mismatch[q] = found != (held_q[q] != '0);
+    end
+  end
+  held_counts_match_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_mismatch == '0);
 
   unsent_slots_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w1_valid_q |-> w1_unread_enabled == '0);

@@ -598,14 +598,23 @@ module spw_lsu_store
   assign rec_o = rec_q;
   assign done_o = done_q;
 
+  // Count the buffered groups of each entry instead of searching the ring for it
+  logic [QUEUE_DEPTH-1:0][SEG_IDX_W:0] held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        held_q[q] <= held_q[q] + (SEG_IDX_W + 1)'(seg_alloc_i && (seg_alloc_qidx_i == qidx_t'(q)))
+            - (SEG_IDX_W + 1)'(seg_free && (seg_head_qidx == qidx_t'(q)));
+      end
+    end
+  end
+
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
-      busy_o[q] = (bursts_q[q] != '0);
-      for (int s = 0; s < STORE_EGS; s++) begin
-        if (seg_valid_q[s] && (seg_qidx_q[s] == qidx_t'(q))) begin
-          busy_o[q] = 1'b1;
-        end
-      end
+      busy_o[q] = (bursts_q[q] != '0) || (held_q[q] != '0);
       for (int r = 0; r < STORE_RECS; r++) begin
         if (rec_valid_q[r] && (rec_q[r].qidx == qidx_t'(q))) begin
           busy_o[q] = 1'b1;
@@ -618,6 +627,21 @@ module spw_lsu_store
       && !aw_valid_o && !w_valid_o && burst_empty;
 
 `ifndef SYNTHESIS
+  qmask_t held_mismatch;
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      logic found;
+      found = 1'b0;
+      for (int g = 0; g < STORE_EGS; g++) begin
+        if (seg_valid_q[g] && (seg_qidx_q[g] == qidx_t'(q))) begin
+          found = 1'b1;
+        end
+      end
+      held_mismatch[q] = found != (held_q[q] != '0);
+    end
+  end
+  held_counts_match_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_mismatch == '0);
   aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
