@@ -411,13 +411,16 @@ module spw_lsu_load
   logic [Evaluators-1:0] eval_advance;
   logic [Evaluators-1:0][EG_IDX_W:0] eval_count;
 
-  // Pick the two oldest loads with grants left and register what their check needs
-  // The picked fields are one cycle old when they are used. Every field only moves towards
-  // readiness, except the end of the access after a fault, which merely delays a group past the
-  // fault by one cycle.
+  // Pick the two oldest loads with grants left, then register what their check needs
+  // The pick is two cycles old and the fields one cycle old when they are used. A pick that is
+  // no longer a candidate is ignored. Every field only moves towards readiness, except the end
+  // of the access after a fault, which merely delays a group past the fault by one cycle.
+  logic [Evaluators-1:0] picked;
+  qidx_t [Evaluators-1:0] pick;
+  logic [Evaluators-1:0] picked_q;
+  qidx_t [Evaluators-1:0] pick_q;
+
   always_comb begin
-    logic  [Evaluators-1:0] picked;
-    qidx_t [Evaluators-1:0] pick;
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       candidate[q] = ent_valid_i[q] && !ent_i[q].is_store && !ent_discarded_i[q] && !done_o[q]
           && !ent_i[q].empty && !closed_q[q] && (eg_next_q[q] < ent_i[q].eg_end);
@@ -435,21 +438,34 @@ module spw_lsu_load
         pick[1]   = q;
       end
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      picked_q <= '0;
+      pick_q   <= '0;
+    end else begin
+      picked_q <= picked;
+      pick_q   <= pick;
+    end
+  end
+
+  always_comb begin
     for (int e = 0; e < Evaluators; e++) begin
       lsu_entry_t ent;
-      ent = ent_i[pick[e]];
-      eval_d[e].valid = picked[e];
-      eval_d[e].qidx = pick[e];
+      ent = ent_i[pick_q[e]];
+      eval_d[e].valid = picked_q[e];
+      eval_d[e].qidx = pick_q[e];
       eval_d[e].iid = ent.iid;
       eval_d[e].eg_lo = ent.eg_lo;
       eval_d[e].byte_lo = ent.byte_lo;
-      eval_d[e].byte_end = end_byte(ent, xstate_i[pick[e]]);
+      eval_d[e].byte_end = end_byte(ent, xstate_i[pick_q[e]]);
       eval_d[e].rblk_lo = ent.rblk_lo;
-      eval_d[e].block_end = end_rblk(ent, xstate_i[pick[e]]);
+      eval_d[e].block_end = end_rblk(ent, xstate_i[pick_q[e]]);
       eval_d[e].unaligned = (ent.base[BLOCK_OFF_W-1:0] != '0);
-      eval_d[e].first_slot = first_slot_q[pick[e]];
-      eval_d[e].alloc_count = alloc_count_q[pick[e]];
-      eval_d[e].mask_missing = ent.masked && !mask_ready_i[pick[e]];
+      eval_d[e].first_slot = first_slot_q[pick_q[e]];
+      eval_d[e].alloc_count = alloc_count_q[pick_q[e]];
+      eval_d[e].mask_missing = ent.masked && !mask_ready_i[pick_q[e]];
     end
   end
 
