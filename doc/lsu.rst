@@ -167,7 +167,9 @@ A group needs one block, or two when the base is not 32-byte aligned.
 The sequencer grants loads in program order, so only the two oldest loads
 with grants left are evaluated, each by one group per cycle. The second one
 covers the cycles in which the last grant of the first is still on its way.
-A load has no grants left once the group holding its last element has been
+The pick and the queue fields it reads are registered for timing, so a load
+is evaluated from the third cycle after it becomes one of the two. A load has
+no grants left once the group holding its last element has been
 granted, once it is finished or discarded, or once a younger load has taken a
 grant. A beat that arrives in cycle c counts from cycle c+1, so the earliest
 grant reaches the LSU in cycle c+2. A grant for an iid that shows the
@@ -184,8 +186,9 @@ Two cycles after the grant the group goes to the lanes through
 
 The read slots of a group are released in the cycle its grant is taken, one
 cycle before the buffer is read, because a new read of the slot returns at
-least 30 cycles later. A read slot whose request is never sent (a skip slot, or a slot of a discarded
-load) is marked bad, so its stale buffer data is never enabled. The byte
+least 30 cycles later. A read slot whose request is never sent (a skip slot,
+or a slot of a discarded load) is marked bad, so its stale buffer data is
+never enabled. The byte
 enables already exclude such data, because a skip page holds only inactive
 elements and a discarded load never receives a grant. The assertion
 ``unsent_slots_disabled`` checks this without the bad mark.
