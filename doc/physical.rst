@@ -333,9 +333,9 @@ on this repository, before and after the changes listed after the tables.
      - 301,084
      - 36,313
    * - After
-     - 149,416
-     - ASAP7_AFTER_CELLS
-     - ASAP7_AFTER_AREA
+     - 146,097
+     - 241,814
+     - 30,846
 
 .. list-table::
    :header-rows: 1
@@ -351,10 +351,10 @@ on this repository, before and after the changes listed after the tables.
      - 11,896
    * - ``spw_lsu_load``
      - 73,839
-     - 69,325
+     - 67,787
    * - ``spw_lsu_store``
      - 70,439
-     - 53,961
+     - 52,180
    * - ``spw_lsu_lane_rd``
      - 7,726
      - 7,726
@@ -372,9 +372,23 @@ These changes made the difference:
 * The load buffer and the store data buffer are split into even and odd
   halves, because their two read ports always read neighbouring entries. Each
   half needs one read port, which saves about 7,700 generic cells per buffer.
+* Each entry counts its read slots and buffered store groups, instead of
+  searching the 32 slots and 32 groups for its index.
 
 The published load counts of the new grant path add logic to
 ``spw_lsu_load``, which is why that module shrank least.
+
+The new grant path also closes the LSU's timing. The version above was
+synthesized and timed on its synthesized netlist with::
+
+   make flow-finish FLOW_DESIGN=spw_lsu FLOW_STEPS=synth FLOW_STAGE=1_synth
+
+It has +143 ps of setup slack at WC and +572 ps at BC, without wire
+parasitics. The worst path runs from the instruction queue through the
+register read handshake to ``rd_ready_o`` (34 cells), and the grant paths now
+end in the write stage registers with +153 ps or more. An earlier run of this
+branch through floorplan was stopped in timing repair, at -647 ps on the
+published count, which is now registered in two stages.
 
 The LSU is still above its budget before any strided, indexed or segment
 logic is added. The two 32-entry buffers take 16,455 generic cells each, of

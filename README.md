@@ -122,10 +122,10 @@ Timing, from `make synth` run unit by unit on ASAP7 at the slow (WC) and fast
 | `spw_dispatch` | 42,105 | +300 ps | +824 ps |
 | `spw_permute_unit` | 15,273 | +1373 ps | +1544 ps |
 | `spw_trap_ctrl` | 659 | +1459 ps | +1587 ps |
-| `spw_lsu` | 301,084 | -517 ps | +248 ps |
+| `spw_lsu` | 241,814 | +143 ps | +572 ps |
 
-The lane and LSU figures predate the scratch registers and the larger store
-data buffer, and the sequencer has no figure yet.
+The lane figure predates the scratch registers, the LSU figure is timed on its
+synthesized netlist, and the sequencer has no figure yet.
 
 ## Known issues
 
@@ -156,10 +156,9 @@ Missed targets:
 - LMUL=8 `vfmacc.vv` issues 0.55 micro-ops per cycle where the design
   review expected about one. No target is set on it.
 - The full design was not synthesized in one run (about 1,200,000 cells),
-  and `spw_sequencer` has no timing figure yet. `spw_lsu` misses 400 MHz at
-  the slow corner by 517 ps on its one input-to-output path, from the load
-  write grant `ldw_i` to `ldw_ready_o`, which carries both port budgets
-  (doc/physical.rst). No block is fully routed yet (see doc/physical.rst for
+  and `spw_sequencer` has no timing figure yet.
+- `spw_lsu` has 241,814 ASAP7 cells against its budget of 150,000, before
+  strided, indexed and segment accesses are added (doc/physical.rst). No block is fully routed yet (see doc/physical.rst for
   `spw_fp_add_unit`), and the netlist test and the reset-from-X run in
   Icarus were not run.
 - The block is far above the architecture's estimate of 400,000 to 500,000
