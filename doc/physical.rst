@@ -243,7 +243,8 @@ budget, which leaves 1000 ps for 33 cells. Its worst path between flops,
 from the same grant to the load pipeline's group counter, has +80 ps. The
 fix is a registered ready or a tighter budget agreed with the sequencer for
 this pair of ports. The LSU figure was taken before the store data buffer grew
-to 32 element groups. Every other block had positive setup slack before
+to 32 element groups. The ready is now registered, and the current LSU figures
+are given under LSU size below. Every other block had positive setup slack before
 placement.
 
 The lane figure was taken before the sixteen hidden scratch registers were

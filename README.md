@@ -156,14 +156,14 @@ Missed targets:
 - LMUL=8 `vfmacc.vv` issues 0.55 micro-ops per cycle where the design
   review expected about one. No target is set on it.
 - The full design was not synthesized in one run (about 1,200,000 cells),
-  and `spw_sequencer` has no timing figure yet.
+  and `spw_sequencer` has no timing figure yet. No block is fully routed yet
+  (see doc/physical.rst for `spw_fp_add_unit`), and the netlist test and the
+  reset-from-X run in Icarus were not run.
 - `spw_lsu` has 241,814 ASAP7 cells against its budget of 150,000, before
-  strided, indexed and segment accesses are added (doc/physical.rst). No block is fully routed yet (see doc/physical.rst for
-  `spw_fp_add_unit`), and the netlist test and the reset-from-X run in
-  Icarus were not run.
+  strided, indexed and segment accesses are added (doc/physical.rst).
 - The block is far above the architecture's estimate of 400,000 to 500,000
   cells, mostly through the operand collectors, the FMA's per-format element
-  paths and the LSU's load and store buffers (about 300,000 cells).
+  paths and the LSU's load and store buffers (about 240,000 cells).
 
 Other weaknesses:
 
