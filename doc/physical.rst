@@ -243,7 +243,8 @@ budget, which leaves 1000 ps for 33 cells. Its worst path between flops,
 from the same grant to the load pipeline's group counter, has +80 ps. The
 fix is a registered ready or a tighter budget agreed with the sequencer for
 this pair of ports. The LSU figure was taken before the store data buffer grew
-to 32 element groups. Every other block had positive setup slack before
+to 32 element groups. The ready is now registered, and the current LSU figures
+are given under LSU size below. Every other block had positive setup slack before
 placement.
 
 The lane figure was taken before the sixteen hidden scratch registers were
@@ -363,3 +364,93 @@ testbench in Verilator and passed 2,700 micro-ops (the vectors of
 were replaced by behavioral models for this run, because Verilator skips the
 timing checks that drive the delayed inputs of the library's cell models.
 The run has no make target, and the reset-from-X run in Icarus was not done.
+
+LSU size
+~~~~~~~~
+
+The architecture gives ``spw_lsu`` a budget of 150,000 ASAP7 cells with every
+access type. You can see where its cells go with a generic synthesis that
+keeps the hierarchy::
+
+   make size SIZE_TOP=spw_lsu
+
+It runs Yosys's ``synth -noabc -noshare`` without a cell library and lists
+the cells of every module instance. The ASAP7 figures come from the synthesis
+step of ``make synth SYNTH_DESIGNS=spw_lsu``. Both columns below were measured
+on this repository, before and after the changes listed after the tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``spw_lsu``
+     - Generic cells (``make size``)
+     - ASAP7 cells (``make synth``)
+     - Area (um\ :sup:`2`)
+   * - Before
+     - 191,947
+     - 301,084
+     - 36,313
+   * - After
+     - 146,097
+     - 241,814
+     - 30,846
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module, with its buffers and FIFOs
+     - Generic cells before
+     - Generic cells after
+   * - ``spw_lsu`` itself (queue and masks)
+     - 12,429
+     - 6,508
+   * - ``spw_lsu_xlate``
+     - 27,514
+     - 11,896
+   * - ``spw_lsu_load``
+     - 73,839
+     - 67,787
+   * - ``spw_lsu_store``
+     - 70,439
+     - 52,180
+   * - ``spw_lsu_lane_rd``
+     - 7,726
+     - 7,726
+
+These changes made the difference:
+
+* The masks of masked accesses sit in four shared mask slots instead of one
+  512-bit mask per queue entry, which removes 6,144 flops and turns three
+  16-way 512-bit multiplexers into 4-way ones.
+* Each element group picks its mask bits with a multiplexer over the groups
+  instead of shifting the whole mask, and the byte range is clipped to the
+  group before the per-byte compares.
+* The walker finds the first active element of a faulting page 32 bits at a
+  time, instead of with two 512-bit shifters and a 512-bit priority encoder.
+* The load buffer and the store data buffer are split into even and odd
+  halves, because their two read ports always read neighbouring entries. Each
+  half needs one read port, which saves about 7,700 generic cells per buffer.
+* Each entry counts its read slots and buffered store groups, instead of
+  searching the 32 slots and 32 groups for its index.
+
+The published load counts of the new grant path add logic to
+``spw_lsu_load``, which is why that module shrank least.
+
+The new grant path also closes the LSU's timing. The version above was
+synthesized and timed on its synthesized netlist with::
+
+   make flow-finish FLOW_DESIGN=spw_lsu FLOW_STEPS=synth FLOW_STAGE=1_synth
+
+It has +143 ps of setup slack at WC and +572 ps at BC, without wire
+parasitics. The worst path runs from the instruction queue through the
+register read handshake to ``rd_ready_o`` (34 cells), and the grant paths now
+end in the write stage registers with +153 ps or more. An earlier run of this
+branch through floorplan was stopped in timing repair, at -647 ps on the
+published count, which is now registered in two stages.
+
+The LSU is still above its budget before any strided, indexed or segment
+logic is added. The two 32-entry buffers take 16,455 generic cells each, of
+which 8,192 are flops, and the rest of the load and store pipelines is mostly
+per-slot and per-entry bookkeeping. Reaching the budget needs the two buffers
+in the PDK's register-file macros behind a RAM wrapper, which the
+architecture does not plan yet.
