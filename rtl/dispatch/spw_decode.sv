@@ -598,7 +598,7 @@ module spw_decode
             end
             UMOP_FOF: begin
               shape.known = !is_store;
-              shape.supported = 1'b0;
+              shape.supported = (shape.nf == '0);
               shape.mem_mode = MEM_FOF;
             end
             default: shape.known = 1'b0;
