@@ -299,7 +299,15 @@ through ``step`` (1,800 in all), at SEW 16 to 64, LMUL 1/2 to 8, random
 ``vl``, masks (some with no active element), all five rounding modes and
 one case in four rich in NaNs. The script computes the expected result and
 flags with softfloat, in element order for the ordered sums and in the fold
-and tree order above for the others. The third part checks
+and tree order above for the others. Last in this part,
+``dv/unit/ref_fp/gen_ref_int_groups.py`` gives 952 cases of the 32 multiply,
+divide and fixed-point operations over whole register groups, at every SEW
+and LMUL 1/8 to 8 (4 for widening and narrowing), with random ``vl``,
+``vstart`` (also at and past ``vl``), masks and ``vxrm``, and edge operands
+in a third of the elements. The script applies the formulas of the
+integer vectors to the active body elements and leaves every other byte of
+the destination group as it was, and the testbench compares all eight
+destination registers and ``vxsat``. The third part checks
 ``legal`` and ``vsetvl_exec`` against cases worked by hand from the
 specification, each tagged with its section, runs short programs through
 ``step`` (loads, traps, resume, fault-only-first, AXI errors, CSRs, NaN
@@ -313,10 +321,11 @@ sets ``vstart``, and that ``vl`` never exceeds VLMAX.
 Not yet covered by tests
 ------------------------
 
-* Integer vectors cover element 0 at ``vl`` = 1 only, unmasked, in the
-  ``.vv`` form (``.vx`` for ``vrsub``, ``vmsgt[u]`` and ``vwmaccus``).
-  Masking, ``vstart``, tails and LMUL above 1 are covered by the worked
-  examples and the random invariants only.
+* The integer ALU operations other than multiply, divide and fixed point
+  are checked at element 0 at ``vl`` = 1 only, unmasked, in the ``.vv`` form
+  (``.vx`` for ``vrsub`` and ``vmsgt[u]``). Their masking, ``vstart``, tails
+  and LMUL above 1 are covered by the worked examples, the random invariants
+  and the top-level tests against the block.
 * The permute, mask, integer reduction and memory operations are checked by
   a few examples and by the Spike programs of the software flow. Disagreements
   with the block found by the top-level checker are settled against the

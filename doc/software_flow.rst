@@ -164,8 +164,9 @@ the FMA with its widening forms, unit-stride, whole-register and mask
 accesses, and the scalar and whole-register moves. They run through both
 testbenches. ``ref_mix`` is listed in ``ref_only`` in ``dv/sw/run_sw.sh`` and
 runs through the reference testbench only, until the block executes its
-classes. It uses the ordered FP sum only, because the order of
-``vfredusum`` is free and the model's order is not yet the block's.
+classes. It uses the ordered FP sum only, because Spike adds ``vfredusum``
+in element order while the model and the block use the tree of the interface
+document.
 
 Limits
 ------

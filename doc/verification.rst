@@ -474,11 +474,12 @@ issues.
      - at least 80%
 
 The four access-rate tests give each of 128 elements at e32 and LMUL 8 its
-own 64-byte stride, so every element is one AXI request, and run eight such
+own 64-byte stride, so every element is one AXI beat, and run eight such
 instructions back to back. A load rate is the element count over the cycles
 from the first AR handshake to the last R handshake, and a store rate the
 element count over the cycles from the first AW handshake to the last W
-handshake.
+handshake. The register dump runs after the measured window, and a window
+whose beat count differs from the element count (1,024) is a mismatch.
 
 .. list-table::
    :header-rows: 1
@@ -488,16 +489,16 @@ handshake.
      - Target
    * - ``perf_strided_load``
      - ``vlse32.v`` with a 64-byte stride
-     - at least 0.85 elements per cycle
+     - at least 85% of one element per cycle
    * - ``perf_indexed_load``
      - ``vluxei32.v`` with offsets ``64 * i``
-     - at least 0.85 elements per cycle
+     - at least 85% of one element per cycle
    * - ``perf_strided_store``
      - ``vsse32.v`` with a 64-byte stride
-     - at least 0.45 elements per cycle
+     - at least 45% of one element per cycle
    * - ``perf_indexed_store``
      - ``vsuxei32.v`` with offsets ``64 * i``
-     - at least 0.45 elements per cycle
+     - at least 45% of one element per cycle
 
 The architecture states about one element per cycle for these loads and
 about half an element per cycle for the stores. The load threshold is 32

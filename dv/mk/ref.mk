@@ -54,9 +54,11 @@ test-ref_fp:
 	@echo "test-ref_fp: generating integer and fixed-point vectors"
 	@python3 dv/unit/ref_fp/gen_ref_int_vectors.py --count 100 --seed 11 \
 	  --out $(REF_VECTOR_DIR)/int.txt >> $(REF_DIR)/gen.log
-	@echo "test-ref_fp: generating FP reduction vectors"
+	@echo "test-ref_fp: generating FP reduction vectors and integer group vectors"
 	@python3 dv/unit/ref_fp/gen_ref_red_vectors.py --count 300 --seed 13 \
 	  --out $(REF_VECTOR_DIR)/red.txt >> $(REF_DIR)/gen.log
+	@python3 dv/unit/ref_fp/gen_ref_int_groups.py --count 8 --seed 17 \
+	  --out $(REF_VECTOR_DIR)/int_groups.txt >> $(REF_DIR)/gen.log
 	@echo "test-ref_fp: building the testbench"
 	@$(REF_VERILATOR) --top-module ref_tb dv/unit/ref_fp/ref_fp_tb.sv \
 	  dv/unit/ref_fp/ref_directed_tb.sv dv/unit/ref_fp/ref_tb.sv \
@@ -64,4 +66,5 @@ test-ref_fp:
 	  { cat $(REF_DIR)/build.log; exit 1; }
 	@echo "test-ref_fp: running FP vectors, legality, vsetvl and smoke cases"
 	@$(REF_DIR)/obj/ref_tb $(REF_SIM_ARGS) +list=$(REF_DIR)/fp_list.txt \
-	  +int_vectors=$(REF_VECTOR_DIR)/int.txt +red_vectors=$(REF_VECTOR_DIR)/red.txt
+	  +int_vectors=$(REF_VECTOR_DIR)/int.txt +red_vectors=$(REF_VECTOR_DIR)/red.txt \
+	  +int_groups=$(REF_VECTOR_DIR)/int_groups.txt

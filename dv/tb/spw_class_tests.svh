@@ -409,20 +409,28 @@
 
   longint unsigned class_first = 0;
   longint unsigned class_last = 0;
+  longint unsigned class_beats = 0;
   bit class_probe_loads = 1'b1;
 
   always @(posedge clk) begin
     if (rst_n && probe_enable) begin
       if (class_probe_loads) begin
         if (axi_req.ar_valid && axi_resp.ar_ready && class_first == 0) class_first = cycle;
-        if (axi_resp.r_valid && axi_req.r_ready) class_last = cycle;
+        if (axi_resp.r_valid && axi_req.r_ready) begin
+          class_last = cycle;
+          class_beats++;
+        end
       end else begin
         if (axi_req.aw_valid && axi_resp.aw_ready && class_first == 0) class_first = cycle;
-        if (axi_req.w_valid && axi_resp.w_ready) class_last = cycle;
+        if (axi_req.w_valid && axi_resp.w_ready) begin
+          class_last = cycle;
+          class_beats++;
+        end
       end
     end
   end
 
+  // Every element has its own 32-byte block, so each one is exactly one AXI beat
   task automatic test_perf_access(bit store, bit indexed);
     tb_program_t stream;
     real rate;
@@ -430,14 +438,16 @@
     int unsigned elements;
     setup_perf_env();
     run_init_only();
-    class_first = 0;
-    class_last = 0;
-    class_probe_loads = !store;
     stream.push_back(gen.set_vtype(128, 32, 3));
     stream.push_back(vid(24));
     stream.push_back(v_op("vsll.vi", 24, 24, 6));
     run_program(stream, 1'b0);
+
     stream.delete();
+    class_first = 0;
+    class_last = 0;
+    class_beats = 0;
+    class_probe_loads = !store;
     probe_enable = 1'b1;
     elements = 0;
     for (int i = 0; i < 8; i++) begin
@@ -447,14 +457,23 @@
       else stream.push_back(vstrided(store, 32, (i % 2) * 8, base, 64));
       elements += 128;
     end
+    run_program(stream, 1'b0);
+    probe_enable = 1'b0;
+
+    stream.delete();
     add_dump(stream);
     run_program(stream);
-    probe_enable = 1'b0;
-    rate = (class_last > class_first) ? real'(elements) / real'(class_last - class_first + 1) : 0.0;
-    name = $sformatf("%s_%s_e32_elements_per_cycle", indexed ? "indexed" : "strided",
-                     store ? "store" : "load");
-    $display("  %0d elements from cycle %0d to %0d", elements, class_first, class_last);
-    report_perf(name, rate, store ? 0.45 : 0.85, "elements/cycle");
+    name = indexed ? "indexed" : "strided";
+    name = {name, store ? "_store" : "_load", "_e32_rate"};
+    $display("  %0d of %0d element beats from cycle %0d to %0d", class_beats, elements, class_first,
+             class_last);
+    if (class_beats != elements) begin
+      mismatch($sformatf("%0d element beats, expected %0d", class_beats, elements));
+      rate = 0.0;
+    end else begin
+      rate = 100.0 * real'(elements) / real'(class_last - class_first + 1);
+    end
+    report_perf(name, rate, store ? 45.0 : 85.0, "% of one element per cycle");
   endtask
 
   // ---------------------------------------------------------------------------

@@ -802,6 +802,87 @@ module ref_directed_tb;
     check("reduction vectors", count > 0 && mismatches == 0);
   endtask
 
+  // Multiply, divide and fixed point over whole groups with masks, vstart and tails
+  task automatic run_int_groups();
+    test_mem mem;
+    ref_model model;
+    ref_report_t report;
+    string path;
+    int fd;
+    int count;
+    int mismatches;
+    logic [31:0] insn;
+    int sew;
+    int vlmul;
+    int vl;
+    int vstart_value;
+    int vxrm;
+    logic [63:0] rs1;
+    int vxsat;
+    logic [511:0] value;
+    int regs[25];
+    bit bad;
+
+    $display("ref_directed: multiply, divide and fixed-point group vectors");
+    if (!$value$plusargs("int_groups=%s", path)) begin
+      $display("FAIL ref_directed: +int_groups=FILE is required");
+      failed++;
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL ref_directed: cannot open %s", path);
+      failed++;
+      return;
+    end
+    regs[0] = 0;
+    for (int r = 1; r < 25; r++) regs[r] = r + 7;
+    mem = new();
+    model = new(mem);
+    count = 0;
+    mismatches = 0;
+    while ($fscanf(
+        fd, "%h %h %h %h %h %h %h %h", insn, sew, vlmul, vl, vstart_value, vxrm, rs1, vxsat
+    ) == 8) begin
+      // Set vtype and vl, then the registers, vstart and vxrm
+      report = model.step(vsetvli(1, 2, 11'(mk_vtype(sew, 3'(vlmul)))), 64'(vl), 0, 0, 1);
+      foreach (regs[k]) begin
+        void'($fscanf(fd, "%h", value));
+        for (int j = 0; j < 64; j++) model.vreg[regs[k]][j] = value[8*j+:8];
+      end
+      model.vstart = vstart_value;
+      model.vxrm = 2'(vxrm);
+      model.vxsat = 0;
+
+      // Execute and compare the destination group
+      report = model.step(insn, rs1, 0, 0, 2);
+      bad = report.status != 0 || model.vxsat != vxsat[0] || model.vstart != 0;
+      for (int r = 8; r < 16; r++) begin
+        void'($fscanf(fd, "%h", value));
+        for (int j = 0; j < 64; j++) begin
+          if (model.vreg[r][j] != value[8*j+:8]) begin
+            if (!bad && mismatches < 5) begin
+              $display("  insn %08h sew %0d vlmul %0d vl %0d vstart %0d: v%0d byte %0d %02h, expected %02h",
+                       insn, sew, vlmul, vl, vstart_value, r, j, model.vreg[r][j], value[8*j+:8]);
+            end
+            bad = 1;
+          end
+        end
+      end
+      count++;
+      if (bad) begin
+        mismatches++;
+        if (mismatches <= 5) begin
+          $display("  insn %08h sew %0d vlmul %0d vl %0d vstart %0d: status %0d vxsat %0d, expected vxsat %0d",
+                   insn, sew, vlmul, vl, vstart_value, report.status, model.vxsat, vxsat);
+        end
+      end
+    end
+    $fclose(fd);
+    $display("ref_directed: %0d group vectors, %0d mismatches", count, mismatches);
+    check("group vectors", count > 0 && mismatches == 0);
+  endtask
+
   task automatic run();
     passed = 0;
     failed = 0;
@@ -811,6 +892,7 @@ module ref_directed_tb;
     run_examples();
     run_int_vectors();
     run_red_vectors();
+    run_int_groups();
     run_random(20000);
   endtask
 

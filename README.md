@@ -147,8 +147,10 @@ Features not yet built:
 
 Failing tests:
 
-- None of the top-level tests fails (`dv/tests/cases/known_failures.txt` is
-  empty).
+- The 27 top-level tests of the classes not yet built (random streams,
+  directed corner cases, access-rate measurements and four Spike programs)
+  fail because the block reports those classes illegal. They are listed in
+  `dv/tests/cases/known_failures.txt` and do not fail `make test-top`.
 
 Missed targets:
 
@@ -176,8 +178,6 @@ Other weaknesses:
   already low sees the async reset only at its first edge.
 - `test-sw` and `test-top` each build the whole design, so `make test` takes
   well over ten minutes on a loaded machine.
-- The reference model adds unordered FP reductions in element order, not in
-  the tree order of doc/interface.rst. No executed class depends on it yet.
 
 ## Documents
 
