@@ -490,7 +490,7 @@ package spw_ref_pkg;
               found = 1;
               bit_value = (d.op != OP_MSBF);
             end else begin
-              bit_value = (d.op == OP_MSBF);
+              bit_value = (d.op != OP_MSOF);
             end
             write_mask(vd, i, bit_value);
           end

@@ -480,6 +480,20 @@ module ref_directed_tb;
     report = model.step(opv(6'b010100, 0, 3, 1, OPMVV, 2), 0, 0, 0, 4);
     check("vmsbf masked", model.vreg[2][0] == 8'b0100_0011);
 
+    // V spec 15.5 and 15.6, vmsif and vmsof on the same operands
+    model.vreg[2][0] = 8'b0000_0000;
+    report = model.step(opv(6'b010100, 1, 3, 3, OPMVV, 2), 0, 0, 0, 4);
+    check("vmsif unmasked", model.vreg[2][0] == 8'b0000_0111);
+    model.vreg[2][0] = 8'b0000_0000;
+    report = model.step(opv(6'b010100, 0, 3, 3, OPMVV, 2), 0, 0, 0, 4);
+    check("vmsif masked", model.vreg[2][0] == 8'b1100_0011);
+    model.vreg[2][0] = 8'b0000_0000;
+    report = model.step(opv(6'b010100, 1, 3, 2, OPMVV, 2), 0, 0, 0, 4);
+    check("vmsof unmasked", model.vreg[2][0] == 8'b0000_0100);
+    model.vreg[2][0] = 8'b0000_0000;
+    report = model.step(opv(6'b010100, 0, 3, 2, OPMVV, 2), 0, 0, 0, 4);
+    check("vmsof masked", model.vreg[2][0] == 8'b1000_0000);
+
     // V spec 16.5, vcompress packs the selected elements
     for (int i = 0; i < 8; i++) model.vreg[8][i] = 8'(8'h61 + i);
     for (int i = 0; i < 8; i++) model.vreg[9][i] = 8'hee;
