@@ -617,7 +617,22 @@ The directed tests of the real path, CSRs, ``vsetvl*``, scalar moves, traps
 with resume, AXI errors, drain, every runnable design-review test, the
 FP16-subnormal widening FMA, the two-layout and reduced random cases, all
 random streams, all measurement tests and both Spike programs pass, and every
-measurement meets its target.
+measurement meets its target. The 27 tests of the classes not yet built fail
+as known failures, and the four access rates read 0% because every strided
+and indexed access is reported illegal. All 53 tests that passed before pass
+with the AXI model's overlapping-write check on.
+
+Run time
+~~~~~~~~
+
+``make test-top`` with ``JOBS=2`` (two Verilator build jobs and two tests at
+a time, on a machine shared with other builds) took 500 s: about 240 s to
+build ``tb_top`` and 240 s for the 80 tests, whose own run times add up to
+482 s. The longest tests are the random streams of the executed classes (30
+to 40 s each). The new tests stop at about 5 s today because the block
+rejects their instructions. Once their classes run, the eight new random
+streams should take about as long as ``random_mixed``, which adds about
+300 s of test time, or under a minute of wall time on eight cores.
 
 Known issues
 ------------
