@@ -1752,18 +1752,29 @@ package spw_tb_pkg;
           continue;
         end
         case (kind)
-          "fdiv": stream.push_back(random_fdiv_insn());
+          "fdiv": add_chained(stream, random_fdiv_insn());
           "intmul": begin
             if (coin(15)) stream.push_back(random_edge_fill());
-            stream.push_back(random_intmul_insn());
+            add_chained(stream, random_intmul_insn());
           end
-          "permute": stream.push_back(random_permute_insn());
+          "permute": add_chained(stream, random_permute_insn());
           default: begin
             if (coin(25)) stream.push_back(random_mem_insn());
             else add_mem_ext(stream);
           end
         endcase
       end
+    endfunction
+
+    // Put a producer of the source before an instruction and a reader of its result after it
+    function void add_chained(ref tb_program_t stream, input tb_insn_t insn);
+      int unsigned vd;
+      int unsigned vs2;
+      vd  = insn.insn[11:7];
+      vs2 = insn.insn[24:20];
+      if (insn.insn[6:0] == OpcodeV && coin(30)) stream.push_back(v_op("vadd.vi", vs2, vs2, 1));
+      stream.push_back(insn);
+      if (insn.insn[6:0] == OpcodeV && coin(40)) stream.push_back(v_op("vxor.vv", pick_reg(cur_lmul), vd, vd));
     endfunction
 
   endclass
