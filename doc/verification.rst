@@ -634,6 +634,11 @@ rejects their instructions. Once their classes run, the eight new random
 streams should take about as long as ``random_mixed``, which adds about
 300 s of test time, or under a minute of wall time on eight cores.
 
+The whole ``make test`` (every unit test, ``test-ref_fp``, ``test-sw`` and
+``test-top``, one target after the other) took 1,059 s with ``JOBS=2`` on the
+same shared machine, of which ``test-top`` took 465 s and ``test-sw`` 208 s.
+With all eight cores it stays well inside half an hour.
+
 Known issues
 ------------
 
