@@ -306,3 +306,60 @@ the flow's hold repair no longer found after global route. The
 requirement of a routed block with no negative setup or hold slack at WC and
 BC and no router violations is not met yet for any block, because no layout
 finished.
+
+Conversion and estimate unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``spw_fcvt_unit`` was synthesized and timed on its own with
+``make synth SYNTH_DESIGNS=spw_fcvt_unit``, before the lane instantiated it.
+The figures are from the floorplan, so they cover setup only and carry no
+wire parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block (measured with)
+     - Cells
+     - Area (um\ :sup:`2`)
+     - WC setup slack
+     - BC setup slack
+   * - ``spw_fcvt_unit`` (``make synth``)
+     - 26,730
+     - 3,052
+     - +917
+     - +1333
+
+The worst path runs from input ``a_i[10]`` through the first stage of the
+64-bit slot to ``s1_significand[62]`` (16 cells), and it includes the 750 ps
+input budget. The third stage, with its 64-bit rounding adder, is not among
+the five worst paths. The unit has not been placed or routed.
+
+Divide and square root unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``spw_fdiv_unit`` was synthesized and timed alone after floorplan with
+``make synth SYNTH_DESIGNS=spw_fdiv_unit JOBS=2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Area (um\ :sup:`2`)
+     - WC setup slack
+     - BC setup slack
+   * - 29,276
+     - 3,369
+     - +903
+     - +1539
+
+The worst path is the recurrence of the f64 slot, from the sum half of the
+residual register (``u_slot_f64.sum_q[56]``) through both radix-4 steps back
+into the residual register, 31 cells deep. Placement, routing and hold were
+not run for this unit.
+
+The synthesized netlist of this run was also simulated with the unit
+testbench in Verilator and passed 2,700 micro-ops (the vectors of
+``make test-fdiv FDIV_COUNT=300``). The two flip-flop cells of the netlist
+were replaced by behavioral models for this run, because Verilator skips the
+timing checks that drive the delayed inputs of the library's cell models.
+The run has no make target, and the reset-from-X run in Icarus was not done.
