@@ -62,8 +62,10 @@
         stream.push_back(gen.set_vtype(19, 32, 0));
       end
     endcase
+    // Clear vstart before each checkpoint, because a whole-register store would skip the bytes below it
     for (int chunk = 0; chunk < 3; chunk++) begin
       gen.add_random_class(stream, kind, 100);
+      stream.push_back(csr_op("csrrwi", CsrVstart, 0));
       add_dump(stream);
     end
     run_program(stream);
