@@ -53,7 +53,9 @@ fails every test. Known failures are read from
      - The reports, final registers and stored bytes of ``spw_vpu`` with
        Spike's and with ``ref_model``, for the same program
 
-The three testbenches are built in parallel at the start. The replay runs
+The three testbenches are built in parallel at the start, each Verilator
+build with ``JOBS`` jobs (all cores when ``JOBS`` is not set). With
+``JOBS=1`` the whole target took 195 s. The replay runs
 in the top-level testbench ``tb_top``, which contains the whole design, so
 its build takes most of the run time.
 
@@ -95,6 +97,11 @@ same script then joins inputs and results into the vector file that
 ``vfrec7`` depends on the rounding mode only where it overflows, which is
 for subnormal inputs with two or more leading zeros, so the other modes are
 run on the inputs near the ends of the range.
+
+The sweep is part of every ``make test``, through ``test-sw``, with Spike
+taken from the ``SPIKE`` variable that ``.ci/run`` sets. Its last run
+compared 1,007,532 inputs (458,752 at f16, 324,748 at f32 and 224,032 at
+f64) with the model and found no difference in any result or flag.
 
 Program traces
 --------------
@@ -164,8 +171,9 @@ the FMA with its widening forms, unit-stride, whole-register and mask
 accesses, and the scalar and whole-register moves. They run through both
 testbenches. ``ref_mix`` is listed in ``ref_only`` in ``dv/sw/run_sw.sh`` and
 runs through the reference testbench only, until the block executes its
-classes. It uses the ordered FP sum only, because the order of
-``vfredusum`` is free and the model's order is not yet the block's.
+classes. It uses the ordered FP sum only, because Spike adds ``vfredusum``
+in element order while the model and the block use the tree of the interface
+document.
 
 Limits
 ------

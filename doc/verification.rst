@@ -474,11 +474,12 @@ issues.
      - at least 80%
 
 The four access-rate tests give each of 128 elements at e32 and LMUL 8 its
-own 64-byte stride, so every element is one AXI request, and run eight such
+own 64-byte stride, so every element is one AXI beat, and run eight such
 instructions back to back. A load rate is the element count over the cycles
 from the first AR handshake to the last R handshake, and a store rate the
 element count over the cycles from the first AW handshake to the last W
-handshake.
+handshake. The register dump runs after the measured window, and a window
+whose beat count differs from the element count (1,024) is a mismatch.
 
 .. list-table::
    :header-rows: 1
@@ -488,16 +489,16 @@ handshake.
      - Target
    * - ``perf_strided_load``
      - ``vlse32.v`` with a 64-byte stride
-     - at least 0.85 elements per cycle
+     - at least 85% of one element per cycle
    * - ``perf_indexed_load``
      - ``vluxei32.v`` with offsets ``64 * i``
-     - at least 0.85 elements per cycle
+     - at least 85% of one element per cycle
    * - ``perf_strided_store``
      - ``vsse32.v`` with a 64-byte stride
-     - at least 0.45 elements per cycle
+     - at least 45% of one element per cycle
    * - ``perf_indexed_store``
      - ``vsuxei32.v`` with offsets ``64 * i``
-     - at least 0.45 elements per cycle
+     - at least 45% of one element per cycle
 
 The architecture states about one element per cycle for these loads and
 about half an element per cycle for the stores. The load threshold is 32
@@ -616,7 +617,27 @@ The directed tests of the real path, CSRs, ``vsetvl*``, scalar moves, traps
 with resume, AXI errors, drain, every runnable design-review test, the
 FP16-subnormal widening FMA, the two-layout and reduced random cases, all
 random streams, all measurement tests and both Spike programs pass, and every
-measurement meets its target.
+measurement meets its target. The 27 tests of the classes not yet built fail
+as known failures, and the four access rates read 0% because every strided
+and indexed access is reported illegal. All 53 tests that passed before pass
+with the AXI model's overlapping-write check on.
+
+Run time
+~~~~~~~~
+
+``make test-top`` with ``JOBS=2`` (two Verilator build jobs and two tests at
+a time, on a machine shared with other builds) took 500 s: about 240 s to
+build ``tb_top`` and 240 s for the 80 tests, whose own run times add up to
+482 s. The longest tests are the random streams of the executed classes (30
+to 40 s each). The new tests stop at about 5 s today because the block
+rejects their instructions. Once their classes run, the eight new random
+streams should take about as long as ``random_mixed``, which adds about
+300 s of test time, or under a minute of wall time on eight cores.
+
+The whole ``make test`` (every unit test, ``test-ref_fp``, ``test-sw`` and
+``test-top``, one target after the other) took 1,059 s with ``JOBS=2`` on the
+same shared machine, of which ``test-top`` took 465 s and ``test-sw`` 208 s.
+With all eight cores it stays well inside half an hour.
 
 Known issues
 ------------

@@ -146,8 +146,10 @@ Features not yet built:
 
 Failing tests:
 
-- None of the top-level tests fails (`dv/tests/cases/known_failures.txt` is
-  empty).
+- The 27 top-level tests of the classes not yet built (random streams,
+  directed corner cases, access-rate measurements and four Spike programs)
+  fail because the block reports those classes illegal. They are listed in
+  `dv/tests/cases/known_failures.txt` and do not fail `make test-top`.
 
 Missed targets:
 
