@@ -108,6 +108,7 @@ module tb_spw_permute;
   int write_due[NUM_LANES][$];
   int latest_read[NUM_LANES];
   int latest_write[NUM_LANES];
+  int jitter;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -116,7 +117,7 @@ module tb_spw_permute;
       lane_report[lane] <= '0;
       if (lane_rd_valid) begin
         latest_read[lane] = (latest_read[lane] > cycle ? latest_read[lane] : cycle)
-            + 1 + $urandom_range(0, 2);
+            + 1 + $urandom_range(0, jitter);
         read_due[lane].push_back(latest_read[lane]);
         read_data[lane].push_back(lane_mem[lane][lane_rd.word]);
       end
@@ -132,7 +133,7 @@ module tb_spw_permute;
           end
         end
         latest_write[lane] = (latest_write[lane] > cycle ? latest_write[lane] : cycle)
-            + 1 + $urandom_range(0, 3);
+            + 1 + $urandom_range(0, jitter + 1);
         write_due[lane].push_back(latest_write[lane]);
       end
       if (write_due[lane].size() != 0 && write_due[lane][0] <= cycle) begin
@@ -274,6 +275,8 @@ module tb_spw_permute;
   bit stop_on_fail;
   int scalar_count;
   xlen_t scalar_seen;
+  int last_start;
+  int last_cycles;
 
   always @(posedge clk) begin
     if (scalar_valid) begin
@@ -295,6 +298,7 @@ module tb_spw_permute;
     insn_valid = 1'b0;
     start = cycle;
     timed_out = 1'b0;
+    last_start = start;
     while (!done_valid) begin
       @(posedge clk);
       if (cycle - start > Timeout) begin
@@ -304,6 +308,7 @@ module tb_spw_permute;
     end
     words = int'(done_words);
     flags = done_fflags;
+    last_cycles = cycle - last_start;
     @(negedge clk);
   endtask
 
@@ -817,6 +822,47 @@ module tb_spw_permute;
     endcase
   endfunction
 
+  // Time one instruction on whatever the registers hold
+  task automatic measure(input string name, input xlane_op_e op, input int sew_log2,
+                         input int lmul_log2, input int vl, input logic [63:0] scalar,
+                         input bit scalar_op, input int units, input string unit_name);
+    vinsn_t value;
+    bit timed_out;
+    int words;
+    fflags_t flags;
+    int acc_log2;
+    acc_log2 = sew_log2 + int'(op inside {XLN_RED_FWOSUM, XLN_RED_FWUSUM, XLN_RED_WSUM});
+    value = '0;
+    value.unit = UNIT_XLANE;
+    value.op = op;
+    value.vm = 1'b1;
+    value.sew = ew_e'(sew_log2);
+    value.vl = vl_t'(vl);
+    value.evl = vl_t'(vl);
+    value.vlmax = vl_t'((512 >> (sew_log2 + 3)) << lmul_log2);
+    value.scalar_op = scalar_op;
+    value.scalar = scalar;
+    value.vd = '{1'b1, preg_t'(8), ew_e'(sew_log2), 1'b0, 2'(lmul_log2)};
+    value.vs2 = '{1'b1, preg_t'(16), ew_e'(sew_log2), 1'b0, 2'(lmul_log2)};
+    value.vs1 = '{1'b1, preg_t'(24), ew_e'(sew_log2), 1'b0, 2'(lmul_log2)};
+    value.dst_layout = layout_e'(sew_log2);
+    if (op inside {XLN_COMPRESS, XLN_IOTA, XLN_MSBF}) begin
+      value.vs1.mask_layout = 1'b1;
+      value.vs2.mask_layout = (op != XLN_COMPRESS);
+      value.vd.mask_layout = (op == XLN_MSBF);
+    end
+    if (op >= XLN_RED_SUM) begin
+      value.vd = '{1'b1, preg_t'(8), ew_e'(acc_log2), 1'b0, 2'd0};
+      value.vs1 = '{1'b1, preg_t'(24), ew_e'(acc_log2), 1'b0, 2'd0};
+      value.dst_layout = layout_e'(acc_log2);
+      if (!(op inside {XLN_RED_FOSUM, XLN_RED_FWOSUM})) begin
+        value.vs2 = '{1'b1, preg_t'(AccReg), ew_e'(acc_log2), 1'b0, 2'd0};
+      end
+    end
+    run_insn(value, timed_out, words, flags);
+    $display("permute: %s took %0d cycles for %0d %s", name, last_cycles, units, unit_name);
+  endtask
+
   initial begin
     int count;
     count = 3000;
@@ -847,6 +893,20 @@ module tb_spw_permute;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    $display("permute: timing single instructions with lanes that answer every cycle");
+    jitter = 0;
+    measure("vslidedown e8 m8 by 5", XLN_SLIDEDOWN, 0, 3, 512, 64'd5, 1'b1, 16, "EGs");
+    measure("vslideup e64 m8 by 3", XLN_SLIDEUP, 3, 3, 64, 64'd3, 1'b1, 16, "EGs");
+    measure("vrgather.vx e8 m8", XLN_RGATHER, 0, 3, 512, 64'd7, 1'b1, 512, "elements");
+    measure("vrgather.vv e32 m8", XLN_RGATHER, 2, 3, 128, 64'd0, 1'b0, 128, "elements");
+    measure("vcompress e8 m8", XLN_COMPRESS, 0, 3, 512, 64'd0, 1'b0, 512, "elements");
+    measure("viota e8 m8", XLN_IOTA, 0, 3, 512, 64'd0, 1'b0, 512, "elements");
+    measure("vmsbf vl 512", XLN_MSBF, 0, 3, 512, 64'd0, 1'b0, 2, "mask EGs");
+    measure("vredsum combine e8", XLN_RED_SUM, 0, 3, 512, 64'd0, 1'b0, 64, "accumulator slots");
+    measure("vfredusum combine e64", XLN_RED_FUSUM, 3, 3, 64, 64'd0, 1'b0, 8,
+            "accumulator slots");
+    measure("vfredosum e32 m8", XLN_RED_FOSUM, 2, 3, 128, 64'd0, 1'b0, 128, "elements");
+    jitter = 2;
     $display("permute: running %0d random cases", count);
     for (int index = 0; index < count; index++) begin
       run_case(index);

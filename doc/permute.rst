@@ -1,0 +1,198 @@
+Permute, mask and reduction units
+=================================
+
+``spw_permute_unit`` executes every instruction of the cross-lane stream:
+slides, register gathers, compress, ``viota.m``, ``vcpop.m``, ``vfirst.m``,
+``vmsbf.m``, ``vmsif.m``, ``vmsof.m``, the combine step of integer and
+unordered FP reductions, the ordered FP sums, scalar moves, whole-register
+moves and the reshuffles that dispatch inserts. It takes one instruction at a
+time from the sequencer, whole, once every register word the instruction
+reads has been written and every older reader and writer of its destination
+has finished. It reads register words through the cross-lane raw read port,
+converts them from lane order to element order with the shared stripe
+network, operates, and writes the destination back in ascending word order
+through the raw write port, with byte enables that keep tail and inactive
+elements undisturbed.
+
+The unit routes each instruction to one of three sub-units, which share the
+read data queues, the write credits and the output registers of the top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``spw_permute_unit``
+     - Routing, one 8-word read data queue per lane, read window, write
+       credits per lane, completion and scalar output registers
+   * - ``spw_perm_move``
+     - Reshuffles, scratch copies, ``vmv.x.s``, ``vfmv.f.s``, ``vmv.s.x``,
+       ``vfmv.s.f`` and ``vmv<nr>r.v``
+   * - ``spw_perm_engine``
+     - Slides, gathers, compress, ``viota.m`` and the mask instructions, with
+       the source group buffer
+   * - ``spw_perm_slide``
+     - Window of one destination element group (EG) of a slide
+   * - ``spw_perm_mask_eg``
+     - Set-before-first, population count and find-first over one 256-bit
+       mask group
+   * - ``spw_perm_reader``
+     - Read sequencer over up to four operand segments, shared by the engine
+       and the reduction unit
+   * - ``spw_reduce_unit``
+     - Reduction combine tree and ordered sums
+   * - ``spw_reduce_int_alu``
+     - Packed integer add, logic, minimum and maximum of the integer tree
+
+Operand reads
+-------------
+
+Each instruction reads its operands as up to four segments, always in the
+order below, and the data comes back in request order. The unit keeps at
+most eight reads in flight, so a lane's queue never overflows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - Engine
+     - Reduction unit
+   * - 1
+     - v0, both words, when ``vm`` = 0 (not for ``vcompress``)
+     - v0, both words, when ``vm`` = 0
+   * - 2
+     - the ``vcompress`` mask (``vs1``) or the old mask destination, both
+       words
+     - word 0 of ``vs1``
+   * - 3
+     - the source: the whole ``vs2`` group, or both words of the mask
+       source
+     - word 0 of the old ``vd`` when element 0 goes into a mask-layout v0
+   * - 4
+     - the ``vrgather.vv`` and ``vrgatherei16.vv`` indices, from the EG of
+       ``vstart`` to the EG of ``vl`` - 1
+     - both accumulator words (combine) or the source EGs up to the one
+       holding ``vl`` - 1 (ordered sums)
+
+Every operand must be in the layout its ``vopnd_t`` names: the element width
+layout of ``eew``, or the mask layout when ``mask_layout`` is set, with v0 in
+the mask layout. A destination register that is only partly written must be
+in the destination's layout. Dispatch guarantees this with reshuffles and
+scratch copies. The accumulator words of a combine are read raw, because the
+lanes keep them in their own slot order. The source group, v0 and the mask
+operands are held in element order in flop buffers (4,096 bits for the
+source, 512 bits each for v0 and the auxiliary mask), and the gather indices
+and the ordered-sum elements are used straight from the head of the read
+queues.
+
+Instructions
+------------
+
+An instruction whose ``vstart`` is at or past ``vl`` reads and writes
+nothing. ``vcpop.m`` then returns 0 and ``vfirst.m`` returns -1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Destination EGs written
+     - Rate
+   * - ``vslideup``, ``vslidedown``, ``vslide1up``, ``vslide1down``,
+       ``vfslide1up``, ``vfslide1down``
+     - EG of ``vstart`` to EG of ``vl`` - 1
+     - one EG per cycle
+   * - ``vrgather.vv``, ``.vx``, ``.vi``, ``vrgatherei16.vv``
+     - EG of ``vstart`` to EG of ``vl`` - 1
+     - one element per cycle, after the whole source group has arrived
+   * - ``vcompress.vm``
+     - EG 0 to the EG of the last packed element
+     - one source element per cycle
+   * - ``viota.m``
+     - EG 0 to EG of ``vl`` - 1
+     - one element per cycle
+   * - ``vmsbf.m``, ``vmsif.m``, ``vmsof.m``
+     - mask EG 0, and EG 1 when ``vl`` > 256, written whole
+     - one mask EG per cycle
+   * - ``vcpop.m``, ``vfirst.m``
+     - none, the result goes to dispatch as a scalar
+     - one mask EG per cycle
+
+A slide builds each destination EG from two source EGs of the buffer. The
+offset is clamped to VLMAX first, which gives the same result, so the byte
+distance never exceeds the 512 bytes of an LMUL=8 group. A destination byte
+whose source lies below element 0 (``vslideup``) is not written, and one
+whose source lies at or past VLMAX (``vslidedown``) is written as zero.
+``vslide1up`` and ``vfslide1up`` place the scalar in element 0, and the
+down forms place it in element ``vl`` - 1. The floating-point forms take the
+scalar that dispatch has already checked for NaN-boxing. A destination EG is
+written as soon as the highest source EG its window can touch has arrived,
+so reading and writing overlap and a slide moves one EG per cycle.
+
+A gather takes one destination element per cycle. The index is the scalar
+operand or the next element of the index EG at the head of the read queue,
+at ``eew`` 16 for ``vrgatherei16``. An index at or past VLMAX gives zero.
+The element is placed into an assembly register, which is written when the
+next element falls into another EG and after the last element.
+
+``vcompress.vm`` walks the source elements below ``vl`` and appends every
+element whose mask bit is set. The elements past the last packed one stay
+undisturbed, so the EGs above it are not written at all.
+
+``viota.m`` writes the count of active set mask bits below each active
+element. ``vmsbf.m``, ``vmsif.m`` and ``vmsof.m`` compute a log-depth prefix
+OR over each mask EG and carry the found flag to EG 1. The old destination is
+read and merged bit by bit, so inactive and tail mask bits stay undisturbed.
+
+``done_words`` counts the raw writes the instruction sent.
+
+Reductions
+----------
+
+The lanes fold every integer and unordered FP reduction into two
+accumulator words per lane. The combine instruction then reads both words
+raw, ``vs1`` element 0 and, for a masked reduction, v0. It combines the 8S
+accumulator values in the pair tree of the Reduction order in
+doc/interface.rst and finally computes ``vs1[0] op T``. Each level of the
+tree is issued as packed 64-bit chunks, one per cycle, into one FP adder
+(``spw_fp_add_unit``, two cycles) or the integer ALU (also two cycles), and
+the next level starts when all results of the previous one have returned.
+The first level has four chunks, so the combine takes about 35 cycles at
+8-bit accumulators and about 20 cycles at 64-bit ones. The FP flags of the
+slots that hold a real operation are ORed and returned with the completion
+on ``done_fflags_o``.
+
+``vfredosum`` and ``vfwredosum`` stream the source elements in element order
+through the same adder, starting from ``vs1[0]``. An active element takes
+three cycles (issue, two cycles of latency), because each sum depends on the
+previous one, and an inactive element takes one cycle. The widening form
+converts each element exactly to 2*SEW inside the adder.
+
+When no element is active (``vl`` > 0 and v0 clear below ``vl``), element 0
+of ``vd`` receives ``vs1[0]`` unchanged and no flag is set. At ``vl`` = 0
+nothing is read or written. Every NaN result of the adder is the canonical
+NaN.
+
+A masked reduction whose ``vd`` is v0 keeps v0 in the mask layout, and
+dispatch marks this with ``dst_layout`` = ``LAYOUT_MASK``. The reduction unit
+then reads the old word 0 of v0, replaces the bits of element 0 and writes the
+whole EG back.
+
+Verification
+------------
+
+``make test-permute`` builds ``tb_spw_permute`` in ``build/permute`` and runs
+3,000 random cases on a fixed seed. The testbench holds four lanes of
+register words behind the raw ports in the striped layout, returns reads and
+write reports after random delays, and checks every register, the write
+count, the scalar result and the flags after each instruction. Expected
+values come from the reference model (``spw_ref_pkg``), except for the
+combine step, whose accumulator words the testbench writes directly and
+whose tree it computes with ``spw_ref_fp_pkg`` and integer arithmetic, and
+``vmsif.m``, which it computes from the specification. The cases cover every
+SEW and LMUL including fractional LMUL, masks, ``vstart`` below, at and past
+``vl``, offsets and indices at and past VLMAX, ``vl`` = 0, identity and
+special FP values in the accumulators, and instructions issued back to back.
+Add ``STOP_ON_FAIL=1`` to stop at the first failure.
+
+The reshuffles and moves of ``spw_perm_move`` are covered by the top-level
+tests only.
