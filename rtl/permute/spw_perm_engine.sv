@@ -7,7 +7,7 @@ module spw_perm_engine
     input logic clk_i,
     input logic rst_ni,
 
-    input logic start_i,
+    input logic   start_i,
     // verilator lint_off UNUSEDSIGNAL
     // Arithmetic fields of the shared instruction struct are not used here
     input vinsn_t insn_i,
@@ -25,8 +25,8 @@ module spw_perm_engine
     output raw_wr_t [NUM_LANES-1:0] wr_o,
     input logic wr_ready_i,
 
-    output logic done_o,
-    output logic scalar_valid_o,
+    output logic  done_o,
+    output logic  scalar_valid_o,
     output xlen_t scalar_o
 );
 
@@ -67,8 +67,8 @@ module spw_perm_engine
   // Memory and arithmetic fields of the shared instruction struct are not used here
   vinsn_t insn_q;
   // verilator lint_on UNUSEDSIGNAL
-  kind_e kind_q;
-  logic empty;
+  kind_e  kind_q;
+  logic   empty;
 
   // Classify the operation
   function automatic kind_e kind_of(input uop_code_t op);
@@ -115,10 +115,10 @@ module spw_perm_engine
     seg_base[SEG_SRC] = word_idx_t'({insn_i.vs2.base, 1'b0});
     seg_count[SEG_SRC] = (start_kind == KIND_MASK || insn_i.op == XLN_IOTA) ?
         count_t'(MaskEgs) : src_groups;
-    seg_base[SEG_IDX] = word_idx_t'({insn_i.vs1.base, 1'b0})
-        + word_idx_t'(eg_of(insn_i.vstart, insn_i.vs1.eew));
-    seg_count[SEG_IDX] = start_gather_vv ? count_t'(eg_of(insn_i.vl - 1'b1, insn_i.vs1.eew))
-        - count_t'(eg_of(insn_i.vstart, insn_i.vs1.eew)) + 1'b1 : '0;
+    seg_base[SEG_IDX] = word_idx_t'({insn_i.vs1.base, 1'b0}) +
+        word_idx_t'(eg_of(insn_i.vstart, insn_i.vs1.eew));
+    seg_count[SEG_IDX] = start_gather_vv ? count_t'(eg_of(insn_i.vl - 1'b1, insn_i.vs1.eew)) -
+        count_t'(eg_of(insn_i.vstart, insn_i.vs1.eew)) + 1'b1 : '0;
     if (empty) begin
       seg_count = '0;
     end
@@ -182,7 +182,7 @@ module spw_perm_engine
   always_ff @(posedge clk_i) begin
     if (loader_pop) begin
       unique case (segment_e'(pop_segment))
-        SEG_V0: v0_q[pop_index[0]] <= head_eg;
+        SEG_V0:  v0_q[pop_index[0]] <= head_eg;
         SEG_AUX: aux_q[pop_index[0]] <= head_eg;
         default: src_q[pop_index[EG_IDX_W-1:0]] <= head_eg;
       endcase
@@ -250,13 +250,13 @@ module spw_perm_engine
   count_t slide_need;
 
   spw_perm_slide u_slide (
-      .src_i        (src_q),
-      .eg_i         (eg_q),
-      .down_i       (slide_down),
+      .src_i         (src_q),
+      .eg_i          (eg_q),
+      .down_i        (slide_down),
       .offset_bytes_i(offset_bytes),
-      .vlmax_bytes_i(vlmax_bytes),
-      .data_o       (slide_data),
-      .in_range_o   (slide_in_range)
+      .vlmax_bytes_i (vlmax_bytes),
+      .data_o        (slide_data),
+      .in_range_o    (slide_in_range)
   );
 
   // Wait until the highest source group the window can touch has arrived
@@ -275,7 +275,7 @@ module spw_perm_engine
 
   always_comb begin
     for (int b = 0; b < EG_BYTES; b++) begin
-      vl_t element;
+      vl_t  element;
       logic body;
       logic active;
       element = vl_t'({eg_q, EgBytesLog2'(b)}) >> insn_q.sew;
@@ -318,7 +318,7 @@ module spw_perm_engine
     logic [63:0] shifted;
     logic [EgBytesLog2-1:0] slot_byte;
     slot_byte = EgBytesLog2'(element_q << index_ew);
-    shifted = head_eg[slot_byte[EgBytesLog2-1:3]*64+:64] >> {slot_byte[2:0], 3'b000};
+    shifted   = head_eg[slot_byte[EgBytesLog2-1:3]*64+:64] >> {slot_byte[2:0], 3'b000};
     unique case (index_ew)
       EW8: index = xlen_t'(shifted[7:0]);
       EW16: index = xlen_t'(shifted[15:0]);
@@ -366,14 +366,14 @@ module spw_perm_engine
         element_go = (src_loaded_q == count_t'(MaskEgs));
       end
       default: begin
-        element_value = (index < xlen_t'(insn_q.vlmax)) ?
-            fetch(src_bits, index[8:0], insn_q.sew) : '0;
+        element_value = (index < xlen_t'(insn_q.vlmax)) ? fetch(src_bits, index[8:0], insn_q.sew) :
+            '0;
         element_go = (src_loaded_q == src_count) && (!gather_vv
             || (pop_valid && data_valid_i && segment_e'(pop_segment) == SEG_IDX));
       end
     endcase
     position_eg = eg_of(position, insn_q.sew);
-    asm_flush = asm_valid_q && (position_eg != asm_eg_q) && element_write;
+    asm_flush   = asm_valid_q && (position_eg != asm_eg_q) && element_write;
     if (insn_q.op != XLN_COMPRESS) begin
       asm_flush = asm_valid_q && (position_eg != asm_eg_q);
     end
@@ -411,7 +411,7 @@ module spw_perm_engine
       default: replicated = {(EG_W / 64) {element_value[63:0]}};
     endcase
     slot_mask = EG_BYTES'((1 << (1 << insn_q.sew)) - 1) << slot_byte;
-    place_be = element_write ? slot_mask : '0;
+    place_be  = element_write ? slot_mask : '0;
     for (int b = 0; b < EG_BYTES; b++) begin
       place_data[b*8+:8] = (place_be[b]) ? replicated[b*8+:8] : 8'h00;
     end
@@ -602,17 +602,17 @@ module spw_perm_engine
   // Assemble the destination group
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      asm_eg_q <= '0;
+      asm_eg_q   <= '0;
       asm_data_q <= '0;
-      asm_be_q <= '0;
+      asm_be_q   <= '0;
     end else if (element_go) begin
       if (asm_flush || !asm_valid_q) begin
-        asm_eg_q <= position_eg;
+        asm_eg_q   <= position_eg;
         asm_data_q <= place_data;
-        asm_be_q <= place_be;
+        asm_be_q   <= place_be;
       end else begin
         asm_data_q <= asm_data_q | place_data;
-        asm_be_q <= asm_be_q | place_be;
+        asm_be_q   <= asm_be_q | place_be;
       end
     end
   end
@@ -627,8 +627,9 @@ module spw_perm_engine
   no_start_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == STATE_IDLE);
   mask_source_single_register :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i && kind_of(insn_i.op) == KIND_MASK |-> insn_i.vl <= vl_t'(MaskBits));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i && kind_of(
+      insn_i.op
+  ) == KIND_MASK |-> insn_i.vl <= vl_t'(MaskBits));
 `endif
 
 endmodule

@@ -37,7 +37,7 @@ module spw_perm_mask_eg
     end
   end
 
-  assign earlier = (prefix << 1) | {EG_W{found_i}};
+  assign earlier   = (prefix << 1) | {EG_W{found_i}};
   assign first_hot = hits & ~earlier;
 
   // Select set-earlier, set-including or set-only-first per bit

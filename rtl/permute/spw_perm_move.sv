@@ -7,7 +7,7 @@ module spw_perm_move
     input logic clk_i,
     input logic rst_ni,
 
-    input logic start_i,
+    input logic   start_i,
     // verilator lint_off UNUSEDSIGNAL
     // Memory and arithmetic fields of the shared instruction struct are not used here
     input vinsn_t insn_i,
@@ -25,8 +25,8 @@ module spw_perm_move
     output raw_wr_t [NUM_LANES-1:0] wr_o,
     input logic wr_ready_i,
 
-    output logic done_o,
-    output logic scalar_valid_o,
+    output logic  done_o,
+    output logic  scalar_valid_o,
     output xlen_t scalar_o
 );
 

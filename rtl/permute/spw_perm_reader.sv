@@ -66,9 +66,9 @@ module spw_perm_reader
   logic issue_fire;
 
   always_comb begin
-    start_any = next_segment(count_i, 0, start_segment);
+    start_any  = next_segment(count_i, 0, start_segment);
     issue_more = next_segment(count_q, 32'(issue_segment_q) + 1, issue_next);
-    pop_more = next_segment(count_q, 32'(pop_segment_q) + 1, pop_next);
+    pop_more   = next_segment(count_q, 32'(pop_segment_q) + 1, pop_next);
   end
 
   assign issue_last = (issue_index_q + 1'b1 == count_q[issue_segment_q]);
@@ -106,18 +106,18 @@ module spw_perm_reader
     end else begin
       if (issue_fire) begin
         if (issue_last) begin
-          issue_active_q <= issue_more;
+          issue_active_q  <= issue_more;
           issue_segment_q <= issue_next;
-          issue_index_q <= '0;
+          issue_index_q   <= '0;
         end else begin
           issue_index_q <= issue_index_q + 1'b1;
         end
       end
       if (pop_i && pop_active_q) begin
         if (pop_last) begin
-          pop_active_q <= pop_more;
+          pop_active_q  <= pop_more;
           pop_segment_q <= pop_next;
-          pop_index_q <= '0;
+          pop_index_q   <= '0;
         end else begin
           pop_index_q <= pop_index_q + 1'b1;
         end

@@ -39,9 +39,9 @@ module spw_perm_slide
     end else begin
       start = start - start_t'(offset_bytes_i);
     end
-    low_eg = start >>> EgBytesLog2;
+    low_eg  = start >>> EgBytesLog2;
     high_eg = low_eg + start_t'(1);
-    shift = start[EgBytesLog2-1:0];
+    shift   = start[EgBytesLog2-1:0];
   end
 
   // Pick the two source groups the window spans

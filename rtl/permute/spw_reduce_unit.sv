@@ -8,7 +8,7 @@ module spw_reduce_unit
     input logic clk_i,
     input logic rst_ni,
 
-    input logic start_i,
+    input logic   start_i,
     // verilator lint_off UNUSEDSIGNAL
     // Permute fields of the shared instruction struct are not used here
     input vinsn_t insn_i,
@@ -93,11 +93,11 @@ module spw_reduce_unit
     seg_base[SEG_VS1] = word_idx_t'({insn_i.vs1.base, 1'b0});
     seg_count[SEG_VS1] = count_t'(1);
     seg_base[SEG_OLD] = word_idx_t'({insn_i.vd.base, 1'b0});
-    seg_count[SEG_OLD] = mask_destination(insn_i.dst_layout, insn_i.vd.mask_layout) ? count_t'(1) : '0;
+    seg_count[SEG_OLD] = mask_destination(insn_i.dst_layout, insn_i.vd.mask_layout) ? count_t'(1) :
+        '0;
     seg_base[SEG_SRC] = word_idx_t'({insn_i.vs2.base, 1'b0});
     seg_count[SEG_SRC] = is_ordered(insn_i.op) ?
-        count_t'((insn_i.vl - 1'b1) >> (EgBytesLog2 - int'(insn_i.sew))) + 1'b1 :
-        count_t'(MaskEgs);
+        count_t'((insn_i.vl - 1'b1) >> (EgBytesLog2 - int'(insn_i.sew))) + 1'b1 : count_t'(MaskEgs);
     if (empty) begin
       seg_count = '0;
     end
@@ -156,7 +156,9 @@ module spw_reduce_unit
   logic [AccBits-1:0] values_q;
 
   assign loader_pop = pop_valid && data_valid_i
-      && (segment_e'(pop_segment) != SEG_SRC || !is_ordered(insn_q.op));
+      && (segment_e'(pop_segment) != SEG_SRC || !is_ordered(
+      insn_q.op
+  ));
   assign data_pop_o = loader_pop || element_pop;
 
   // Accumulator geometry
@@ -268,9 +270,9 @@ module spw_reduce_unit
     logic [63:0] shifted;
     logic [EgBytesLog2-1:0] slot_byte;
     logic [AccBits-1:0] v0_bits;
-    v0_bits = v0_q;
+    v0_bits   = v0_q;
     slot_byte = EgBytesLog2'(element_q << insn_q.sew);
-    shifted = head_eg[slot_byte[EgBytesLog2-1:3]*64+:64] >> {slot_byte[2:0], 3'b000};
+    shifted   = head_eg[slot_byte[EgBytesLog2-1:3]*64+:64] >> {slot_byte[2:0], 3'b000};
     unique case (insn_q.sew)
       EW16: element_value = 64'(shifted[15:0]);
       EW32: element_value = 64'(shifted[31:0]);
@@ -286,7 +288,7 @@ module spw_reduce_unit
   end
 
   assign ordered_issue = element_ready && !waiting_q && element_active;
-  assign final_issue = (state_q == STATE_FINAL) && (outstanding_q == '0) && !waiting_q;
+  assign final_issue   = (state_q == STATE_FINAL) && (outstanding_q == '0) && !waiting_q;
 
   // Drive the shared operand bus
   always_comb begin
@@ -318,23 +320,22 @@ module spw_reduce_unit
   end
 
   spw_fp_add_unit u_fp_add (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .valid_i   (op_valid && is_fp(insn_q.op)),
-      .op_i      (fp_op),
-      .fmt_i     ((state_q == STATE_ORDERED && is_wide(insn_q.op)) ? fp_fmt_e'(insn_q.sew)
-                  : acc_fmt),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(op_valid && is_fp(insn_q.op)),
+      .op_i(fp_op),
+      .fmt_i((state_q == STATE_ORDERED && is_wide(insn_q.op)) ? fp_fmt_e'(insn_q.sew) : acc_fmt),
       .wide_dst_i(state_q == STATE_ORDERED && is_wide(insn_q.op)),
       .wide_vs2_i(state_q == STATE_ORDERED && is_wide(insn_q.op)),
-      .a_i       (op_a),
-      .b_i       (op_b),
-      .rm_i      (insn_q.frm),
-      .valid_o   (fp_valid),
-      .result_o  (fp_result),
-      .flags_o   (fp_flags),
+      .a_i(op_a),
+      .b_i(op_b),
+      .rm_i(insn_q.frm),
+      .valid_o(fp_valid),
+      .result_o(fp_result),
+      .flags_o(fp_flags),
       // Compare results are not used by reductions
       // verilator lint_off PINCONNECTEMPTY
-      .cmp_o     ()
+      .cmp_o()
       // verilator lint_on PINCONNECTEMPTY
   );
 
@@ -358,7 +359,7 @@ module spw_reduce_unit
   always_ff @(posedge clk_i) begin
     if (loader_pop) begin
       unique case (segment_e'(pop_segment))
-        SEG_V0: v0_q[pop_index[0]] <= head_eg;
+        SEG_V0:  v0_q[pop_index[0]] <= head_eg;
         SEG_VS1: vs1_q <= head_eg[63:0];
         SEG_OLD: old_q <= head_eg;
         default: values_q[pop_index[0]*EG_W+:EG_W] <= data_i;
@@ -374,8 +375,9 @@ module spw_reduce_unit
   always_comb begin
     result_flags = '0;
     for (int s = 0; s < 4; s++) begin
-      if (is_fp(insn_q.op) && 6'(s) < 6'(slots)
-          && (6'(result_chunk) * 6'(slots) + 6'(s)) < result_ops_q) begin
+      if (is_fp(
+              insn_q.op
+          ) && 6'(s) < 6'(slots) && (6'(result_chunk) * 6'(slots) + 6'(s)) < result_ops_q) begin
         result_flags = result_flags | fp_flags[s];
       end
     end
@@ -406,7 +408,7 @@ module spw_reduce_unit
       waiting_q <= 1'b0;
       flags_q <= '0;
     end else begin
-      chunk_pipe_q <= {chunk_pipe_q[1:0], chunk_q};
+      chunk_pipe_q  <= {chunk_pipe_q[1:0], chunk_q};
       outstanding_q <= outstanding_q + 3'(op_valid) - 3'(result_valid);
       if (tree_issue) begin
         chunk_q <= chunk_q + 1'b1;
@@ -437,7 +439,7 @@ module spw_reduce_unit
         STATE_FINAL: begin
           if (final_issue) begin
             waiting_q <= 1'b1;
-            chunk_q <= '0;
+            chunk_q   <= '0;
           end
           if (result_valid) begin
             acc_q <= result;

@@ -139,7 +139,7 @@ module tb_spw_permute;
       if (write_due[lane].size() != 0 && write_due[lane][0] <= cycle) begin
         void'(write_due[lane].pop_front());
         lane_report[lane].write_done[PORT_XLN_WR] <= 1'b1;
-        lane_report[lane].read_done[PORT_XLN_WR] <= 1'b1;
+        lane_report[lane].read_done[PORT_XLN_WR]  <= 1'b1;
       end
     end
     if (lane_wr_valid) begin
@@ -204,9 +204,8 @@ module tb_spw_permute;
   endfunction
 
   // Encode an OP-V instruction
-  function automatic logic [31:0] encode(input logic [5:0] funct6, input logic vm,
-                                         input int vs2, input int vs1, input logic [2:0] funct3,
-                                         input int vd);
+  function automatic logic [31:0] encode(input logic [5:0] funct6, input logic vm, input int vs2,
+                                         input int vs1, input logic [2:0] funct3, input int vd);
     return {funct6, vm, 5'(vs2), 5'(vs1), funct3, 5'(vd), OpcodeV};
   endfunction
 
@@ -230,8 +229,8 @@ module tb_spw_permute;
       4: bits = fraction | (64'(bits[63]) << (exp_w + man_w));
       5: bits = largest_finite(bits[63], fmt);
       6, 7: begin
-        bits = fraction | (64'(exp_bias(fmt) + $urandom_range(0, 3) - 1) << man_w)
-            | (64'(bits[62]) << (exp_w + man_w));
+        bits = fraction | (64'(exp_bias(fmt) + $urandom_range(0, 3) - 1) << man_w) |
+            (64'(bits[62]) << (exp_w + man_w));
       end
       default: ;
     endcase
@@ -281,7 +280,7 @@ module tb_spw_permute;
   always @(posedge clk) begin
     if (scalar_valid) begin
       scalar_count <= scalar_count + 1;
-      scalar_seen <= scalar.value;
+      scalar_seen  <= scalar.value;
     end
   end
 
@@ -369,7 +368,9 @@ module tb_spw_permute;
       if (lmul_log2 < sew_log2 - 3) lmul_log2 = sew_log2 - 3;
       vlmax = (lmul_log2 >= 0) ? (512 >> (sew_log2 + 3)) << lmul_log2
           : (512 >> (sew_log2 + 3)) >> (-lmul_log2);
-      unique case ($urandom_range(0, 9))
+      unique case ($urandom_range(
+          0, 9
+      ))
         0: vl = 0;
         1, 2: vl = vlmax;
         3: vl = $urandom_range(1, 4) > vlmax ? vlmax : $urandom_range(1, 4);
@@ -383,7 +384,9 @@ module tb_spw_permute;
       vs1 = $urandom_range(0, 31);
       if ($urandom_range(0, 4) == 0) vs2 = vd;
       frm = 3'($urandom_range(0, 4));
-      unique case ($urandom_range(0, 7))
+      unique case ($urandom_range(
+          0, 7
+      ))
         0: rs1 = 0;
         1: rs1 = 1;
         2: rs1 = 64'(vlmax);
@@ -397,8 +400,10 @@ module tb_spw_permute;
         frs1 = random_fp(fmt_of_log(sew_log2)) | ~fmt_mask(fmt_of_log(sew_log2));
       end
       unique case (kind)
-        C_SLIDEUP: word = encode(6'b001110, vm, vs2, int'(rs1[4:0]), $urandom_range(0, 1) ? 3'd3 : 3'd4, vd);
-        C_SLIDEDOWN: word = encode(6'b001111, vm, vs2, int'(rs1[4:0]), $urandom_range(0, 1) ? 3'd3 : 3'd4, vd);
+        C_SLIDEUP:
+        word = encode(6'b001110, vm, vs2, int'(rs1[4:0]), $urandom_range(0, 1) ? 3'd3 : 3'd4, vd);
+        C_SLIDEDOWN:
+        word = encode(6'b001111, vm, vs2, int'(rs1[4:0]), $urandom_range(0, 1) ? 3'd3 : 3'd4, vd);
         C_SLIDE1UP: word = encode(6'b001110, vm, vs2, 1, 3'd6, vd);
         C_SLIDE1DOWN: word = encode(6'b001111, vm, vs2, 1, 3'd6, vd);
         C_FSLIDE1UP: word = encode(6'b001110, vm, vs2, 1, 3'd5, vd);
@@ -420,13 +425,15 @@ module tb_spw_permute;
         end
         default: word = encode(6'b000000, vm, vs2, vs1, 3'd2, vd);
       endcase
-      vtype = {56'd0, 1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)), 3'(sew_log2),
-               3'(lmul_log2)};
+      vtype = {
+        56'd0, 1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)), 3'(sew_log2), 3'(lmul_log2)
+      };
       if (kind inside {C_SLIDEUP, C_SLIDEDOWN, C_GATHER_VI} && word[14:12] == 3'd3) begin
         rs1 = 64'(word[19:15]);
       end
-    end while (kind inside {C_COMBINE_INT, C_COMBINE_FP} ? 1'b0
-               : !legal(word, vtype, vl, vstart, frm) && tries < 1000);
+    end while (kind inside {C_COMBINE_INT, C_COMBINE_FP} ? 1'b0 : !legal(
+        word, vtype, vl, vstart, frm
+    ) && tries < 1000);
 
     if (kind inside {C_COMBINE_INT, C_COMBINE_FP}) begin
       run_combine(index, kind == C_COMBINE_FP, vm, vl, vd, vs1);
@@ -450,7 +457,7 @@ module tb_spw_permute;
       for (int i = 0; i < vlmax; i++) begin
         logic [63:0] index;
         int offset;
-        index = ($urandom_range(0, 4) == 0) ? {$urandom, $urandom} : 64'($urandom_range(0, vlmax));
+        index  = ($urandom_range(0, 4) == 0) ? {$urandom, $urandom} : 64'($urandom_range(0, vlmax));
         offset = i * index_bytes;
         if (offset / 64 + vs1 > 31) break;
         for (int k = 0; k < index_bytes; k++) begin
@@ -549,13 +556,13 @@ module tb_spw_permute;
           if (r > 31) continue;
           if (wanted[r] && want[r] != l) conflict = 1'b1;
           wanted[r] = 1'b1;
-          want[r] = l;
+          want[r]   = l;
         end
       end
       if (!vm && kind != C_COMPRESS) begin
         if (wanted[0] && want[0] != LAYOUT_MASK) conflict = 1'b1;
         wanted[0] = 1'b1;
-        want[0] = LAYOUT_MASK;
+        want[0]   = LAYOUT_MASK;
       end
     end
     if (conflict || !legal(word, vtype, vl, vstart, frm)) begin
@@ -582,10 +589,10 @@ module tb_spw_permute;
       set_including_first(vm, vl, vs1, vd, expected);
     end
     expected_flags = fflags_t'(model.fflags);
-    expect_scalar = report.result_valid;
+    expect_scalar  = report.result_valid;
 
     // Run the unit
-    writes_before = writes_seen;
+    writes_before  = writes_seen;
     scalars_before = scalar_count;
     run_insn(value, timed_out, words, flags);
     if (timed_out) begin
@@ -621,9 +628,20 @@ module tb_spw_permute;
         problem = $sformatf("flags %b, expected %b", flags, expected_flags);
       end
       if (problem != "") begin
-        fail(index, $sformatf("%s sew %0d lmul %0d vl %0d vstart %0d vm %0d vd %0d vs2 %0d vs1 %0d rs1 %h: %s",
-                              kind.name(), 8 << sew_log2, lmul_log2, vl, vstart, vm, vd, vs2, vs1,
-                              rs1, problem));
+        fail(index, $sformatf(
+             "%s sew %0d lmul %0d vl %0d vstart %0d vm %0d vd %0d vs2 %0d vs1 %0d rs1 %h: %s",
+             kind.name(),
+             8 << sew_log2,
+             lmul_log2,
+             vl,
+             vstart,
+             vm,
+             vd,
+             vs2,
+             vs1,
+             rs1,
+             problem
+             ));
         model.vreg = expected;
         for (int r = 0; r < 32; r++) begin
           stripe_reg(r, layout[r], model.vreg[r]);
@@ -663,7 +681,9 @@ module tb_spw_permute;
 
     // Pick the operation and widths
     if (is_fp_op) begin
-      unique case ($urandom_range(0, 3))
+      unique case ($urandom_range(
+          0, 3
+      ))
         0: op = XLN_RED_FUSUM;
         1: op = XLN_RED_FMIN;
         2: op = XLN_RED_FMAX;
@@ -740,7 +760,7 @@ module tb_spw_permute;
       layout[r] = layout_e'($urandom_range(0, 4));
     end
     layout[vs1] = layout_e'(acc_log2);
-    layout[vd] = layout_e'(acc_log2);
+    layout[vd]  = layout_e'(acc_log2);
     if (!vm) layout[0] = LAYOUT_MASK;
     for (int r = 0; r < 32; r++) begin
       stripe_reg(r, layout[r], model.vreg[r]);
@@ -788,11 +808,20 @@ module tb_spw_permute;
       problem = $sformatf("flags %b, expected %b", flags, expected_flags);
     end
     if (problem != "") begin
-      fail(index, $sformatf("%s sew %0d vl %0d vm %0d vd %0d vs1 %0d frm %0d: %s", op.name(),
-                            8 << sew_log2, vl, vm, vd, vs1, frm, problem));
+      fail(index, $sformatf(
+           "%s sew %0d vl %0d vm %0d vd %0d vs1 %0d frm %0d: %s",
+           op.name(),
+           8 << sew_log2,
+           vl,
+           vm,
+           vd,
+           vs1,
+           frm,
+           problem
+           ));
     end else begin
       passed++;
-      kind_passed[is_fp_op ? C_COMBINE_FP : C_COMBINE_INT]++;
+      kind_passed[is_fp_op?C_COMBINE_FP : C_COMBINE_INT]++;
     end
   endtask
 
@@ -811,9 +840,8 @@ module tb_spw_permute;
 
   // One step of the combine tree
   function automatic logic [63:0] tree_op(input xlane_op_e op, input logic [63:0] a,
-                                          input logic [63:0] b, input int width,
-                                          input fp_fmt_e fmt, input logic [2:0] frm,
-                                          inout fflags_t flags);
+                                          input logic [63:0] b, input int width, input fp_fmt_e fmt,
+                                          input logic [2:0] frm, inout fflags_t flags);
     unique case (op)
       XLN_RED_FUSUM, XLN_RED_FWUSUM: return fp_add(a, fmt, b, fmt, 1'b0, fmt, frm, flags);
       XLN_RED_FMIN: return fp_minmax(a, b, fmt, 1'b0, flags);
@@ -825,7 +853,7 @@ module tb_spw_permute;
   // Time one instruction on whatever the registers hold
   task automatic measure(input string name, input xlane_op_e op, input int sew_log2,
                          input int lmul_log2, input int vl, input logic [63:0] scalar,
-                         input bit scalar_op, input int units, input string unit_name);
+                         input bit scalar_op, input int amount, input string unit_name);
     vinsn_t value;
     bit timed_out;
     int words;
@@ -849,7 +877,7 @@ module tb_spw_permute;
     if (op inside {XLN_COMPRESS, XLN_IOTA, XLN_MSBF}) begin
       value.vs1.mask_layout = 1'b1;
       value.vs2.mask_layout = (op != XLN_COMPRESS);
-      value.vd.mask_layout = (op == XLN_MSBF);
+      value.vd.mask_layout  = (op == XLN_MSBF);
     end
     if (op >= XLN_RED_SUM) begin
       value.vd = '{1'b1, preg_t'(8), ew_e'(acc_log2), 1'b0, 2'd0};
@@ -860,7 +888,7 @@ module tb_spw_permute;
       end
     end
     run_insn(value, timed_out, words, flags);
-    $display("permute: %s took %0d cycles for %0d %s", name, last_cycles, units, unit_name);
+    $display("permute: %s took %0d cycles for %0d %s", name, last_cycles, amount, unit_name);
   endtask
 
   initial begin
@@ -881,7 +909,7 @@ module tb_spw_permute;
     foreach (latest_read[lane]) latest_read[lane] = 0;
     foreach (latest_write[lane]) latest_write[lane] = 0;
     memory = new();
-    model = new(memory);
+    model  = new(memory);
     foreach (model.vreg[r, j]) model.vreg[r][j] = 8'($urandom);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int w = 0; w < LaneWords; w++) begin
@@ -903,8 +931,7 @@ module tb_spw_permute;
     measure("viota e8 m8", XLN_IOTA, 0, 3, 512, 64'd0, 1'b0, 512, "elements");
     measure("vmsbf vl 512", XLN_MSBF, 0, 3, 512, 64'd0, 1'b0, 2, "mask EGs");
     measure("vredsum combine e8", XLN_RED_SUM, 0, 3, 512, 64'd0, 1'b0, 64, "accumulator slots");
-    measure("vfredusum combine e64", XLN_RED_FUSUM, 3, 3, 64, 64'd0, 1'b0, 8,
-            "accumulator slots");
+    measure("vfredusum combine e64", XLN_RED_FUSUM, 3, 3, 64, 64'd0, 1'b0, 8, "accumulator slots");
     measure("vfredosum e32 m8", XLN_RED_FOSUM, 2, 3, 128, 64'd0, 1'b0, 128, "elements");
     jitter = 2;
     $display("permute: running %0d random cases", count);
