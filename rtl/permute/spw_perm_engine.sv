@@ -273,6 +273,19 @@ module spw_perm_engine
 
   assign slide_ready = (src_loaded_q > slide_need);
 
+  // Select the v0 bits of the group once, to keep the per-byte select to a few inputs
+  logic [EG_BYTES-1:0] group_v0;
+
+  always_comb begin
+    group_v0 = '0;
+    unique case (insn_q.sew)
+      EW8: group_v0 = v0_bits[eg_q*32+:32];
+      EW16: group_v0[15:0] = v0_bits[eg_q*16+:16];
+      EW32: group_v0[7:0] = v0_bits[eg_q*8+:8];
+      default: group_v0[3:0] = v0_bits[eg_q*4+:4];
+    endcase
+  end
+
   always_comb begin
     for (int b = 0; b < EG_BYTES; b++) begin
       vl_t  element;
@@ -280,7 +293,7 @@ module spw_perm_engine
       logic active;
       element = vl_t'({eg_q, EgBytesLog2'(b)}) >> insn_q.sew;
       body = (element >= insn_q.vstart) && (element < insn_q.vl);
-      active = !masked || v0_bits[element[8:0]];
+      active = !masked || group_v0[b>>insn_q.sew];
       slide_eg[b*8+:8] = slide_in_range[b] ? slide_data[b*8+:8] : 8'h00;
       slide_be[b] = body && active && (slide_down || slide_in_range[b]);
       if ((insert_first && element == '0) || (insert_last && element == last_element)) begin
