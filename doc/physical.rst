@@ -306,3 +306,40 @@ the flow's hold repair no longer found after global route. The
 requirement of a routed block with no negative setup or hold slack at WC and
 BC and no router violations is not met yet for any block, because no layout
 finished.
+
+Permute and reduction units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The permute unit and the reduction unit were synthesized and timed on their
+own with ``make synth SYNTH_DESIGNS="spw_permute_unit spw_reduce_unit"``,
+through floorplan and without wire parasitics. ``spw_permute_unit`` contains
+``spw_reduce_unit``, so its figure covers both. Slack is in picoseconds
+against the 2500 ps clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um2)
+     - WC setup slack
+     - BC setup slack
+   * - ``spw_permute_unit``
+     - 121,887
+     - 14,608
+     - +711
+     - +1387
+   * - ``spw_reduce_unit``
+     - 36,419
+     - 4,292
+     - +335
+     - +858
+
+The worst path of the permute unit runs from the instruction register of the
+engine through the element-wise control to the ``viota.m`` and compress
+counter (34 cells), and the next ones are inside its FP adder. The reduction
+unit alone has its worst path from the read data input to the first stage of
+the FP adder, which in the permute unit starts from the registered queue
+head. The source group buffer, the v0 and mask buffers and the gather and
+slide selects make up most of the cells. The slide select change that came
+after this run only removed cells. No layout was run for these blocks.
