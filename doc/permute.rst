@@ -156,10 +156,9 @@ doc/interface.rst and finally computes ``vs1[0] op T``. Each level of the
 tree is issued as packed 64-bit chunks, one per cycle, into one FP adder
 (``spw_fp_add_unit``, two cycles) or the integer ALU (also two cycles), and
 the next level starts when all results of the previous one have returned.
-The first level has four chunks, so the combine takes about 35 cycles at
-8-bit accumulators and about 20 cycles at 64-bit ones. The FP flags of the
-slots that hold a real operation are ORed and returned with the completion
-on ``done_fflags_o``.
+The first level has four chunks and each later one fewer, down to one. The
+FP flags of the slots that hold a real operation are ORed and returned with
+the completion on ``done_fflags_o``.
 
 ``vfredosum`` and ``vfwredosum`` stream the source elements in element order
 through the same adder, starting from ``vs1[0]``. An active element takes
@@ -176,6 +175,50 @@ A masked reduction whose ``vd`` is v0 keeps v0 in the mask layout, and
 dispatch marks this with ``dst_layout`` = ``LAYOUT_MASK``. The reduction unit
 then reads the old word 0 of v0, replaces the bits of element 0 and writes the
 whole EG back.
+
+Measured times
+--------------
+
+``make test-permute`` first times single instructions from acceptance to
+``done_valid_o``, with lanes that return one read per cycle after a fixed
+delay. The times include reading every operand.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Work
+     - Cycles
+   * - ``vslidedown`` e8, LMUL 8, offset 5
+     - 16 EGs
+     - 23
+   * - ``vslideup`` e64, LMUL 8, offset 3
+     - 16 EGs
+     - 24
+   * - ``vrgather.vx`` e8, LMUL 8
+     - 512 elements
+     - 534
+   * - ``vrgather.vv`` e32, LMUL 8
+     - 128 elements
+     - 150
+   * - ``vcompress.vm`` e8, LMUL 8
+     - 512 elements
+     - 521
+   * - ``viota.m`` e8, LMUL 8
+     - 512 elements
+     - 520
+   * - ``vmsbf.m``, ``vl`` = 512
+     - 2 mask EGs
+     - 11
+   * - ``vredsum`` combine, 8-bit accumulators
+     - 64 values
+     - 42
+   * - ``vfredusum`` combine, 64-bit accumulators
+     - 8 values
+     - 30
+   * - ``vfredosum`` e32, LMUL 8, all active
+     - 128 elements
+     - 391
 
 Verification
 ------------

@@ -189,6 +189,7 @@ Other weaknesses:
 | doc/lane.rst | Register file, collectors, writeback and the integer ALU |
 | doc/fp_add.rst, doc/fma.rst | The FP adder and the FMA |
 | doc/lsu.rst | Load-store unit, trap control and the ordering model |
+| doc/permute.rst | Permute, mask and reduction units |
 | doc/reference_model.rst | The reference model |
 | doc/verification.rst | Top-level testbench and test plan |
 | doc/software_flow.rst | Spike programs, replay and the estimate sweep |
