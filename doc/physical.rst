@@ -325,21 +325,21 @@ against the 2500 ps clock.
      - WC setup slack
      - BC setup slack
    * - ``spw_permute_unit``
-     - 121,887
-     - 14,608
-     - +711
-     - +1387
+     - 117,231
+     - 14,157
+     - +620
+     - +1403
    * - ``spw_reduce_unit``
      - 36,419
      - 4,292
      - +335
      - +858
 
-The worst path of the permute unit runs from the instruction register of the
-engine through the element-wise control to the ``viota.m`` and compress
-counter (34 cells), and the next ones are inside its FP adder. The reduction
-unit alone has its worst path from the read data input to the first stage of
-the FP adder, which in the permute unit starts from the registered queue
-head. The source group buffer, the v0 and mask buffers and the gather and
-slide selects make up most of the cells. The slide select change that came
-after this run only removed cells. No layout was run for these blocks.
+The worst path of the permute unit runs from the read pointer of a lane's
+data queue through the stripe network and the element select of an ordered
+sum into the first stage of the FP adder (37 cells). The next one runs from
+the instruction register of the engine through the element-wise control to
+the ``viota.m`` and compress counter (34 cells). The reduction unit alone
+has its worst path from its read data input to the same adder stage. The
+source group buffer, the v0 and mask buffers and the gather and slide
+selects make up most of the cells. No layout was run for these blocks.
