@@ -120,7 +120,7 @@ Timing, from `make synth` run unit by unit on ASAP7 at the slow (WC) and fast
 | `spw_lane` | 197,080 | +741 ps | +1540 ps |
 | `spw_fp_add_unit` | 20,676 | +338 ps | +1052 ps |
 | `spw_dispatch` | 42,105 | +300 ps | +824 ps |
-| `spw_permute_unit` | 15,273 | +1373 ps | +1544 ps |
+| `spw_permute_unit` | 117,231 | +620 ps | +1403 ps |
 | `spw_trap_ctrl` | 659 | +1459 ps | +1587 ps |
 | `spw_lsu` | 301,084 | -517 ps | +248 ps |
 
