@@ -115,7 +115,11 @@ module tb_spw_permute;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_rd_data_valid[lane] <= 1'b0;
       lane_report[lane] <= '0;
-      if (lane_rd_valid) begin
+      if (!rst_n) begin
+        read_due[lane].delete();
+        read_data[lane].delete();
+        write_due[lane].delete();
+      end else if (lane_rd_valid) begin
         latest_read[lane] = (latest_read[lane] > cycle ? latest_read[lane] : cycle)
             + 1 + $urandom_range(0, jitter);
         read_due[lane].push_back(latest_read[lane]);
@@ -276,6 +280,7 @@ module tb_spw_permute;
   xlen_t scalar_seen;
   int last_start;
   int last_cycles;
+  int resets;
 
   always @(posedge clk) begin
     if (scalar_valid) begin
@@ -591,6 +596,12 @@ module tb_spw_permute;
     expected_flags = fflags_t'(model.fflags);
     expect_scalar  = report.result_valid;
 
+    // Reset the unit in the middle of some instructions, then go on with the next case
+    if (index % 97 == 96) begin
+      reset_midway(value);
+      return;
+    end
+
     // Run the unit
     writes_before  = writes_seen;
     scalars_before = scalar_count;
@@ -850,6 +861,25 @@ module tb_spw_permute;
     endcase
   endfunction
 
+  // Start an instruction, reset the unit after a few cycles and check that it is idle
+  task automatic reset_midway(input vinsn_t value);
+    @(negedge clk);
+    insn_valid = 1'b1;
+    insn = value;
+    @(posedge clk);
+    while (!insn_ready) @(posedge clk);
+    @(negedge clk);
+    insn_valid = 1'b0;
+    repeat ($urandom_range(0, 20)) @(negedge clk);
+    rst_n = 1'b0;
+    repeat ($urandom_range(1, 3)) @(negedge clk);
+    rst_n = 1'b1;
+    resets++;
+    if (!insn_ready || done_valid || lane_rd_valid || lane_wr_valid || scalar_valid) begin
+      fail(-1, "the unit is not idle after a reset");
+    end
+  endtask
+
   // Time one instruction on whatever the registers hold
   task automatic measure(input string name, input xlane_op_e op, input int sew_log2,
                          input int lmul_log2, input int vl, input logic [63:0] scalar,
@@ -898,6 +928,7 @@ module tb_spw_permute;
     void'($value$plusargs("count=%d", count));
     passed = 0;
     failed = 0;
+    resets = 0;
     foreach (kind_passed[k]) kind_passed[k] = 0;
     cycle = 0;
     writes_seen = 0;
@@ -944,6 +975,7 @@ module tb_spw_permute;
     for (int k = 0; k < int'(C_KINDS); k++) begin
       $display("permute: %-14s %0d passed", case_e'(k), kind_passed[k]);
     end
+    $display("permute: %0d resets in mid-instruction", resets);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
