@@ -199,7 +199,7 @@ module spw_perm_engine
     end
   end
 
-  // Instruction constants
+  // Decode the instruction constants
   logic masked;
   vl_t last_element;
   eg_idx_t last_eg;
@@ -236,7 +236,7 @@ module spw_perm_engine
     end
   end
 
-  // Shared element-group state
+  // Track the current group and element
   eg_idx_t eg_q;
   vl_t element_q;
   vl_t count_q;
@@ -303,7 +303,7 @@ module spw_perm_engine
     end
   end
 
-  // Gather, compress and iota move one element per cycle
+  // Move gathers, compress and iota one element per cycle
   logic gather;
   logic gather_vv;
   logic element_go;

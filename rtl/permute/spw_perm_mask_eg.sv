@@ -1,4 +1,4 @@
-// Set-earlier-first, population count and find-first of one mask group
+// Set-before-first, population count and find-first of one mask group
 
 module spw_perm_mask_eg
   import spw_pkg::*;
@@ -40,7 +40,7 @@ module spw_perm_mask_eg
   assign earlier   = (prefix << 1) | {EG_W{found_i}};
   assign first_hot = hits & ~earlier;
 
-  // Select set-earlier, set-including or set-only-first per bit
+  // Select set-before, set-including or set-only-first per bit
   always_comb begin
     for (int j = 0; j < EG_W; j++) begin
       computed[j] = (set_before_i && !earlier[j] && !hits[j]) || (set_at_i && first_hot[j])

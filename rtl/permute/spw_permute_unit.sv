@@ -134,7 +134,7 @@ module spw_permute_unit
     end
   end
 
-  // Sub-units
+  // Instantiate the sub-units
   logic [NumUnits-1:0] unit_rd_valid;
   word_idx_t [NumUnits-1:0] unit_rd_word;
   logic [NumUnits-1:0] unit_pop;
@@ -254,7 +254,7 @@ module spw_permute_unit
     end
   end
 
-  // Output registers
+  // Register the outputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_rd_valid_o <= 1'b0;

@@ -161,7 +161,7 @@ module spw_reduce_unit
   ));
   assign data_pop_o = loader_pop || element_pop;
 
-  // Accumulator geometry
+  // Derive the accumulator geometry
   ew_e acc_ew;
   logic [3:0] slots;
   logic [6:0] value_count;
