@@ -235,6 +235,10 @@ whose tree it computes with ``spw_ref_fp_pkg`` and integer arithmetic, and
 SEW and LMUL including fractional LMUL, masks, ``vstart`` below, at and past
 ``vl``, offsets and indices at and past VLMAX, ``vl`` = 0, identity and
 special FP values in the accumulators, and instructions issued back to back.
+Every 97th case resets the unit a few cycles into the instruction and checks
+that it comes out of reset idle, and the next case must then pass. Cases
+whose operands would need two layouts for one register, which dispatch
+resolves with a scratch copy, are skipped, so about 2,860 of the 3,000 run.
 Add ``STOP_ON_FAIL=1`` to stop at the first failure.
 
 The reshuffles and moves of ``spw_perm_move`` are covered by the top-level
