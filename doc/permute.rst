@@ -230,16 +230,17 @@ write reports after random delays, and checks every register, the write
 count, the scalar result and the flags after each instruction. Expected
 values come from the reference model (``spw_ref_pkg``), except for the
 combine step, whose accumulator words the testbench writes directly and
-whose tree it computes with ``spw_ref_fp_pkg`` and integer arithmetic, and
-``vmsif.m``, which it computes from the specification. The cases cover every
+whose tree it computes with ``spw_ref_fp_pkg`` and integer arithmetic,
+``vmsif.m``, which it computes from the specification, and the reshuffles,
+whose expected bytes are the unchanged register. The cases cover every
 SEW and LMUL including fractional LMUL, masks, ``vstart`` below, at and past
 ``vl``, offsets and indices at and past VLMAX, ``vl`` = 0, identity and
-special FP values in the accumulators, and instructions issued back to back.
+special FP values in the accumulators, the scalar and whole-register moves
+with ``vstart`` (a copy from ``vstart`` = 0 takes the source layouts along),
+reshuffles between every pair of layouts, and instructions issued back to
+back.
 Every 97th case resets the unit a few cycles into the instruction and checks
 that it comes out of reset idle, and the next case must then pass. Cases
 whose operands would need two layouts for one register, which dispatch
-resolves with a scratch copy, are skipped, so about 2,860 of the 3,000 run.
+resolves with a scratch copy, are skipped, so about 2,840 of the 3,000 run.
 Add ``STOP_ON_FAIL=1`` to stop at the first failure.
-
-The reshuffles and moves of ``spw_perm_move`` are covered by the top-level
-tests only.

@@ -34,6 +34,12 @@ module tb_spw_permute;
     C_ORDERED,
     C_COMBINE_INT,
     C_COMBINE_FP,
+    C_MV_X_S,
+    C_FMV_F_S,
+    C_MV_S_X,
+    C_FMV_S_F,
+    C_MV_NR,
+    C_RESHUFFLE,
     C_KINDS
   } case_e;
 
@@ -360,13 +366,17 @@ module tb_spw_permute;
     bit expect_scalar;
     bit is_fp_case;
     int tries;
+    int nr_log;
+    bit tag_source;
+    bit tag_copy;
 
     // Pick a legal instruction
     tries = 0;
     do begin
       tries++;
       kind = case_e'($urandom_range(0, int'(C_KINDS) - 1));
-      is_fp_case = kind inside {C_FSLIDE1UP, C_FSLIDE1DOWN, C_ORDERED, C_COMBINE_FP};
+      is_fp_case = kind inside {C_FSLIDE1UP, C_FSLIDE1DOWN, C_ORDERED, C_COMBINE_FP, C_FMV_F_S,
+                                C_FMV_S_F};
       sew_log2 = is_fp_case ? $urandom_range(1, 3) : $urandom_range(0, 3);
       lmul_log2 = $urandom_range(0, 6) - 3;
       if ($urandom_range(0, 3) == 0) lmul_log2 = 3;
@@ -388,6 +398,11 @@ module tb_spw_permute;
       vs2 = $urandom_range(0, 31 / group) * group;
       vs1 = $urandom_range(0, 31);
       if ($urandom_range(0, 4) == 0) vs2 = vd;
+      nr_log = $urandom_range(0, 3);
+      if (kind == C_MV_NR) begin
+        vd  = $urandom_range(0, 31 >> nr_log) << nr_log;
+        vs2 = $urandom_range(0, 31 >> nr_log) << nr_log;
+      end
       frm = 3'($urandom_range(0, 4));
       unique case ($urandom_range(
           0, 7
@@ -428,6 +443,11 @@ module tb_spw_permute;
           if ($urandom_range(0, 1)) word = encode(6'b000011, vm, vs2, vs1, 3'd1, vd);
           else word = encode(6'b110011, vm, vs2, vs1, 3'd1, vd);
         end
+        C_MV_X_S: word = encode(6'b010000, 1'b1, vs2, 0, 3'd2, 10);
+        C_FMV_F_S: word = encode(6'b010000, 1'b1, vs2, 0, 3'd1, 10);
+        C_MV_S_X: word = encode(6'b010000, 1'b1, 0, 1, 3'd6, vd);
+        C_FMV_S_F: word = encode(6'b010000, 1'b1, 0, 1, 3'd5, vd);
+        C_MV_NR: word = encode(6'b100111, 1'b1, vs2, (1 << nr_log) - 1, 3'd3, vd);
         default: word = encode(6'b000000, vm, vs2, vs1, 3'd2, vd);
       endcase
       vtype = {
@@ -436,12 +456,16 @@ module tb_spw_permute;
       if (kind inside {C_SLIDEUP, C_SLIDEDOWN, C_GATHER_VI} && word[14:12] == 3'd3) begin
         rs1 = 64'(word[19:15]);
       end
-    end while (kind inside {C_COMBINE_INT, C_COMBINE_FP} ? 1'b0 : !legal(
+    end while (kind inside {C_COMBINE_INT, C_COMBINE_FP, C_RESHUFFLE} ? 1'b0 : !legal(
         word, vtype, vl, vstart, frm
     ) && tries < 1000);
 
     if (kind inside {C_COMBINE_INT, C_COMBINE_FP}) begin
       run_combine(index, kind == C_COMBINE_FP, vm, vl, vd, vs1);
+      return;
+    end
+    if (kind == C_RESHUFFLE) begin
+      run_reshuffle(index, vd);
       return;
     end
 
@@ -538,6 +562,36 @@ module tb_spw_permute;
       value.scalar = unbox_scalar(frs1, fmt_of_log(sew_log2));
     end
 
+    // Moves read their source in its own layout and copy whole registers as they are
+    tag_source = kind inside {C_MV_X_S, C_FMV_F_S};
+    tag_copy   = (kind == C_MV_NR) && (vstart == 0);
+    unique case (kind)
+      C_MV_X_S, C_FMV_F_S: begin
+        value.op = (kind == C_MV_X_S) ? XLN_MV_X_S : XLN_FMV_F_S;
+        value.vd = '0;
+        value.vs2 = '{1'b1, preg_t'(vs2), ew_e'(sew_log2), 1'b0, 2'd0};
+        value.scalar_op = 1'b0;
+      end
+      C_MV_S_X, C_FMV_S_F: begin
+        value.op = (kind == C_MV_S_X) ? XLN_MV_S_X : XLN_FMV_S_F;
+        value.vd = '{1'b1, preg_t'(vd), ew_e'(sew_log2), 1'b0, 2'd0};
+        value.vs2 = '0;
+        value.scalar = (kind == C_MV_S_X) ? rs1 : unbox_scalar(frs1, fmt_of_log(sew_log2));
+      end
+      C_MV_NR: begin
+        value.op = XLN_MV_NR;
+        value.vd = '{1'b1, preg_t'(vd), ew_e'(sew_log2), 1'b0, 2'(nr_log)};
+        value.vs2 = '{1'b1, preg_t'(vs2), ew_e'(sew_log2), 1'b0, 2'(nr_log)};
+        value.evl = vl_t'((64 << nr_log) >> sew_log2);
+        value.scalar_op = 1'b0;
+        if (tag_copy) begin
+          value.vd.valid  = 1'b0;
+          value.vs2.valid = 1'b0;
+        end
+      end
+      default: ;
+    endcase
+
     // Place every operand in the layout it is read in, and the rest anywhere
     value.dst_layout = value.vd.mask_layout ? LAYOUT_MASK : layout_e'({1'b0, value.vd.eew});
     if (kind == C_ORDERED && vd == 0 && !vm) begin
@@ -577,6 +631,13 @@ module tb_spw_permute;
       layout[r] = wanted[r] ? want[r] : layout_e'($urandom_range(0, 4));
       stripe_reg(r, layout[r], model.vreg[r]);
     end
+    if (tag_source) begin
+      value.src_layout = layout[vs2];
+    end
+    if (tag_copy) begin
+      value.vd.valid  = 1'b1;
+      value.vs2.valid = 1'b1;
+    end
 
     // Step the model
     model.vtype = vtype;
@@ -609,6 +670,13 @@ module tb_spw_permute;
     if (timed_out) begin
       fail(index, $sformatf("%s timed out", kind.name()));
       return;
+    end
+
+    // A whole-register copy takes the source layout along
+    if (tag_copy) begin
+      layout_e copied[8];
+      for (int g = 0; g < (1 << nr_log); g++) copied[g] = layout[vs2+g];
+      for (int g = 0; g < (1 << nr_log); g++) layout[vd+g] = copied[g];
     end
 
     // Compare every register, the write count, the scalar and the flags
@@ -848,6 +916,53 @@ module tb_spw_permute;
       if (model.vreg[source][i/8][i%8]) found = 1'b1;
     end
   endfunction
+
+  // Reshuffle one register in place, which keeps its bytes
+  task automatic run_reshuffle(input int index, input int r);
+    vinsn_t value;
+    layout_e target;
+    bit timed_out;
+    int words;
+    fflags_t flags;
+    byte unsigned observed[64];
+    string problem;
+    for (int k = 0; k < 32; k++) begin
+      stripe_reg(k, layout[k], model.vreg[k]);
+    end
+    target = layout_e'($urandom_range(0, 4));
+    value = '0;
+    value.iid = iid_t'(index);
+    value.unit = UNIT_XLANE;
+    value.op = XLN_RESHUFFLE;
+    value.vm = 1'b1;
+    value.sew = ew_e'(target[1:0]);
+    value.vd = '{1'b1, preg_t'(r), ew_e'(target[1:0]), target == LAYOUT_MASK, 2'd0};
+    value.vs2 = '{1'b1, preg_t'(r), ew_e'(layout[r][1:0]), layout[r] == LAYOUT_MASK, 2'd0};
+    value.src_layout = layout[r];
+    value.dst_layout = target;
+    run_insn(value, timed_out, words, flags);
+    layout[r] = target;
+    problem   = timed_out ? "timed out" : "";
+    for (int k = 0; k < 32 && problem == ""; k++) begin
+      unstripe_reg(k, layout[k], observed);
+      for (int j = 0; j < 64; j++) begin
+        if (observed[j] != model.vreg[k][j]) begin
+          problem = $sformatf("v%0d byte %0d is %02h, expected %02h", k, j, observed[j],
+                              model.vreg[k][j]);
+          break;
+        end
+      end
+    end
+    if (problem == "" && words != 2) begin
+      problem = $sformatf("done_words %0d, expected 2", words);
+    end
+    if (problem != "") begin
+      fail(index, $sformatf("C_RESHUFFLE v%0d to layout %0d: %s", r, target, problem));
+    end else begin
+      passed++;
+      kind_passed[C_RESHUFFLE]++;
+    end
+  endtask
 
   // One step of the combine tree
   function automatic logic [63:0] tree_op(input xlane_op_e op, input logic [63:0] a,
