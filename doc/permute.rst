@@ -151,8 +151,8 @@ Reductions
 The lanes fold every integer and unordered FP reduction into two
 accumulator words per lane. The combine instruction then reads both words
 raw, ``vs1`` element 0 and, for a masked reduction, v0. It combines the 8S
-accumulator values in the pair tree of the Reduction order in
-doc/interface.rst and finally computes ``vs1[0] op T``. Each level of the
+accumulator values in the pair tree of the section Reduction order of the
+interface document and finally computes ``vs1[0] op T``. Each level of the
 tree is issued as packed 64-bit chunks, one per cycle, into one FP adder
 (``spw_fp_add_unit``, two cycles) or the integer ALU (also two cycles), and
 the next level starts when all results of the previous one have returned.
