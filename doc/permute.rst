@@ -156,7 +156,7 @@ interface document and finally computes ``vs1[0] op T``. Each level of the
 tree is issued as packed 64-bit chunks, one per cycle, into one FP adder
 (``spw_fp_add_unit``, two cycles) or the integer ALU (also two cycles), and
 the next level starts when all results of the previous one have returned.
-The first level has four chunks and each later one fewer, down to one. The
+The first level has four chunks, the second two and every later level one. The
 FP flags of the slots that hold a real operation are ORed and returned with
 the completion on ``done_fflags_o``.
 
