@@ -454,3 +454,40 @@ which 8,192 are flops, and the rest of the load and store pipelines is mostly
 per-slot and per-entry bookkeeping. Reaching the budget needs the two buffers
 in the PDK's register-file macros behind a RAM wrapper, which the
 architecture does not plan yet.
+
+Permute and reduction units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The permute unit and the reduction unit were synthesized and timed on their
+own with ``make synth SYNTH_DESIGNS="spw_permute_unit spw_reduce_unit"``,
+through floorplan and without wire parasitics. ``spw_permute_unit`` contains
+``spw_reduce_unit``, so its figure covers both. Slack is in picoseconds
+against the 2500 ps clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um2)
+     - WC setup slack
+     - BC setup slack
+   * - ``spw_permute_unit``
+     - 117,231
+     - 14,157
+     - +620
+     - +1403
+   * - ``spw_reduce_unit``
+     - 36,419
+     - 4,292
+     - +335
+     - +858
+
+The worst path of the permute unit runs from the read pointer of a lane's
+data queue through the stripe network and the element select of an ordered
+sum into the first stage of the FP adder (37 cells). The next one runs from
+the instruction register of the engine through the element-wise control to
+the ``viota.m`` and compress counter (34 cells). The reduction unit alone
+has its worst path from its read data input to the same adder stage. The
+source group buffer, the v0 and mask buffers and the gather and slide
+selects make up most of the cells. No layout was run for these blocks.

@@ -34,6 +34,12 @@ module tb_spw_permute;
     C_ORDERED,
     C_COMBINE_INT,
     C_COMBINE_FP,
+    C_MV_X_S,
+    C_FMV_F_S,
+    C_MV_S_X,
+    C_FMV_S_F,
+    C_MV_NR,
+    C_RESHUFFLE,
     C_KINDS
   } case_e;
 
@@ -108,15 +114,20 @@ module tb_spw_permute;
   int write_due[NUM_LANES][$];
   int latest_read[NUM_LANES];
   int latest_write[NUM_LANES];
+  int jitter;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_rd_data_valid[lane] <= 1'b0;
       lane_report[lane] <= '0;
-      if (lane_rd_valid) begin
+      if (!rst_n) begin
+        read_due[lane].delete();
+        read_data[lane].delete();
+        write_due[lane].delete();
+      end else if (lane_rd_valid) begin
         latest_read[lane] = (latest_read[lane] > cycle ? latest_read[lane] : cycle)
-            + 1 + $urandom_range(0, 2);
+            + 1 + $urandom_range(0, jitter);
         read_due[lane].push_back(latest_read[lane]);
         read_data[lane].push_back(lane_mem[lane][lane_rd.word]);
       end
@@ -132,13 +143,13 @@ module tb_spw_permute;
           end
         end
         latest_write[lane] = (latest_write[lane] > cycle ? latest_write[lane] : cycle)
-            + 1 + $urandom_range(0, 3);
+            + 1 + $urandom_range(0, jitter + 1);
         write_due[lane].push_back(latest_write[lane]);
       end
       if (write_due[lane].size() != 0 && write_due[lane][0] <= cycle) begin
         void'(write_due[lane].pop_front());
         lane_report[lane].write_done[PORT_XLN_WR] <= 1'b1;
-        lane_report[lane].read_done[PORT_XLN_WR] <= 1'b1;
+        lane_report[lane].read_done[PORT_XLN_WR]  <= 1'b1;
       end
     end
     if (lane_wr_valid) begin
@@ -203,9 +214,8 @@ module tb_spw_permute;
   endfunction
 
   // Encode an OP-V instruction
-  function automatic logic [31:0] encode(input logic [5:0] funct6, input logic vm,
-                                         input int vs2, input int vs1, input logic [2:0] funct3,
-                                         input int vd);
+  function automatic logic [31:0] encode(input logic [5:0] funct6, input logic vm, input int vs2,
+                                         input int vs1, input logic [2:0] funct3, input int vd);
     return {funct6, vm, 5'(vs2), 5'(vs1), funct3, 5'(vd), OpcodeV};
   endfunction
 
@@ -229,8 +239,8 @@ module tb_spw_permute;
       4: bits = fraction | (64'(bits[63]) << (exp_w + man_w));
       5: bits = largest_finite(bits[63], fmt);
       6, 7: begin
-        bits = fraction | (64'(exp_bias(fmt) + $urandom_range(0, 3) - 1) << man_w)
-            | (64'(bits[62]) << (exp_w + man_w));
+        bits = fraction | (64'(exp_bias(fmt) + $urandom_range(0, 3) - 1) << man_w) |
+            (64'(bits[62]) << (exp_w + man_w));
       end
       default: ;
     endcase
@@ -274,11 +284,14 @@ module tb_spw_permute;
   bit stop_on_fail;
   int scalar_count;
   xlen_t scalar_seen;
+  int last_start;
+  int last_cycles;
+  int resets;
 
   always @(posedge clk) begin
     if (scalar_valid) begin
       scalar_count <= scalar_count + 1;
-      scalar_seen <= scalar.value;
+      scalar_seen  <= scalar.value;
     end
   end
 
@@ -295,6 +308,7 @@ module tb_spw_permute;
     insn_valid = 1'b0;
     start = cycle;
     timed_out = 1'b0;
+    last_start = start;
     while (!done_valid) begin
       @(posedge clk);
       if (cycle - start > Timeout) begin
@@ -304,6 +318,7 @@ module tb_spw_permute;
     end
     words = int'(done_words);
     flags = done_fflags;
+    last_cycles = cycle - last_start;
     @(negedge clk);
   endtask
 
@@ -351,20 +366,26 @@ module tb_spw_permute;
     bit expect_scalar;
     bit is_fp_case;
     int tries;
+    int nr_log;
+    bit tag_source;
+    bit tag_copy;
 
     // Pick a legal instruction
     tries = 0;
     do begin
       tries++;
       kind = case_e'($urandom_range(0, int'(C_KINDS) - 1));
-      is_fp_case = kind inside {C_FSLIDE1UP, C_FSLIDE1DOWN, C_ORDERED, C_COMBINE_FP};
+      is_fp_case = kind inside {C_FSLIDE1UP, C_FSLIDE1DOWN, C_ORDERED, C_COMBINE_FP, C_FMV_F_S,
+                                C_FMV_S_F};
       sew_log2 = is_fp_case ? $urandom_range(1, 3) : $urandom_range(0, 3);
       lmul_log2 = $urandom_range(0, 6) - 3;
       if ($urandom_range(0, 3) == 0) lmul_log2 = 3;
       if (lmul_log2 < sew_log2 - 3) lmul_log2 = sew_log2 - 3;
       vlmax = (lmul_log2 >= 0) ? (512 >> (sew_log2 + 3)) << lmul_log2
           : (512 >> (sew_log2 + 3)) >> (-lmul_log2);
-      unique case ($urandom_range(0, 9))
+      unique case ($urandom_range(
+          0, 9
+      ))
         0: vl = 0;
         1, 2: vl = vlmax;
         3: vl = $urandom_range(1, 4) > vlmax ? vlmax : $urandom_range(1, 4);
@@ -377,8 +398,15 @@ module tb_spw_permute;
       vs2 = $urandom_range(0, 31 / group) * group;
       vs1 = $urandom_range(0, 31);
       if ($urandom_range(0, 4) == 0) vs2 = vd;
+      nr_log = $urandom_range(0, 3);
+      if (kind == C_MV_NR) begin
+        vd  = $urandom_range(0, 31 >> nr_log) << nr_log;
+        vs2 = $urandom_range(0, 31 >> nr_log) << nr_log;
+      end
       frm = 3'($urandom_range(0, 4));
-      unique case ($urandom_range(0, 7))
+      unique case ($urandom_range(
+          0, 7
+      ))
         0: rs1 = 0;
         1: rs1 = 1;
         2: rs1 = 64'(vlmax);
@@ -392,8 +420,10 @@ module tb_spw_permute;
         frs1 = random_fp(fmt_of_log(sew_log2)) | ~fmt_mask(fmt_of_log(sew_log2));
       end
       unique case (kind)
-        C_SLIDEUP: word = encode(6'b001110, vm, vs2, int'(rs1[4:0]), $urandom_range(0, 1) ? 3'd3 : 3'd4, vd);
-        C_SLIDEDOWN: word = encode(6'b001111, vm, vs2, int'(rs1[4:0]), $urandom_range(0, 1) ? 3'd3 : 3'd4, vd);
+        C_SLIDEUP:
+        word = encode(6'b001110, vm, vs2, int'(rs1[4:0]), $urandom_range(0, 1) ? 3'd3 : 3'd4, vd);
+        C_SLIDEDOWN:
+        word = encode(6'b001111, vm, vs2, int'(rs1[4:0]), $urandom_range(0, 1) ? 3'd3 : 3'd4, vd);
         C_SLIDE1UP: word = encode(6'b001110, vm, vs2, 1, 3'd6, vd);
         C_SLIDE1DOWN: word = encode(6'b001111, vm, vs2, 1, 3'd6, vd);
         C_FSLIDE1UP: word = encode(6'b001110, vm, vs2, 1, 3'd5, vd);
@@ -413,18 +443,29 @@ module tb_spw_permute;
           if ($urandom_range(0, 1)) word = encode(6'b000011, vm, vs2, vs1, 3'd1, vd);
           else word = encode(6'b110011, vm, vs2, vs1, 3'd1, vd);
         end
+        C_MV_X_S: word = encode(6'b010000, 1'b1, vs2, 0, 3'd2, 10);
+        C_FMV_F_S: word = encode(6'b010000, 1'b1, vs2, 0, 3'd1, 10);
+        C_MV_S_X: word = encode(6'b010000, 1'b1, 0, 1, 3'd6, vd);
+        C_FMV_S_F: word = encode(6'b010000, 1'b1, 0, 1, 3'd5, vd);
+        C_MV_NR: word = encode(6'b100111, 1'b1, vs2, (1 << nr_log) - 1, 3'd3, vd);
         default: word = encode(6'b000000, vm, vs2, vs1, 3'd2, vd);
       endcase
-      vtype = {56'd0, 1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)), 3'(sew_log2),
-               3'(lmul_log2)};
+      vtype = {
+        56'd0, 1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)), 3'(sew_log2), 3'(lmul_log2)
+      };
       if (kind inside {C_SLIDEUP, C_SLIDEDOWN, C_GATHER_VI} && word[14:12] == 3'd3) begin
         rs1 = 64'(word[19:15]);
       end
-    end while (kind inside {C_COMBINE_INT, C_COMBINE_FP} ? 1'b0
-               : !legal(word, vtype, vl, vstart, frm) && tries < 1000);
+    end while (kind inside {C_COMBINE_INT, C_COMBINE_FP, C_RESHUFFLE} ? 1'b0 : !legal(
+        word, vtype, vl, vstart, frm
+    ) && tries < 1000);
 
     if (kind inside {C_COMBINE_INT, C_COMBINE_FP}) begin
       run_combine(index, kind == C_COMBINE_FP, vm, vl, vd, vs1);
+      return;
+    end
+    if (kind == C_RESHUFFLE) begin
+      run_reshuffle(index, vd);
       return;
     end
 
@@ -445,7 +486,7 @@ module tb_spw_permute;
       for (int i = 0; i < vlmax; i++) begin
         logic [63:0] index;
         int offset;
-        index = ($urandom_range(0, 4) == 0) ? {$urandom, $urandom} : 64'($urandom_range(0, vlmax));
+        index  = ($urandom_range(0, 4) == 0) ? {$urandom, $urandom} : 64'($urandom_range(0, vlmax));
         offset = i * index_bytes;
         if (offset / 64 + vs1 > 31) break;
         for (int k = 0; k < index_bytes; k++) begin
@@ -521,6 +562,36 @@ module tb_spw_permute;
       value.scalar = unbox_scalar(frs1, fmt_of_log(sew_log2));
     end
 
+    // Moves read their source in its own layout and copy whole registers as they are
+    tag_source = kind inside {C_MV_X_S, C_FMV_F_S};
+    tag_copy   = (kind == C_MV_NR) && (vstart == 0);
+    unique case (kind)
+      C_MV_X_S, C_FMV_F_S: begin
+        value.op = (kind == C_MV_X_S) ? XLN_MV_X_S : XLN_FMV_F_S;
+        value.vd = '0;
+        value.vs2 = '{1'b1, preg_t'(vs2), ew_e'(sew_log2), 1'b0, 2'd0};
+        value.scalar_op = 1'b0;
+      end
+      C_MV_S_X, C_FMV_S_F: begin
+        value.op = (kind == C_MV_S_X) ? XLN_MV_S_X : XLN_FMV_S_F;
+        value.vd = '{1'b1, preg_t'(vd), ew_e'(sew_log2), 1'b0, 2'd0};
+        value.vs2 = '0;
+        value.scalar = (kind == C_MV_S_X) ? rs1 : unbox_scalar(frs1, fmt_of_log(sew_log2));
+      end
+      C_MV_NR: begin
+        value.op = XLN_MV_NR;
+        value.vd = '{1'b1, preg_t'(vd), ew_e'(sew_log2), 1'b0, 2'(nr_log)};
+        value.vs2 = '{1'b1, preg_t'(vs2), ew_e'(sew_log2), 1'b0, 2'(nr_log)};
+        value.evl = vl_t'((64 << nr_log) >> sew_log2);
+        value.scalar_op = 1'b0;
+        if (tag_copy) begin
+          value.vd.valid  = 1'b0;
+          value.vs2.valid = 1'b0;
+        end
+      end
+      default: ;
+    endcase
+
     // Place every operand in the layout it is read in, and the rest anywhere
     value.dst_layout = value.vd.mask_layout ? LAYOUT_MASK : layout_e'({1'b0, value.vd.eew});
     if (kind == C_ORDERED && vd == 0 && !vm) begin
@@ -544,13 +615,13 @@ module tb_spw_permute;
           if (r > 31) continue;
           if (wanted[r] && want[r] != l) conflict = 1'b1;
           wanted[r] = 1'b1;
-          want[r] = l;
+          want[r]   = l;
         end
       end
       if (!vm && kind != C_COMPRESS) begin
         if (wanted[0] && want[0] != LAYOUT_MASK) conflict = 1'b1;
         wanted[0] = 1'b1;
-        want[0] = LAYOUT_MASK;
+        want[0]   = LAYOUT_MASK;
       end
     end
     if (conflict || !legal(word, vtype, vl, vstart, frm)) begin
@@ -559,6 +630,13 @@ module tb_spw_permute;
     for (int r = 0; r < 32; r++) begin
       layout[r] = wanted[r] ? want[r] : layout_e'($urandom_range(0, 4));
       stripe_reg(r, layout[r], model.vreg[r]);
+    end
+    if (tag_source) begin
+      value.src_layout = layout[vs2];
+    end
+    if (tag_copy) begin
+      value.vd.valid  = 1'b1;
+      value.vs2.valid = 1'b1;
     end
 
     // Step the model
@@ -577,15 +655,28 @@ module tb_spw_permute;
       set_including_first(vm, vl, vs1, vd, expected);
     end
     expected_flags = fflags_t'(model.fflags);
-    expect_scalar = report.result_valid;
+    expect_scalar  = report.result_valid;
+
+    // Reset the unit in the middle of some instructions, then go on with the next case
+    if (index % 97 == 96) begin
+      reset_midway(value);
+      return;
+    end
 
     // Run the unit
-    writes_before = writes_seen;
+    writes_before  = writes_seen;
     scalars_before = scalar_count;
     run_insn(value, timed_out, words, flags);
     if (timed_out) begin
       fail(index, $sformatf("%s timed out", kind.name()));
       return;
+    end
+
+    // A whole-register copy takes the source layout along
+    if (tag_copy) begin
+      layout_e copied[8];
+      for (int g = 0; g < (1 << nr_log); g++) copied[g] = layout[vs2+g];
+      for (int g = 0; g < (1 << nr_log); g++) layout[vd+g] = copied[g];
     end
 
     // Compare every register, the write count, the scalar and the flags
@@ -616,9 +707,20 @@ module tb_spw_permute;
         problem = $sformatf("flags %b, expected %b", flags, expected_flags);
       end
       if (problem != "") begin
-        fail(index, $sformatf("%s sew %0d lmul %0d vl %0d vstart %0d vm %0d vd %0d vs2 %0d vs1 %0d rs1 %h: %s",
-                              kind.name(), 8 << sew_log2, lmul_log2, vl, vstart, vm, vd, vs2, vs1,
-                              rs1, problem));
+        fail(index, $sformatf(
+             "%s sew %0d lmul %0d vl %0d vstart %0d vm %0d vd %0d vs2 %0d vs1 %0d rs1 %h: %s",
+             kind.name(),
+             8 << sew_log2,
+             lmul_log2,
+             vl,
+             vstart,
+             vm,
+             vd,
+             vs2,
+             vs1,
+             rs1,
+             problem
+             ));
         model.vreg = expected;
         for (int r = 0; r < 32; r++) begin
           stripe_reg(r, layout[r], model.vreg[r]);
@@ -658,7 +760,9 @@ module tb_spw_permute;
 
     // Pick the operation and widths
     if (is_fp_op) begin
-      unique case ($urandom_range(0, 3))
+      unique case ($urandom_range(
+          0, 3
+      ))
         0: op = XLN_RED_FUSUM;
         1: op = XLN_RED_FMIN;
         2: op = XLN_RED_FMAX;
@@ -735,7 +839,7 @@ module tb_spw_permute;
       layout[r] = layout_e'($urandom_range(0, 4));
     end
     layout[vs1] = layout_e'(acc_log2);
-    layout[vd] = layout_e'(acc_log2);
+    layout[vd]  = layout_e'(acc_log2);
     if (!vm) layout[0] = LAYOUT_MASK;
     for (int r = 0; r < 32; r++) begin
       stripe_reg(r, layout[r], model.vreg[r]);
@@ -783,11 +887,20 @@ module tb_spw_permute;
       problem = $sformatf("flags %b, expected %b", flags, expected_flags);
     end
     if (problem != "") begin
-      fail(index, $sformatf("%s sew %0d vl %0d vm %0d vd %0d vs1 %0d frm %0d: %s", op.name(),
-                            8 << sew_log2, vl, vm, vd, vs1, frm, problem));
+      fail(index, $sformatf(
+           "%s sew %0d vl %0d vm %0d vd %0d vs1 %0d frm %0d: %s",
+           op.name(),
+           8 << sew_log2,
+           vl,
+           vm,
+           vd,
+           vs1,
+           frm,
+           problem
+           ));
     end else begin
       passed++;
-      kind_passed[is_fp_op ? C_COMBINE_FP : C_COMBINE_INT]++;
+      kind_passed[is_fp_op?C_COMBINE_FP : C_COMBINE_INT]++;
     end
   endtask
 
@@ -804,11 +917,57 @@ module tb_spw_permute;
     end
   endfunction
 
+  // Reshuffle one register in place, which keeps its bytes
+  task automatic run_reshuffle(input int index, input int r);
+    vinsn_t value;
+    layout_e target;
+    bit timed_out;
+    int words;
+    fflags_t flags;
+    byte unsigned observed[64];
+    string problem;
+    for (int k = 0; k < 32; k++) begin
+      stripe_reg(k, layout[k], model.vreg[k]);
+    end
+    target = layout_e'($urandom_range(0, 4));
+    value = '0;
+    value.iid = iid_t'(index);
+    value.unit = UNIT_XLANE;
+    value.op = XLN_RESHUFFLE;
+    value.vm = 1'b1;
+    value.sew = ew_e'(target[1:0]);
+    value.vd = '{1'b1, preg_t'(r), ew_e'(target[1:0]), target == LAYOUT_MASK, 2'd0};
+    value.vs2 = '{1'b1, preg_t'(r), ew_e'(layout[r][1:0]), layout[r] == LAYOUT_MASK, 2'd0};
+    value.src_layout = layout[r];
+    value.dst_layout = target;
+    run_insn(value, timed_out, words, flags);
+    layout[r] = target;
+    problem   = timed_out ? "timed out" : "";
+    for (int k = 0; k < 32 && problem == ""; k++) begin
+      unstripe_reg(k, layout[k], observed);
+      for (int j = 0; j < 64; j++) begin
+        if (observed[j] != model.vreg[k][j]) begin
+          problem = $sformatf("v%0d byte %0d is %02h, expected %02h", k, j, observed[j],
+                              model.vreg[k][j]);
+          break;
+        end
+      end
+    end
+    if (problem == "" && words != 2) begin
+      problem = $sformatf("done_words %0d, expected 2", words);
+    end
+    if (problem != "") begin
+      fail(index, $sformatf("C_RESHUFFLE v%0d to layout %0d: %s", r, target, problem));
+    end else begin
+      passed++;
+      kind_passed[C_RESHUFFLE]++;
+    end
+  endtask
+
   // One step of the combine tree
   function automatic logic [63:0] tree_op(input xlane_op_e op, input logic [63:0] a,
-                                          input logic [63:0] b, input int width,
-                                          input fp_fmt_e fmt, input logic [2:0] frm,
-                                          inout fflags_t flags);
+                                          input logic [63:0] b, input int width, input fp_fmt_e fmt,
+                                          input logic [2:0] frm, inout fflags_t flags);
     unique case (op)
       XLN_RED_FUSUM, XLN_RED_FWUSUM: return fp_add(a, fmt, b, fmt, 1'b0, fmt, frm, flags);
       XLN_RED_FMIN: return fp_minmax(a, b, fmt, 1'b0, flags);
@@ -817,6 +976,66 @@ module tb_spw_permute;
     endcase
   endfunction
 
+  // Start an instruction, reset the unit after a few cycles and check that it is idle
+  task automatic reset_midway(input vinsn_t value);
+    @(negedge clk);
+    insn_valid = 1'b1;
+    insn = value;
+    @(posedge clk);
+    while (!insn_ready) @(posedge clk);
+    @(negedge clk);
+    insn_valid = 1'b0;
+    repeat ($urandom_range(0, 20)) @(negedge clk);
+    rst_n = 1'b0;
+    repeat ($urandom_range(1, 3)) @(negedge clk);
+    rst_n = 1'b1;
+    resets++;
+    if (!insn_ready || done_valid || lane_rd_valid || lane_wr_valid || scalar_valid) begin
+      fail(-1, "the unit is not idle after a reset");
+    end
+  endtask
+
+  // Time one instruction on whatever the registers hold
+  task automatic measure(input string name, input xlane_op_e op, input int sew_log2,
+                         input int lmul_log2, input int vl, input logic [63:0] scalar,
+                         input bit scalar_op, input int amount, input string unit_name);
+    vinsn_t value;
+    bit timed_out;
+    int words;
+    fflags_t flags;
+    int acc_log2;
+    acc_log2 = sew_log2 + int'(op inside {XLN_RED_FWOSUM, XLN_RED_FWUSUM, XLN_RED_WSUM});
+    value = '0;
+    value.unit = UNIT_XLANE;
+    value.op = op;
+    value.vm = 1'b1;
+    value.sew = ew_e'(sew_log2);
+    value.vl = vl_t'(vl);
+    value.evl = vl_t'(vl);
+    value.vlmax = vl_t'((512 >> (sew_log2 + 3)) << lmul_log2);
+    value.scalar_op = scalar_op;
+    value.scalar = scalar;
+    value.vd = '{1'b1, preg_t'(8), ew_e'(sew_log2), 1'b0, 2'(lmul_log2)};
+    value.vs2 = '{1'b1, preg_t'(16), ew_e'(sew_log2), 1'b0, 2'(lmul_log2)};
+    value.vs1 = '{1'b1, preg_t'(24), ew_e'(sew_log2), 1'b0, 2'(lmul_log2)};
+    value.dst_layout = layout_e'(sew_log2);
+    if (op inside {XLN_COMPRESS, XLN_IOTA, XLN_MSBF}) begin
+      value.vs1.mask_layout = 1'b1;
+      value.vs2.mask_layout = (op != XLN_COMPRESS);
+      value.vd.mask_layout  = (op == XLN_MSBF);
+    end
+    if (op >= XLN_RED_SUM) begin
+      value.vd = '{1'b1, preg_t'(8), ew_e'(acc_log2), 1'b0, 2'd0};
+      value.vs1 = '{1'b1, preg_t'(24), ew_e'(acc_log2), 1'b0, 2'd0};
+      value.dst_layout = layout_e'(acc_log2);
+      if (!(op inside {XLN_RED_FOSUM, XLN_RED_FWOSUM})) begin
+        value.vs2 = '{1'b1, preg_t'(AccReg), ew_e'(acc_log2), 1'b0, 2'd0};
+      end
+    end
+    run_insn(value, timed_out, words, flags);
+    $display("permute: %s took %0d cycles for %0d %s", name, last_cycles, amount, unit_name);
+  endtask
+
   initial begin
     int count;
     count = 3000;
@@ -824,6 +1043,7 @@ module tb_spw_permute;
     void'($value$plusargs("count=%d", count));
     passed = 0;
     failed = 0;
+    resets = 0;
     foreach (kind_passed[k]) kind_passed[k] = 0;
     cycle = 0;
     writes_seen = 0;
@@ -835,7 +1055,7 @@ module tb_spw_permute;
     foreach (latest_read[lane]) latest_read[lane] = 0;
     foreach (latest_write[lane]) latest_write[lane] = 0;
     memory = new();
-    model = new(memory);
+    model  = new(memory);
     foreach (model.vreg[r, j]) model.vreg[r][j] = 8'($urandom);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int w = 0; w < LaneWords; w++) begin
@@ -847,6 +1067,19 @@ module tb_spw_permute;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    $display("permute: timing single instructions with lanes that answer every cycle");
+    jitter = 0;
+    measure("vslidedown e8 m8 by 5", XLN_SLIDEDOWN, 0, 3, 512, 64'd5, 1'b1, 16, "EGs");
+    measure("vslideup e64 m8 by 3", XLN_SLIDEUP, 3, 3, 64, 64'd3, 1'b1, 16, "EGs");
+    measure("vrgather.vx e8 m8", XLN_RGATHER, 0, 3, 512, 64'd7, 1'b1, 512, "elements");
+    measure("vrgather.vv e32 m8", XLN_RGATHER, 2, 3, 128, 64'd0, 1'b0, 128, "elements");
+    measure("vcompress e8 m8", XLN_COMPRESS, 0, 3, 512, 64'd0, 1'b0, 512, "elements");
+    measure("viota e8 m8", XLN_IOTA, 0, 3, 512, 64'd0, 1'b0, 512, "elements");
+    measure("vmsbf vl 512", XLN_MSBF, 0, 3, 512, 64'd0, 1'b0, 2, "mask EGs");
+    measure("vredsum combine e8", XLN_RED_SUM, 0, 3, 512, 64'd0, 1'b0, 64, "accumulator slots");
+    measure("vfredusum combine e64", XLN_RED_FUSUM, 3, 3, 64, 64'd0, 1'b0, 8, "accumulator slots");
+    measure("vfredosum e32 m8", XLN_RED_FOSUM, 2, 3, 128, 64'd0, 1'b0, 128, "elements");
+    jitter = 2;
     $display("permute: running %0d random cases", count);
     for (int index = 0; index < count; index++) begin
       run_case(index);
@@ -857,6 +1090,7 @@ module tb_spw_permute;
     for (int k = 0; k < int'(C_KINDS); k++) begin
       $display("permute: %-14s %0d passed", case_e'(k), kind_passed[k]);
     end
+    $display("permute: %0d resets in mid-instruction", resets);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
