@@ -950,6 +950,43 @@
     report_perf("lmul8_vfmacc_vv_uops_per_cycle", 100.0 * rate, -1.0, "%");
   endtask
 
+  // LMUL=8 vfmacc.vv with two accumulators, measured once every register is in the SEW layout
+  task automatic test_perf_fmacc_vv();
+    tb_program_t stream;
+    int unsigned widths[3] = '{16, 32, 64};
+    real busy;
+    setup_perf_env();
+    run_init_only();
+    foreach (widths[w]) begin
+      int unsigned vlmax;
+      vlmax = 8 * VLENB * 8 / widths[w];
+
+      // Warm up, so the reshuffles of all four groups finish before the measurement. The dump
+      // stores wait for the warm-up writes, and the drain waits for the stores.
+      stream.delete();
+      stream.push_back(gen.set_vtype(vlmax, widths[w], 3));
+      for (int i = 0; i < 2; i++) stream.push_back(v_op("vfmacc.vv", i * 8, 16, 24));
+      add_dump(stream);
+      run_program(stream, 1'b0);
+
+      // Measure sixteen instructions
+      stream.delete();
+      clear_probes();
+      probe_enable = 1'b1;
+      stream.push_back(gen.set_vtype(vlmax, widths[w], 3));
+      for (int i = 0; i < 16; i++) stream.push_back(v_op("vfmacc.vv", (i % 2) * 8, 16, 24));
+      add_dump(stream);
+      run_program(stream);
+      probe_enable = 1'b0;
+      busy = (fma_last_cycle > fma_first_cycle)
+          ? 100.0 * real'(fma_uop_cycles) / real'(fma_last_cycle - fma_first_cycle + 1) : 0.0;
+      $display("  e%0d: %0d FMA micro-op cycles over %0d cycles", widths[w], fma_uop_cycles,
+               fma_last_cycle - fma_first_cycle + 1);
+      report_perf($sformatf("lmul8_vfmacc_vv_e%0d_fma_busy", widths[w]), busy, 90.0, "%");
+      if (busy < 90.0) mismatch($sformatf("e%0d vfmacc.vv stream below 90%% FMA busy", widths[w]));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Programs run on Spike and replayed into the block
   // ---------------------------------------------------------------------------
@@ -1098,6 +1135,7 @@
       "dr07_flush": test_dr07();
       "dr08_effective_length": test_dr08();
       "dr12_lmul8_banks": test_dr12();
+      "perf_fmacc_vv": test_perf_fmacc_vv();
       "dr13_unreported": test_dr13();
       "widening_overlap": test_widening_overlap();
       "fwmacc_subnormal": test_fwmacc_subnormal();
