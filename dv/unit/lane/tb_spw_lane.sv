@@ -11,7 +11,7 @@ module tb_spw_lane;
   localparam int unsigned StallLimit = 5000;
 
   // Units that are still placeholders on this branch get no traffic
-  localparam bit FcvtBuilt = 1'b0;
+  localparam bit FcvtBuilt = 1'b1;
   localparam bit FdivBuilt = 1'b0;
   localparam bit IntuBuilt = 1'b0;
 
