@@ -89,6 +89,34 @@ module spw_int_unit
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Pipeline select
+  // ---------------------------------------------------------------------------
+
+  logic accept;
+  logic alu_valid;
+  logic mul_valid;
+  logic div_valid;
+  logic fixp_valid;
+
+  assign accept = valid_i && ready_o;
+
+  always_comb begin
+    alu_valid  = 1'b0;
+    mul_valid  = 1'b0;
+    div_valid  = 1'b0;
+    fixp_valid = 1'b0;
+    unique case (op_i) inside
+      [INT_MUL : INT_WMACCUS], INT_SMUL: mul_valid = accept;
+      [INT_DIVU : INT_REM]: div_valid = accept;
+      [INT_SADDU : INT_ASUB], [INT_SSRL : INT_NCLIP]: fixp_valid = accept;
+      default: alu_valid = accept;
+    endcase
+  end
+
+  logic alu_valid_q;
+  lane_word_t alu_result_q;
+
+  // ---------------------------------------------------------------------------
   // Stage 1, operand preparation
   // ---------------------------------------------------------------------------
 
@@ -225,12 +253,12 @@ module spw_int_unit
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= valid_i;
+      s1_valid_q <= alu_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
+    if (alu_valid) begin
       s1_op_q <= op_i;
       s1_ew_q <= compute_ew;
       s1_sew_q <= sew_i;
@@ -281,7 +309,7 @@ module spw_int_unit
     assign generate_tree[level+1] = generate_tree[level]
         | (propagate_tree[level] & (generate_tree[level] << Span));
     assign propagate_tree[level+1] = propagate_tree[level]
-        & ((propagate_tree[level] << Span) | AdderW'((1 << Span) - 1));
+        & ((propagate_tree[level] << Span) | ~({AdderW{1'b1}} << Span));
   end
 
   always_comb begin
@@ -419,34 +447,97 @@ module spw_int_unit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_o <= 1'b0;
+      alu_valid_q <= 1'b0;
     end else begin
-      valid_o <= s1_valid_q;
+      alu_valid_q <= s1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      result_o <= result;
-      mask_o   <= compare;
+      alu_result_q <= result;
+      mask_o <= compare;
     end
   end
 
-  // Saturation comes with the fixed-point datapath
-  assign sat_o = '0;
+  // ---------------------------------------------------------------------------
+  // Multiplier, divider and fixed point
+  // ---------------------------------------------------------------------------
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Multiply-add addends and fixed-point rounding join with the multiplier.
-  logic unused_operands;
-  assign unused_operands = ^{c_i, vxrm_i};
-  // verilator lint_on UNUSEDSIGNAL
+  logic mul_valid_q;
+  lane_word_t mul_result_q;
+  slot_mask_t mul_sat_q;
+  logic div_valid_q;
+  lane_word_t div_result_q;
+  logic fixp_valid_q;
+  lane_word_t fixp_result_q;
+  slot_mask_t fixp_sat_q;
 
-  assign ready_o = 1'b1;
+  spw_int_mul u_mul (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (mul_valid),
+      .op_i      (op_i),
+      .sew_i     (sew_i),
+      .wide_dst_i(wide_dst_i),
+      .a_i       (a_i),
+      .b_i       (b_i),
+      .c_i       (c_i),
+      .vxrm_i    (vxrm_i),
+      .valid_o   (mul_valid_q),
+      .result_o  (mul_result_q),
+      .sat_o     (mul_sat_q)
+  );
+
+  spw_int_div u_div (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (div_valid),
+      .ready_o (ready_o),
+      .op_i    (op_i),
+      .sew_i   (sew_i),
+      .a_i     (a_i),
+      .b_i     (b_i),
+      .valid_o (div_valid_q),
+      .result_o(div_result_q)
+  );
+
+  spw_int_fixp u_fixp (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (fixp_valid),
+      .op_i    (op_i),
+      .sew_i   (sew_i),
+      .narrow_i(narrow_i),
+      .a_i     (a_i),
+      .a_hi_i  (a_hi_i),
+      .b_i     (b_i),
+      .vxrm_i  (vxrm_i),
+      .valid_o (fixp_valid_q),
+      .result_o(fixp_result_q),
+      .sat_o   (fixp_sat_q)
+  );
+
+  // Merge the pipelines, the port never lets two results leave in one cycle
+  assign valid_o = alu_valid_q || mul_valid_q || div_valid_q || fixp_valid_q;
+  assign result_o = ({LANE_WORD_W{alu_valid_q}} & alu_result_q)
+      | ({LANE_WORD_W{mul_valid_q}} & mul_result_q)
+      | ({LANE_WORD_W{div_valid_q}} & div_result_q)
+      | ({LANE_WORD_W{fixp_valid_q}} & fixp_result_q);
+  assign sat_o = ({Slots{mul_valid_q}} & mul_sat_q) | ({Slots{fixp_valid_q}} & fixp_sat_q);
 
 `ifndef SYNTHESIS
-  // Multiply, divide and fixed point are not built yet
-  alu_ops_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> op_i <= INT_MXNOR);
+  one_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {alu_valid_q, mul_valid_q, div_valid_q, fixp_valid_q}
+  ));
+
+  hold_until_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && !ready_o |=> valid_i);
+
+  known_operation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_i |-> (op_i <= INT_MXNOR) || mul_valid || div_valid || fixp_valid);
 `endif
 
 endmodule

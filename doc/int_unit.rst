@@ -1,0 +1,270 @@
+Integer and fixed-point unit
+============================
+
+``spw_int_unit`` is the integer unit of a lane. It takes one 64-bit lane word
+per source and cycle and holds four pipelines side by side: the ALU
+(``spw_int_unit`` itself), the multiplier (``spw_int_mul``), the divider
+(``spw_int_div``) and the fixed-point datapath (``spw_int_fixp``). The op code
+selects the pipeline. Every pipeline registers its own result, and the unit
+ORs the four result registers onto ``result_o`` and ``sat_o``. The lane port
+issues a micro-op only when its result leaves after that of every older one,
+so no two results ever leave in the same cycle.
+
+Each pipeline has a fixed latency, from the cycle in which ``valid_i`` and
+``ready_o`` are both high to the cycle in which ``valid_o`` is high.
+``int_latency()`` in ``spw_if_pkg`` returns the same figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pipeline
+     - Op codes
+     - Latency (cycles)
+   * - ALU
+     - ``INT_ADD`` to ``INT_MXNOR``
+     - 2 (``INT_ALU_LATENCY``)
+   * - Multiplier
+     - ``INT_MUL`` to ``INT_WMACCUS``, ``INT_SMUL``
+     - 3 (``INT_MUL_LATENCY``)
+   * - Divider
+     - ``INT_DIVU`` to ``INT_REM``
+     - 6, 10, 18 or 34 at SEW 8, 16, 32 or 64 (``IDIV_LATENCY_E8`` to ``IDIV_LATENCY_E64``)
+   * - Fixed point
+     - ``INT_SADDU`` to ``INT_ASUB``, ``INT_SSRL`` to ``INT_NCLIP``
+     - 2 (``INT_ALU_LATENCY``)
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - Clock and asynchronous reset, active low
+   * - ``valid_i``
+     - in
+     - 1
+     - A micro-op is on the inputs
+   * - ``ready_o``
+     - out
+     - 1
+     - The unit takes the micro-op. Low only while a divide is in flight, and high again in the cycle in which its result leaves. It never depends on ``valid_i``.
+   * - ``op_i``
+     - in
+     - ``int_op_e``
+     - Operation
+   * - ``sew_i``
+     - in
+     - ``ew_e``
+     - Source element width
+   * - ``wide_dst_i``, ``wide_vs2_i``, ``narrow_i``
+     - in
+     - 1 each
+     - Widening destination, wide vs2, narrowing source
+   * - ``ext_ratio_i``, ``src_part_i``, ``eg_i``
+     - in
+     - 2, 3, ``eg_idx_t``
+     - Extension ratio, source part and element group (``vzext``, ``vsext``, ``vid``)
+   * - ``masked_i``, ``v0_i``
+     - in
+     - 1, 8
+     - Carry and merge inputs from v0
+   * - ``a_i``, ``a_hi_i``
+     - in
+     - 64 each
+     - vs2, and the upper vs2 word of a narrowing micro-op
+   * - ``b_i``
+     - in
+     - 64
+     - vs1 or the replicated scalar
+   * - ``c_i``
+     - in
+     - 64
+     - Old destination word
+   * - ``vxrm_i``
+     - in
+     - 2
+     - Fixed-point rounding mode
+   * - ``valid_o``, ``result_o``
+     - out
+     - 1, 64
+     - Result word
+   * - ``mask_o``
+     - out
+     - 8
+     - Compare and carry-out bits per slot
+   * - ``sat_o``
+     - out
+     - 8
+     - Saturation per destination slot, zero for operations that cannot saturate
+
+For a widening micro-op the lane places the selected narrow half of vs2 and
+vs1 in the low 32 bits of ``a_i`` and ``b_i``. The multiplier extends them to
+``2 * SEW`` itself, with the signedness of the operation.
+
+Multiplier
+----------
+
+The multiplier is one packed 64 x 64 array. It forms all 64 byte products
+``x[i] * y[j]`` and keeps those whose two bytes belong to the same element,
+at bit ``8 * (i + j)``. That position is the same for every element width, so
+element ``k`` finds its double-width product in bits ``[2 * SEW * k +: 2 *
+SEW]`` of a 128-bit field word. A signed factor adds one correction row
+(``~y`` plus one, or ``~x`` plus one) into the upper half of its field. The
+addend of a multiply-add and the rounding half of ``vsmul`` go into the lower
+half. A carry-save tree reduces the 19 rows to two, and a segmented
+Kogge-Stone adder adds them. Every carry that would cross a field boundary is
+dropped, in the tree as well as in the adder, so each field is exact modulo
+``2^(2 * SEW)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Operand select and extension, byte products, three carry-save levels (19 to 6 rows)
+   * - 2
+     - Three carry-save levels (6 to 2 rows) and the 128-bit carry-propagate add
+   * - 3
+     - Half select, ``vsmul`` rounding and saturation
+
+The operands of the multiply-adds follow the V specification. ``a_i`` is
+vs2, ``b_i`` is vs1 or the scalar and ``c_i`` is the old vd.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Factors
+     - Addend
+     - Result
+   * - ``INT_MACC``, ``INT_NMSAC``
+     - ``b``, ``a``
+     - ``c``
+     - ``c + a * b``, ``c - a * b``
+   * - ``INT_MADD``, ``INT_NMSUB``
+     - ``b``, ``c``
+     - ``a``
+     - ``a + b * c``, ``a - b * c``
+   * - ``INT_WMACC``, ``INT_WMACCU``, ``INT_WMACCSU``, ``INT_WMACCUS``
+     - ``b``, ``a`` at ``2 * SEW``
+     - ``c``
+     - ``c + a * b`` at ``2 * SEW``
+
+The subtracting forms add ``~addend`` and invert the sum, which equals
+``addend - product`` without a second carry chain. The widening products are
+the low half of a ``2 * SEW`` multiply of the extended sources. ``vsmul``
+uses the full signed product. For ``rnu`` and ``rne`` the tree adds
+``2^(SEW - 2)``, and stage 3 clears the lsb of an ``rne`` result whose
+remaining ``SEW - 1`` low bits are all zero, which is exactly the tie case.
+For ``rod`` it sets the lsb when any of those bits is one. Only the most
+negative value squared overflows, and it gives the largest positive value
+with its ``sat_o`` bit set.
+
+Divider
+-------
+
+The divider works on all elements of a micro-op together, with a radix-4
+restoring recurrence of two quotient bits per cycle. Each element keeps a
+partial remainder and a quotient register, which starts as the dividend and
+shifts the quotient digits in from below. In each cycle three segmented
+subtractors compare the shifted remainder with ``d``, ``2d`` and ``3d``, and
+the largest multiple that fits gives the digit. The shifted remainder has two
+bits above the element, which are compared separately from the carry of each
+subtractor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after acceptance
+     - Work
+   * - 0
+     - Operand magnitudes, zero and unit divisors
+   * - 1 to SEW / 2
+     - One radix-4 step per cycle (``3d`` is formed during step 1)
+   * - SEW / 2 + 1
+     - Sign fix-up of the quotient or remainder into the result register
+   * - SEW / 2 + 2
+     - ``valid_o``, and ``ready_o`` is high again
+
+Step 1 cannot use ``3d`` yet. A digit of 3 is only possible in that step for
+a divisor of 0 or 1, so those two cases are flagged at acceptance and handled
+directly.
+
+The special cases need no extra result path:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Quotient
+     - Remainder
+   * - Division by zero
+     - All ones (the quotient sign fix-up is suppressed)
+     - The dividend
+   * - Most negative value divided by -1
+     - The dividend
+     - 0
+
+A reset in the middle of a divide abandons it. The unit then accepts a new
+micro-op in the first cycle after reset.
+
+Fixed point
+-----------
+
+The fixed-point datapath has two stages like the ALU. Stage 1 prepares the
+operands of one segmented adder, and stage 2 adds them and saturates or
+clips.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Result per element
+   * - ``INT_SADDU``, ``INT_SADD``, ``INT_SSUBU``, ``INT_SSUB``
+     - ``a + b`` or ``a - b``, saturated to the SEW range
+   * - ``INT_AADDU``, ``INT_AADD``, ``INT_ASUBU``, ``INT_ASUB``
+     - ``(a + b) >> 1`` or ``(a - b) >> 1`` at ``SEW + 1`` bits, rounded by ``vxrm``
+   * - ``INT_SSRL``, ``INT_SSRA``
+     - ``a`` shifted right by the low ``log2(SEW)`` bits of ``b``, rounded by ``vxrm``
+   * - ``INT_NCLIPU``, ``INT_NCLIP``
+     - The ``2 * SEW`` element of ``a_i`` or ``a_hi_i`` shifted right by the low ``log2(2 * SEW)`` bits of ``b``, rounded and clipped to SEW
+
+The averaging adds take ``(a >> 1) + (b >> 1)`` plus the carry out of bit 0
+plus the rounding increment. That sum of three terms can add 2 at the lsb,
+so stage 1 reduces it with one carry-save step. The scaling shifts find the
+lsb, the half bit and the sticky bits of every element in stage 1, and
+stage 2 adds the increment. The ``vxrm`` modes are those of the V
+specification: ``rnu`` (0), ``rne`` (1), ``rdn`` (2) and ``rod`` (3).
+
+``sat_o`` is set for a destination slot whose result was saturated or
+clipped. The lane ORs it over the active elements into ``vxsat``.
+
+Verification
+------------
+
+``make test-int`` runs ``dv/unit/int/tb_spw_int_unit.sv`` on one unit. The
+vectors come from ``dv/unit/int/gen_int_vectors.py``, which evaluates every
+operation on Python integers with a fixed seed at build time. It covers
+every multiply, divide and fixed-point operation at every legal SEW, every
+``vxrm`` mode for the rounding operations, replicated scalars as in the
+``.vx`` and ``.vi`` forms, and a few ALU operations to mix with them. The
+operands are biased towards 0, 1, -1, the most negative and most positive
+values and small numbers, so saturation, signed overflow and division by zero
+occur at every SEW.
+
+The testbench issues the vectors in random order, first back to back and
+then with random gaps. It issues a micro-op only when ``ready_o`` is high and
+when its result, due after ``int_latency()`` cycles, leaves after the
+previous one. Every result must arrive in exactly its due cycle with the
+expected word and ``sat_o``. A reset is applied in the middle of a divide,
+before and after the traffic, followed by a micro-op in the first cycle
+after reset. The divider asserts its own latency. The run ends with
+``N passed, M failed`` and accepts ``STOP_ON_FAIL=1``.

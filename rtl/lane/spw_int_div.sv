@@ -1,0 +1,445 @@
+// Packed iterative integer divider
+
+module spw_int_div
+  import spw_pkg::*;
+  import spw_if_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic valid_i,
+    output logic ready_o,
+    input int_op_e op_i,
+    input ew_e sew_i,
+    input lane_word_t a_i,
+    input lane_word_t b_i,
+
+    output logic valid_o,
+    output lane_word_t result_o
+);
+
+  localparam int unsigned Slots = 8;
+  localparam int unsigned Bytes = LANE_WORD_BYTES;
+  localparam int unsigned CountW = 5;
+
+  typedef logic [Slots-1:0] slot_mask_t;
+  typedef logic [Slots-1:0][1:0] slot_pair_t;
+  typedef logic [CountW-1:0] count_t;
+
+  typedef enum logic [1:0] {
+    DIV_IDLE,
+    DIV_ITERATE,
+    DIV_FINISH
+  } div_state_e;
+
+  // Bytes that start an element
+  function automatic logic [Bytes-1:0] element_starts(input ew_e ew);
+    logic [Bytes-1:0] result;
+    for (int unsigned j = 0; j < Bytes; j++) begin
+      result[j] = (j & ((1 << ew) - 1)) == 0;
+    end
+    return result;
+  endfunction
+
+  // Carry out of the last byte of each element
+  function automatic slot_mask_t element_carries(input logic [Bytes-1:0] carries, input ew_e ew);
+    slot_mask_t result;
+    for (int unsigned k = 0; k < Slots; k++) begin
+      result[k] = (k < (Slots >> ew)) && carries[3'(((k+1)<<ew)-1)];
+    end
+    return result;
+  endfunction
+
+  // Bit i of every element
+  function automatic slot_mask_t element_bit(input lane_word_t source, input ew_e ew,
+                                             input int unsigned index);
+    slot_mask_t result;
+    for (int unsigned k = 0; k < Slots; k++) begin
+      result[k] = (k < (Slots >> ew)) && source[6'((k<<(3+ew))+index)];
+    end
+    return result;
+  endfunction
+
+  // Shift every element left by two and fill its low bits
+  function automatic lane_word_t shift_in(input lane_word_t source, input slot_pair_t fill,
+                                          input ew_e ew);
+    lane_word_t result;
+    result = source << 2;
+    for (int unsigned k = 0; k < Slots; k++) begin
+      if (k < (Slots >> ew)) begin
+        result[6'(k<<(3+ew))+:2] = fill[k];
+      end
+    end
+    return result;
+  endfunction
+
+  // Spread one flag per element over its bits
+  function automatic lane_word_t element_bits(input slot_mask_t flags, input ew_e ew);
+    lane_word_t result;
+    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
+      result[p] = flags[p>>(3+ew)];
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Acceptance, operand magnitudes
+  // ---------------------------------------------------------------------------
+
+  div_state_e state_q;
+  count_t count_q;
+  logic first_q;
+  ew_e ew_q;
+  logic remainder_q;
+  slot_mask_t negate_quotient_q;
+  slot_mask_t negate_remainder_q;
+  slot_mask_t divisor_zero_q;
+  slot_mask_t divisor_one_q;
+  lane_word_t quotient_q;
+  lane_word_t partial_q;
+  lane_word_t divisor_q;
+  lane_word_t triple_q;
+  slot_pair_t triple_top_q;
+
+  logic accept;
+  logic is_signed;
+  logic [Bytes-1:0] starts;
+  slot_mask_t dividend_negative;
+  slot_mask_t divisor_negative;
+  slot_mask_t divisor_zero;
+  slot_mask_t divisor_one;
+  lane_word_t dividend_negated;
+  lane_word_t divisor_negated;
+  lane_word_t dividend_magnitude;
+  lane_word_t divisor_magnitude;
+
+  assign ready_o = (state_q == DIV_IDLE);
+  assign accept  = valid_i && ready_o;
+
+  always_comb begin
+    is_signed = (op_i == INT_DIV) || (op_i == INT_REM);
+    starts = element_starts(sew_i);
+    dividend_negative = element_bit(a_i, sew_i, (8 << sew_i) - 1) & {Slots{is_signed}};
+    divisor_negative = element_bit(b_i, sew_i, (8 << sew_i) - 1) & {Slots{is_signed}};
+
+    // Find zero and unit divisors, a unit magnitude is 1 or, when signed, -1
+    for (int unsigned k = 0; k < Slots; k++) begin
+      logic all_zero;
+      logic all_ones;
+      all_zero = 1'b1;
+      all_ones = 1'b1;
+      for (int unsigned p = 1; p < LANE_WORD_W; p++) begin
+        if ((p >> (3 + sew_i)) == k) begin
+          if ((p & ((8 << sew_i) - 1)) != 0) begin
+            all_zero = all_zero && !b_i[p];
+            all_ones = all_ones && b_i[p];
+          end
+        end
+      end
+      divisor_zero[k] = all_zero && !b_i[6'(k<<(3+sew_i))];
+      divisor_one[k]  = b_i[6'(k<<(3+sew_i))] && (all_zero || (all_ones && is_signed));
+    end
+  end
+
+  // Negate both operands, the magnitudes pick the negated elements
+  // verilator lint_off PINCONNECTEMPTY
+  spw_int_seg_adder #(
+      .Bytes(Bytes)
+  ) u_negate_dividend (
+      .x_i       (~a_i),
+      .y_i       ('0),
+      .boundary_i(starts),
+      .carry_i   ('1),
+      .sum_o     (dividend_negated),
+      .carry_o   ()
+  );
+
+  spw_int_seg_adder #(
+      .Bytes(Bytes)
+  ) u_negate_divisor (
+      .x_i       (~b_i),
+      .y_i       ('0),
+      .boundary_i(starts),
+      .carry_i   ('1),
+      .sum_o     (divisor_negated),
+      .carry_o   ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign dividend_magnitude = (dividend_negated & element_bits(
+      dividend_negative, sew_i
+  )) | (a_i & ~element_bits(
+      dividend_negative, sew_i
+  ));
+  assign divisor_magnitude = (divisor_negated & element_bits(
+      divisor_negative, sew_i
+  )) | (b_i & ~element_bits(
+      divisor_negative, sew_i
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Radix-4 restoring iteration, two quotient bits per cycle
+  // ---------------------------------------------------------------------------
+
+  logic [Bytes-1:0] iterate_starts;
+  slot_pair_t dividend_top;
+  slot_pair_t partial_top;
+  slot_mask_t divisor_msb;
+  lane_word_t shifted;
+  lane_word_t double;
+  lane_word_t [2:0] difference;
+  logic [2:0][Bytes-1:0] difference_carry;
+  slot_mask_t [2:0] fits;
+  slot_pair_t digit;
+  lane_word_t partial_next;
+  lane_word_t triple;
+  logic [Bytes-1:0] triple_carry;
+  slot_pair_t triple_top;
+
+  always_comb begin
+    iterate_starts = element_starts(ew_q);
+    for (int unsigned k = 0; k < Slots; k++) begin
+      logic [5:0] top;
+      top = 6'((k << (3 + ew_q)) + (8 << ew_q) - 2);
+      dividend_top[k] = (k < (Slots >> ew_q)) ? quotient_q[top+:2] : 2'd0;
+      partial_top[k] = (k < (Slots >> ew_q)) ? partial_q[top+:2] : 2'd0;
+    end
+    divisor_msb = element_bit(divisor_q, ew_q, (8 << ew_q) - 1);
+    shifted = shift_in(partial_q, dividend_top, ew_q);
+    double = divisor_q << 1;
+    for (int unsigned k = 0; k < Slots; k++) begin
+      double[6'(k<<(3+ew_q))] = 1'b0;
+    end
+  end
+
+  // Subtract d, 2d and 3d from the shifted remainder in parallel
+  spw_int_seg_adder #(
+      .Bytes(Bytes)
+  ) u_minus_single (
+      .x_i       (shifted),
+      .y_i       (~divisor_q),
+      .boundary_i(iterate_starts),
+      .carry_i   ('1),
+      .sum_o     (difference[0]),
+      .carry_o   (difference_carry[0])
+  );
+
+  spw_int_seg_adder #(
+      .Bytes(Bytes)
+  ) u_minus_double (
+      .x_i       (shifted),
+      .y_i       (~double),
+      .boundary_i(iterate_starts),
+      .carry_i   ('1),
+      .sum_o     (difference[1]),
+      .carry_o   (difference_carry[1])
+  );
+
+  spw_int_seg_adder #(
+      .Bytes(Bytes)
+  ) u_minus_triple (
+      .x_i       (shifted),
+      .y_i       (~triple_q),
+      .boundary_i(iterate_starts),
+      .carry_i   ('1),
+      .sum_o     (difference[2]),
+      .carry_o   (difference_carry[2])
+  );
+
+  // The shifted remainder has two bits above the element, so a multiple fits when the top
+  // bits are larger, or equal with no borrow out of the element
+  always_comb begin
+    slot_mask_t [2:0] carry;
+    for (int unsigned m = 0; m < 3; m++) begin
+      carry[m] = element_carries(difference_carry[m], ew_q);
+    end
+    for (int unsigned k = 0; k < Slots; k++) begin
+      logic [1:0] double_top;
+      double_top = {1'b0, divisor_msb[k]};
+      fits[0][k] = (partial_top[k] != 2'd0) || carry[0][k];
+      fits[1][k] = (partial_top[k] > double_top) || ((partial_top[k] == double_top) && carry[1][k]);
+      fits[2][k] = (partial_top[k] > triple_top_q[k])
+          || ((partial_top[k] == triple_top_q[k]) && carry[2][k]);
+    end
+
+    // The first step runs before 3d is ready, and only a divisor of 0 or 1 can take 3 there
+    if (first_q) begin
+      fits[2] = divisor_zero_q |
+          (divisor_one_q & element_bit(shifted, ew_q, 0) & element_bit(shifted, ew_q, 1));
+    end
+
+    partial_next = '0;
+    for (int unsigned k = 0; k < Slots; k++) begin
+      digit[k] = fits[2][k] ? 2'd3 : fits[1][k] ? 2'd2 : fits[0][k] ? 2'd1 : 2'd0;
+    end
+    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
+      int unsigned slot;
+      slot = p >> (3 + ew_q);
+      unique case (digit[slot])
+        2'd3: partial_next[p] = first_q ? (divisor_zero_q[slot] && shifted[p]) : difference[2][p];
+        2'd2: partial_next[p] = difference[1][p];
+        2'd1: partial_next[p] = difference[0][p];
+        default: partial_next[p] = shifted[p];
+      endcase
+    end
+  end
+
+  // Form 3d during the first step
+  spw_int_seg_adder #(
+      .Bytes(Bytes)
+  ) u_triple (
+      .x_i       (divisor_q),
+      .y_i       (double),
+      .boundary_i(iterate_starts),
+      .carry_i   ('0),
+      .sum_o     (triple),
+      .carry_o   (triple_carry)
+  );
+
+  always_comb begin
+    slot_mask_t carry;
+    carry = element_carries(triple_carry, ew_q);
+    for (int unsigned k = 0; k < Slots; k++) begin
+      triple_top[k] = {1'b0, divisor_msb[k]} + {1'b0, carry[k]};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sign fix-up
+  // ---------------------------------------------------------------------------
+
+  lane_word_t quotient_negated;
+  lane_word_t partial_negated;
+  lane_word_t result;
+
+  // verilator lint_off PINCONNECTEMPTY
+  spw_int_seg_adder #(
+      .Bytes(Bytes)
+  ) u_negate_quotient (
+      .x_i       (~quotient_q),
+      .y_i       ('0),
+      .boundary_i(iterate_starts),
+      .carry_i   ('1),
+      .sum_o     (quotient_negated),
+      .carry_o   ()
+  );
+
+  spw_int_seg_adder #(
+      .Bytes(Bytes)
+  ) u_negate_partial (
+      .x_i       (~partial_q),
+      .y_i       ('0),
+      .boundary_i(iterate_starts),
+      .carry_i   ('1),
+      .sum_o     (partial_negated),
+      .carry_o   ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  always_comb begin
+    if (remainder_q) begin
+      result = (partial_negated & element_bits(negate_remainder_q, ew_q)) |
+          (partial_q & ~element_bits(negate_remainder_q, ew_q));
+    end else begin
+      result = (quotient_negated & element_bits(negate_quotient_q, ew_q)) |
+          (quotient_q & ~element_bits(negate_quotient_q, ew_q));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= DIV_IDLE;
+      count_q <= '0;
+      first_q <= 1'b0;
+      valid_o <= 1'b0;
+    end else begin
+      valid_o <= 1'b0;
+      unique case (state_q)
+        DIV_IDLE: begin
+          if (accept) begin
+            state_q <= DIV_ITERATE;
+            count_q <= count_t'((4 << sew_i) - 1);
+            first_q <= 1'b1;
+          end
+        end
+        DIV_ITERATE: begin
+          first_q <= 1'b0;
+          count_q <= count_q - 1'b1;
+          if (count_q == '0) begin
+            state_q <= DIV_FINISH;
+          end
+        end
+        default: begin
+          state_q <= DIV_IDLE;
+          valid_o <= 1'b1;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      ew_q <= sew_i;
+      remainder_q <= (op_i == INT_REMU) || (op_i == INT_REM);
+      negate_quotient_q <= (dividend_negative ^ divisor_negative) & ~divisor_zero;
+      negate_remainder_q <= dividend_negative;
+      divisor_zero_q <= divisor_zero;
+      divisor_one_q <= divisor_one;
+      quotient_q <= dividend_magnitude;
+      partial_q <= '0;
+      divisor_q <= divisor_magnitude;
+    end else if (state_q == DIV_ITERATE) begin
+      quotient_q <= shift_in(quotient_q, digit, ew_q);
+      partial_q  <= partial_next;
+    end
+    if (state_q == DIV_ITERATE) begin
+      triple_q <= triple;
+      triple_top_q <= triple_top;
+    end
+    if (state_q == DIV_FINISH) begin
+      result_o <= result;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Track the latency of the divide in flight
+  int unsigned age_q;
+  int unsigned latency_q;
+  logic busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      age_q <= 0;
+      latency_q <= 0;
+    end else if (accept) begin
+      busy_q <= 1'b1;
+      age_q <= 1;
+      latency_q <= int_latency(uop_code_t'(op_i), sew_i);
+    end else if (busy_q) begin
+      age_q <= age_q + 1;
+      if (valid_o) begin
+        busy_q <= 1'b0;
+      end
+    end
+  end
+
+  valid_at_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> busy_q && age_q == latency_q);
+
+  no_result_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q && age_q < latency_q |-> !valid_o);
+
+  ready_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_q || valid_o |-> ready_o);
+
+  known_operation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_i |-> op_i inside {INT_DIVU, INT_DIV, INT_REMU, INT_REM});
+`endif
+
+endmodule

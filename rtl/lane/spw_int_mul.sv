@@ -1,0 +1,439 @@
+// Packed integer multiplier
+
+module spw_int_mul
+  import spw_pkg::*;
+  import spw_if_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic valid_i,
+    input int_op_e op_i,
+    input ew_e sew_i,
+    input logic wide_dst_i,
+    input lane_word_t a_i,
+    input lane_word_t b_i,
+    input lane_word_t c_i,
+    input logic [1:0] vxrm_i,
+
+    output logic valid_o,
+    output lane_word_t result_o,
+    output logic [7:0] sat_o
+);
+
+  localparam int unsigned Slots = 8;
+  localparam int unsigned Bytes = LANE_WORD_BYTES;
+  localparam int unsigned ProductW = 2 * LANE_WORD_W;
+  localparam int unsigned ProductBytes = 2 * Bytes;
+  localparam int unsigned PartialRows = 2 * Bytes;
+  localparam int unsigned TreeRows = PartialRows + 3;
+  localparam int unsigned Level1Rows = 2 * (TreeRows / 3) + TreeRows % 3;
+  localparam int unsigned Level2Rows = 2 * (Level1Rows / 3) + Level1Rows % 3;
+  localparam int unsigned Level3Rows = 2 * (Level2Rows / 3) + Level2Rows % 3;
+  localparam int unsigned Level4Rows = 2 * (Level3Rows / 3) + Level3Rows % 3;
+  localparam int unsigned Level5Rows = 2 * (Level4Rows / 3) + Level4Rows % 3;
+  localparam int unsigned Level6Rows = 2 * (Level5Rows / 3) + Level5Rows % 3;
+
+  typedef logic [ProductW-1:0] product_t;
+  typedef logic [Slots-1:0] slot_mask_t;
+
+  typedef enum logic [1:0] {
+    PICK_LOW,
+    PICK_HIGH,
+    PICK_ROUNDED
+  } pick_e;
+
+  // Widen each element of source from source_ew to dest_ew
+  function automatic lane_word_t extend(input lane_word_t source, input ew_e source_ew,
+                                        input ew_e dest_ew, input logic is_signed);
+    lane_word_t result;
+    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
+      int unsigned element;
+      int unsigned offset;
+      element = p >> (3 + dest_ew);
+      offset  = p & ((8 << dest_ew) - 1);
+      if (offset < (8 << source_ew)) begin
+        result[p] = source[6'((element<<(3+source_ew))+offset)];
+      end else begin
+        result[p] = is_signed && source[6'((element<<(3+source_ew))+(8<<source_ew)-1)];
+      end
+    end
+    return result;
+  endfunction
+
+  // Place each element of a word in one half of its double-width product field
+  function automatic product_t spread(input lane_word_t source, input ew_e ew, input logic upper);
+    product_t result;
+    for (int unsigned p = 0; p < ProductW; p++) begin
+      int unsigned element;
+      int unsigned offset;
+      element = p >> (4 + ew);
+      offset  = p & ((16 << ew) - 1);
+      if (upper) begin
+        result[p] = (offset >= (8 << ew)) && source[6'((element<<(3+ew))+offset-(8<<ew))];
+      end else begin
+        result[p] = (offset < (8 << ew)) && source[6'((element<<(3+ew))+offset)];
+      end
+    end
+    return result;
+  endfunction
+
+  // Per-element sign bits
+  function automatic slot_mask_t signs(input lane_word_t source, input ew_e ew);
+    slot_mask_t result;
+    for (int unsigned k = 0; k < Slots; k++) begin
+      result[k] = source[6'(((k+1)<<(3+ew))-1)] && (k < (Slots >> ew));
+    end
+    return result;
+  endfunction
+
+  // Bits at which a product field starts above bit 0
+  function automatic product_t field_starts(input ew_e ew);
+    product_t result;
+    for (int unsigned p = 0; p < ProductW; p++) begin
+      result[p] = (p != 0) && ((p & ((16 << ew) - 1)) == 0);
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 1, operands, partial products and the first compression levels
+  // ---------------------------------------------------------------------------
+
+  ew_e compute_ew;
+  logic swap_operands;
+  logic accumulate;
+  logic negate;
+  logic x_signed;
+  logic y_signed;
+  pick_e pick;
+  lane_word_t x;
+  lane_word_t y;
+  lane_word_t addend;
+  slot_mask_t x_negative;
+  slot_mask_t y_negative;
+  lane_word_t x_correction;
+  lane_word_t y_correction;
+  lane_word_t correction_count;
+  lane_word_t round_half;
+  slot_mask_t smul_overflow;
+  product_t kill_1;
+  logic [TreeRows-1:0][ProductW-1:0] tree_rows;
+  logic [Level1Rows-1:0][ProductW-1:0] level_1;
+  logic [Level2Rows-1:0][ProductW-1:0] level_2;
+  logic [Level3Rows-1:0][ProductW-1:0] level_3;
+
+  always_comb begin
+    compute_ew = wide_dst_i ? ew_e'(sew_i + 2'd1) : sew_i;
+    swap_operands = (op_i == INT_MADD) || (op_i == INT_NMSUB);
+    negate = (op_i == INT_NMSAC) || (op_i == INT_NMSUB);
+    accumulate = (op_i inside {INT_MACC, INT_NMSAC, INT_MADD, INT_NMSUB, INT_WMACC, INT_WMACCU,
+                               INT_WMACCSU, INT_WMACCUS});
+
+    // Signedness of vs2 (x) and of vs1 or the scalar (y)
+    unique case (op_i)
+      INT_MULH, INT_SMUL, INT_WMUL, INT_WMACC: {x_signed, y_signed} = 2'b11;
+      INT_MULHSU, INT_WMULSU, INT_WMACCUS: {x_signed, y_signed} = 2'b10;
+      INT_WMACCSU: {x_signed, y_signed} = 2'b01;
+      default: {x_signed, y_signed} = 2'b00;
+    endcase
+
+    unique case (op_i)
+      INT_MULH, INT_MULHU, INT_MULHSU: pick = PICK_HIGH;
+      INT_SMUL: pick = PICK_ROUNDED;
+      default: pick = PICK_LOW;
+    endcase
+
+    // Select and widen the factors, vmadd and vnmsub multiply the old destination
+    x = swap_operands ? c_i : a_i;
+    y = b_i;
+    addend = swap_operands ? a_i : c_i;
+    if (wide_dst_i) begin
+      x = extend(x, sew_i, compute_ew, x_signed);
+      y = extend(y, sew_i, compute_ew, y_signed);
+    end
+    if (!accumulate) begin
+      addend = '0;
+    end
+
+    // Subtract the addend's complement and invert the sum, since c - p = ~(p + ~c)
+    if (negate) begin
+      addend = ~addend;
+    end
+
+    // Signed high halves subtract the other factor once per negative factor
+    x_negative = signs(x, compute_ew) & {Slots{x_signed && !wide_dst_i}};
+    y_negative = signs(y, compute_ew) & {Slots{y_signed && !wide_dst_i}};
+    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
+      logic [2:0] slot;
+      slot = 3'(p >> (3 + compute_ew));
+      x_correction[p] = x_negative[slot] && !y[p];
+      y_correction[p] = y_negative[slot] && !x[p];
+      correction_count[p] = ((p & ((8 << compute_ew) - 1)) == 0)
+          && (x_negative[slot] != y_negative[slot]);
+      correction_count[p] = correction_count[p] || (((p & ((8 << compute_ew) - 1)) == 1)
+          && x_negative[slot] && y_negative[slot]);
+      round_half[p] = (pick == PICK_ROUNDED) && !vxrm_i[1]
+          && ((p & ((8 << compute_ew) - 1)) == (8 << compute_ew) - 2);
+    end
+
+    // Only the most negative value squared leaves the vsmul range
+    for (int unsigned k = 0; k < Slots; k++) begin
+      logic x_minimum;
+      logic y_minimum;
+      x_minimum = 1'b1;
+      y_minimum = 1'b1;
+      for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
+        if ((p >> (3 + compute_ew)) == k) begin
+          if (x[p] != ((p & ((8 << compute_ew) - 1)) == (8 << compute_ew) - 1)) begin
+            x_minimum = 1'b0;
+          end
+          if (y[p] != ((p & ((8 << compute_ew) - 1)) == (8 << compute_ew) - 1)) begin
+            y_minimum = 1'b0;
+          end
+        end
+      end
+      smul_overflow[k] = (pick == PICK_ROUNDED) && x_minimum && y_minimum
+          && (k < (Slots >> compute_ew));
+    end
+
+    // Byte products of one element, two rows per multiplier byte without overlap
+    for (int unsigned j = 0; j < Bytes; j++) begin
+      for (int unsigned parity = 0; parity < 2; parity++) begin
+        tree_rows[2*j+parity] = '0;
+        for (int unsigned i = parity; i < Bytes; i += 2) begin
+          if ((i >> compute_ew) == (j >> compute_ew)) begin
+            tree_rows[2*j+parity][8*(i+j)+:16] = x[8*i+:8] * y[8*j+:8];
+          end
+        end
+      end
+    end
+    tree_rows[PartialRows] = spread(addend, compute_ew, 1'b0) |
+        spread(x_correction, compute_ew, 1'b1);
+    tree_rows[PartialRows+1] = spread(y_correction, compute_ew, 1'b1);
+    tree_rows[PartialRows+2] = spread(round_half, compute_ew, 1'b0) |
+        spread(correction_count, compute_ew, 1'b1);
+    kill_1 = field_starts(compute_ew);
+  end
+
+  spw_int_csa_level #(
+      .Width (ProductW),
+      .InRows(TreeRows)
+  ) u_level_1 (
+      .rows_i(tree_rows),
+      .kill_i(kill_1),
+      .rows_o(level_1)
+  );
+
+  spw_int_csa_level #(
+      .Width (ProductW),
+      .InRows(Level1Rows)
+  ) u_level_2 (
+      .rows_i(level_1),
+      .kill_i(kill_1),
+      .rows_o(level_2)
+  );
+
+  spw_int_csa_level #(
+      .Width (ProductW),
+      .InRows(Level2Rows)
+  ) u_level_3 (
+      .rows_i(level_2),
+      .kill_i(kill_1),
+      .rows_o(level_3)
+  );
+
+  logic s1_valid_q;
+  ew_e s1_ew_q;
+  ew_e s1_sew_q;
+  pick_e s1_pick_q;
+  logic s1_negate_q;
+  logic [1:0] s1_vxrm_q;
+  slot_mask_t s1_overflow_q;
+  logic [Level3Rows-1:0][ProductW-1:0] s1_rows_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      s1_ew_q <= compute_ew;
+      s1_sew_q <= sew_i;
+      s1_pick_q <= pick;
+      s1_negate_q <= negate;
+      s1_vxrm_q <= vxrm_i;
+      s1_overflow_q <= smul_overflow;
+      s1_rows_q <= level_3;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2, last compression levels and the carry-propagate add
+  // ---------------------------------------------------------------------------
+
+  product_t kill_2;
+  logic [ProductBytes-1:0] field_bytes;
+  logic [Level4Rows-1:0][ProductW-1:0] level_4;
+  logic [Level5Rows-1:0][ProductW-1:0] level_5;
+  logic [Level6Rows-1:0][ProductW-1:0] level_6;
+  product_t product;
+
+  always_comb begin
+    kill_2 = field_starts(s1_ew_q);
+    for (int unsigned j = 0; j < ProductBytes; j++) begin
+      field_bytes[j] = (j & ((2 << s1_ew_q) - 1)) == 0;
+    end
+  end
+
+  spw_int_csa_level #(
+      .Width (ProductW),
+      .InRows(Level3Rows)
+  ) u_level_4 (
+      .rows_i(s1_rows_q),
+      .kill_i(kill_2),
+      .rows_o(level_4)
+  );
+
+  spw_int_csa_level #(
+      .Width (ProductW),
+      .InRows(Level4Rows)
+  ) u_level_5 (
+      .rows_i(level_4),
+      .kill_i(kill_2),
+      .rows_o(level_5)
+  );
+
+  spw_int_csa_level #(
+      .Width (ProductW),
+      .InRows(Level5Rows)
+  ) u_level_6 (
+      .rows_i(level_5),
+      .kill_i(kill_2),
+      .rows_o(level_6)
+  );
+
+  // verilator lint_off PINCONNECTEMPTY
+  spw_int_seg_adder #(
+      .Bytes(ProductBytes)
+  ) u_adder (
+      .x_i       (level_6[0]),
+      .y_i       (level_6[1]),
+      .boundary_i(field_bytes),
+      .carry_i   ('0),
+      .sum_o     (product),
+      .carry_o   ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  logic s2_valid_q;
+  ew_e s2_ew_q;
+  pick_e s2_pick_q;
+  logic s2_negate_q;
+  logic [1:0] s2_vxrm_q;
+  slot_mask_t s2_overflow_q;
+  product_t s2_product_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_ew_q <= s1_ew_q;
+      s2_pick_q <= s1_pick_q;
+      s2_negate_q <= s1_negate_q;
+      s2_vxrm_q <= s1_vxrm_q;
+      s2_overflow_q <= s1_overflow_q;
+      s2_product_q <= product;
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the destination width travels on, the source width is implied by it
+  ew_e unused_sew;
+  assign unused_sew = s1_sew_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
+  // Stage 3, half select, vsmul rounding and saturation
+  // ---------------------------------------------------------------------------
+
+  lane_word_t low_half;
+  lane_word_t high_half;
+  lane_word_t rounded;
+  slot_mask_t rest_zero;
+  lane_word_t result;
+
+  always_comb begin
+    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
+      int unsigned base;
+      base = ((p >> (3 + s2_ew_q)) << (4 + s2_ew_q)) + (p & ((8 << s2_ew_q) - 1));
+      low_half[p] = s2_product_q[7'(base)];
+      high_half[p] = s2_product_q[7'(base+(8<<s2_ew_q))];
+      rounded[p] = s2_product_q[7'(base+(8<<s2_ew_q)-1)];
+    end
+
+    // Bits below the vsmul result, with the half already added for rnu and rne
+    for (int unsigned k = 0; k < Slots; k++) begin
+      rest_zero[k] = 1'b1;
+      for (int unsigned p = 0; p < ProductW; p++) begin
+        if (((p >> (4 + s2_ew_q)) == k) && ((p & ((16 << s2_ew_q) - 1)) < (8 << s2_ew_q) - 1)
+            && s2_product_q[p]) begin
+          rest_zero[k] = 1'b0;
+        end
+      end
+    end
+
+    // Clear the lsb of an rne tie and jam it for rod
+    for (int unsigned k = 0; k < Slots; k++) begin
+      logic [5:0] lsb;
+      lsb = 6'(k << (3 + s2_ew_q));
+      if (k < (Slots >> s2_ew_q)) begin
+        if ((s2_vxrm_q == 2'd1) && rest_zero[k]) begin
+          rounded[lsb] = 1'b0;
+        end
+        if ((s2_vxrm_q == 2'd3) && !rest_zero[k]) begin
+          rounded[lsb] = 1'b1;
+        end
+      end
+    end
+
+    // Saturate the most negative value squared
+    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
+      if (s2_overflow_q[p>>(3+s2_ew_q)]) begin
+        rounded[p] = (p & ((8 << s2_ew_q) - 1)) != (8 << s2_ew_q) - 1;
+      end
+    end
+
+    unique case (s2_pick_q)
+      PICK_HIGH: result = high_half;
+      PICK_ROUNDED: result = rounded;
+      default: result = s2_negate_q ? ~low_half : low_half;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_o <= 1'b0;
+    end else begin
+      valid_o <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      result_o <= result;
+      sat_o <= s2_overflow_q;
+    end
+  end
+
+endmodule
