@@ -54,7 +54,7 @@ Ports
    * - ``ready_o``
      - out
      - 1
-     - The unit takes the micro-op. Low only while a divide is in flight, and high again in the cycle in which its result leaves. It never depends on ``valid_i``.
+     - The divider takes a divide. Low only while a divide is in flight, and high again in the cycle in which its result leaves. It never depends on ``valid_i``. The other pipelines take a micro-op in every cycle, whatever ``ready_o`` is.
    * - ``op_i``
      - in
      - ``int_op_e``
@@ -261,9 +261,11 @@ values and small numbers, so saturation, signed overflow and division by zero
 occur at every SEW.
 
 The testbench issues the vectors in random order, first back to back and
-then with random gaps. It issues a micro-op only when ``ready_o`` is high and
-when its result, due after ``int_latency()`` cycles, leaves after the
-previous one. Every result must arrive in exactly its due cycle with the
+then with random gaps. It issues a micro-op only when its result, due after
+``int_latency()`` cycles, leaves after the previous one, and a divide only
+when ``ready_o`` is high. So ALU, multiply and fixed-point micro-ops enter
+while a divide is running and leave after it. ``ready_o`` is checked in every
+cycle. Every result must arrive in exactly its due cycle with the
 expected word and ``sat_o``. A reset is applied in the middle of a divide,
 before and after the traffic, followed by a micro-op in the first cycle
 after reset. The divider asserts its own latency. The run ends with

@@ -92,24 +92,22 @@ module spw_int_unit
   // Pipeline select
   // ---------------------------------------------------------------------------
 
-  logic accept;
   logic alu_valid;
   logic mul_valid;
   logic div_valid;
   logic fixp_valid;
 
-  assign accept = valid_i && ready_o;
-
+  // Only a divide waits for ready_o, the other pipelines take a micro-op in every cycle
   always_comb begin
     alu_valid  = 1'b0;
     mul_valid  = 1'b0;
     div_valid  = 1'b0;
     fixp_valid = 1'b0;
     unique case (op_i) inside
-      [INT_MUL : INT_WMACCUS], INT_SMUL: mul_valid = accept;
-      [INT_DIVU : INT_REM]: div_valid = accept;
-      [INT_SADDU : INT_ASUB], [INT_SSRL : INT_NCLIP]: fixp_valid = accept;
-      default: alu_valid = accept;
+      [INT_MUL : INT_WMACCUS], INT_SMUL: mul_valid = valid_i;
+      [INT_DIVU : INT_REM]: div_valid = valid_i && ready_o;
+      [INT_SADDU : INT_ASUB], [INT_SSRL : INT_NCLIP]: fixp_valid = valid_i;
+      default: alu_valid = valid_i;
     endcase
   end
 
@@ -532,8 +530,9 @@ module spw_int_unit
       {alu_valid_q, mul_valid_q, div_valid_q, fixp_valid_q}
   ));
 
-  hold_until_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && !ready_o |=> valid_i);
+  divide_when_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_i && (op_i inside {[INT_DIVU : INT_REM]}) |-> ready_o);
 
   known_operation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

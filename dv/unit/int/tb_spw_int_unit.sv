@@ -80,6 +80,7 @@ module tb_spw_int_unit;
   expect_t expected[$];
   longint unsigned cycle = 0;
   longint unsigned last_due = 0;
+  longint unsigned divide_due = 0;
   int unsigned passed = 0;
   int unsigned failed = 0;
   int unsigned op_passed[NumOps];
@@ -146,6 +147,9 @@ module tb_spw_int_unit;
 
   // Check the unit outputs of the current cycle
   task automatic check_outputs();
+    if (ready_o != (cycle >= divide_due)) begin
+      fail($sformatf("ready_o %0d with the divide result due at cycle %0d", ready_o, divide_due));
+    end
     if (valid_o) begin
       if (expected.size() == 0) begin
         fail("valid_o without a micro-op in flight");
@@ -202,11 +206,15 @@ module tb_spw_int_unit;
     c_i <= vector.c;
   endtask
 
-  // Issue a micro-op when its result leaves after every older one and the divider takes it
+  // Issue a micro-op when its result leaves after every older one, and a divide only when
+  // the divider is free
   function automatic bit can_issue(input vector_t vector);
     longint unsigned due;
     due = cycle + 64'(int_latency(uop_code_t'(vector.op), vector.sew));
-    return ready_o && (due > last_due);
+    if (vector.op inside {[INT_DIVU : INT_REM]} && !ready_o) begin
+      return 1'b0;
+    end
+    return due > last_due;
   endfunction
 
   task automatic issue(input vector_t vector);
@@ -214,6 +222,9 @@ module tb_spw_int_unit;
     entry.vector = vector;
     entry.due = cycle + 64'(int_latency(uop_code_t'(vector.op), vector.sew));
     last_due = entry.due;
+    if (vector.op inside {[INT_DIVU : INT_REM]}) begin
+      divide_due = entry.due;
+    end
     expected.push_back(entry);
     drive(vector, 1'b1);
   endtask
@@ -261,13 +272,11 @@ module tb_spw_int_unit;
       @(negedge clk);
       check_outputs();
       drive(divide, 1'b0);
-      if (ready_o) begin
-        fail("ready_o high with a divide in flight");
-      end
     end
     rst_ni <= 1'b0;
     expected.delete();
-    last_due = 0;
+    last_due   = 0;
+    divide_due = 0;
     repeat (3) begin
       @(negedge clk);
       if (valid_o) begin
