@@ -130,11 +130,11 @@ module spw_decode
         end
       end
       F6_VSADDU, F6_VSADD: begin
-        shape = elementwise(UNIT_INT, funct6[0] ? INT_SADD : INT_SADDU, 1'b0, is_vv, src);
+        shape = elementwise(UNIT_INT, funct6[0] ? INT_SADD : INT_SADDU, 1'b1, is_vv, src);
       end
       F6_VSSUBU, F6_VSSUB: begin
         if (!is_vi) begin
-          shape = elementwise(UNIT_INT, funct6[0] ? INT_SSUB : INT_SSUBU, 1'b0, is_vv, src);
+          shape = elementwise(UNIT_INT, funct6[0] ? INT_SSUB : INT_SSUBU, 1'b1, is_vv, src);
         end
       end
       F6_VSLL:  shape = elementwise(UNIT_INT, INT_SLL, 1'b1, is_vv, int_scalar(funct3, 1'b1));
@@ -147,17 +147,17 @@ module spw_decode
           shape.needs_vtype = 1'b0;
           shape.whole_move = 1'b1;
         end else begin
-          shape = elementwise(UNIT_INT, INT_SMUL, 1'b0, is_vv, src);
+          shape = elementwise(UNIT_INT, INT_SMUL, 1'b1, is_vv, src);
         end
       end
       F6_VSRL:  shape = elementwise(UNIT_INT, INT_SRL, 1'b1, is_vv, int_scalar(funct3, 1'b1));
       F6_VSRA:  shape = elementwise(UNIT_INT, INT_SRA, 1'b1, is_vv, int_scalar(funct3, 1'b1));
       F6_VSSRL, F6_VSSRA: begin
-        shape = elementwise(UNIT_INT, funct6[0] ? INT_SSRA : INT_SSRL, 1'b0, is_vv,
+        shape = elementwise(UNIT_INT, funct6[0] ? INT_SSRA : INT_SSRL, 1'b1, is_vv,
                             int_scalar(funct3, 1'b1));
       end
       F6_VNSRL, F6_VNSRA, F6_VNCLIPU, F6_VNCLIP: begin
-        shape = elementwise(UNIT_INT, '0, !funct6[1], is_vv, int_scalar(funct3, 1'b1));
+        shape = elementwise(UNIT_INT, '0, 1'b1, is_vv, int_scalar(funct3, 1'b1));
         unique case (funct6[1:0])
           2'b00:   shape.op = INT_NSRL;
           2'b01:   shape.op = INT_NSRA;
@@ -200,7 +200,7 @@ module spw_decode
         end
       end
       6'b0010??: begin
-        shape = elementwise(UNIT_INT, uop_code_t'(INT_AADDU) + uop_code_t'(funct6[1:0]), 1'b0,
+        shape = elementwise(UNIT_INT, uop_code_t'(INT_AADDU) + uop_code_t'(funct6[1:0]), 1'b1,
                             is_vv, SCALAR_X);
       end
       F6_VSLIDE1UP, F6_VSLIDE1DOWN: begin
@@ -299,23 +299,23 @@ module spw_decode
         end
       end
       6'b1000??: begin
-        shape = elementwise(UNIT_INT, uop_code_t'(INT_DIVU) + uop_code_t'(funct6[1:0]), 1'b0, is_vv,
+        shape = elementwise(UNIT_INT, uop_code_t'(INT_DIVU) + uop_code_t'(funct6[1:0]), 1'b1, is_vv,
                             SCALAR_X);
       end
       6'b1001??: begin
         unique case (funct6[1:0])
-          2'b00:   shape = elementwise(UNIT_INT, INT_MULHU, 1'b0, is_vv, SCALAR_X);
-          2'b01:   shape = elementwise(UNIT_INT, INT_MUL, 1'b0, is_vv, SCALAR_X);
-          2'b10:   shape = elementwise(UNIT_INT, INT_MULHSU, 1'b0, is_vv, SCALAR_X);
-          default: shape = elementwise(UNIT_INT, INT_MULH, 1'b0, is_vv, SCALAR_X);
+          2'b00:   shape = elementwise(UNIT_INT, INT_MULHU, 1'b1, is_vv, SCALAR_X);
+          2'b01:   shape = elementwise(UNIT_INT, INT_MUL, 1'b1, is_vv, SCALAR_X);
+          2'b10:   shape = elementwise(UNIT_INT, INT_MULHSU, 1'b1, is_vv, SCALAR_X);
+          default: shape = elementwise(UNIT_INT, INT_MULH, 1'b1, is_vv, SCALAR_X);
         endcase
       end
       F6_VMADD, F6_VNMSUB, F6_VMACC, F6_VNMSAC: begin
         unique case (funct6[2:1])
-          2'b00:   shape = elementwise(UNIT_INT, INT_MADD, 1'b0, is_vv, SCALAR_X);
-          2'b01:   shape = elementwise(UNIT_INT, INT_NMSUB, 1'b0, is_vv, SCALAR_X);
-          2'b10:   shape = elementwise(UNIT_INT, INT_MACC, 1'b0, is_vv, SCALAR_X);
-          default: shape = elementwise(UNIT_INT, INT_NMSAC, 1'b0, is_vv, SCALAR_X);
+          2'b00:   shape = elementwise(UNIT_INT, INT_MADD, 1'b1, is_vv, SCALAR_X);
+          2'b01:   shape = elementwise(UNIT_INT, INT_NMSUB, 1'b1, is_vv, SCALAR_X);
+          2'b10:   shape = elementwise(UNIT_INT, INT_MACC, 1'b1, is_vv, SCALAR_X);
+          default: shape = elementwise(UNIT_INT, INT_NMSAC, 1'b1, is_vv, SCALAR_X);
         endcase
         shape.vd_is_src = 1'b1;
       end
@@ -331,14 +331,14 @@ module spw_decode
         shape.vs2_shape = SHAPE_WIDE;
       end
       F6_VWMULU, F6_VWMULSU, F6_VWMUL: begin
-        shape = elementwise(UNIT_INT, '0, 1'b0, is_vv, SCALAR_X);
+        shape = elementwise(UNIT_INT, '0, 1'b1, is_vv, SCALAR_X);
         shape.op = (funct6 == F6_VWMULU) ? INT_WMULU :
                    (funct6 == F6_VWMULSU) ? INT_WMULSU : INT_WMUL;
         shape.vd_shape = SHAPE_WIDE;
       end
       F6_VWMACCU, F6_VWMACC, F6_VWMACCUS, F6_VWMACCSU: begin
         if (!(is_vv && funct6 == F6_VWMACCUS)) begin
-          shape = elementwise(UNIT_INT, '0, 1'b0, is_vv, SCALAR_X);
+          shape = elementwise(UNIT_INT, '0, 1'b1, is_vv, SCALAR_X);
           shape.op = (funct6 == F6_VWMACCU) ? INT_WMACCU :
                      (funct6 == F6_VWMACC) ? INT_WMACC :
                      (funct6 == F6_VWMACCUS) ? INT_WMACCUS : INT_WMACCSU;
@@ -367,49 +367,49 @@ module spw_decode
     insn_shape_t shape;
     shape = '0;
     unique case (vs1_field)
-      VS1_VFCVT_XU_F: shape = fp_op(UNIT_FPU, FPU_CVT_XU_F, 1'b0, 1'b1);
-      VS1_VFCVT_X_F: shape = fp_op(UNIT_FPU, FPU_CVT_X_F, 1'b0, 1'b1);
-      VS1_VFCVT_F_XU: shape = fp_op(UNIT_FPU, FPU_CVT_F_XU, 1'b0, 1'b1);
-      VS1_VFCVT_F_X: shape = fp_op(UNIT_FPU, FPU_CVT_F_X, 1'b0, 1'b1);
-      VS1_VFCVT_RTZ_XU_F: shape = fp_op(UNIT_FPU, FPU_CVT_RTZ_XU_F, 1'b0, 1'b0);
-      VS1_VFCVT_RTZ_X_F: shape = fp_op(UNIT_FPU, FPU_CVT_RTZ_X_F, 1'b0, 1'b0);
+      VS1_VFCVT_XU_F: shape = fp_op(UNIT_FPU, FPU_CVT_XU_F, 1'b1, 1'b1);
+      VS1_VFCVT_X_F: shape = fp_op(UNIT_FPU, FPU_CVT_X_F, 1'b1, 1'b1);
+      VS1_VFCVT_F_XU: shape = fp_op(UNIT_FPU, FPU_CVT_F_XU, 1'b1, 1'b1);
+      VS1_VFCVT_F_X: shape = fp_op(UNIT_FPU, FPU_CVT_F_X, 1'b1, 1'b1);
+      VS1_VFCVT_RTZ_XU_F: shape = fp_op(UNIT_FPU, FPU_CVT_RTZ_XU_F, 1'b1, 1'b0);
+      VS1_VFCVT_RTZ_X_F: shape = fp_op(UNIT_FPU, FPU_CVT_RTZ_X_F, 1'b1, 1'b0);
       VS1_VFWCVT_XU_F, VS1_VFWCVT_X_F: begin
-        shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_X_F : FPU_CVT_XU_F, 1'b0, 1'b1);
+        shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_X_F : FPU_CVT_XU_F, 1'b1, 1'b1);
         shape.vd_shape = SHAPE_WIDE;
         shape.sew_ok = 4'b0110;
       end
       VS1_VFWCVT_F_XU, VS1_VFWCVT_F_X: begin
-        shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_F_X : FPU_CVT_F_XU, 1'b0, 1'b0);
+        shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_F_X : FPU_CVT_F_XU, 1'b1, 1'b0);
         shape.vd_shape = SHAPE_WIDE;
         shape.sew_ok = 4'b0111;
       end
       VS1_VFWCVT_F_F: begin
-        shape = fp_op(UNIT_FPU, FPU_CVT_F_F, 1'b0, 1'b0);
+        shape = fp_op(UNIT_FPU, FPU_CVT_F_F, 1'b1, 1'b0);
         shape.vd_shape = SHAPE_WIDE;
         shape.sew_ok = 4'b0110;
       end
       VS1_VFWCVT_RTZ_XU_F, VS1_VFWCVT_RTZ_X_F: begin
-        shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_RTZ_X_F : FPU_CVT_RTZ_XU_F, 1'b0, 1'b0);
+        shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_RTZ_X_F : FPU_CVT_RTZ_XU_F, 1'b1, 1'b0);
         shape.vd_shape = SHAPE_WIDE;
         shape.sew_ok = 4'b0110;
       end
       VS1_VFNCVT_XU_F, VS1_VFNCVT_X_F: begin
-        shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_X_F : FPU_CVT_XU_F, 1'b0, 1'b1);
+        shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_X_F : FPU_CVT_XU_F, 1'b1, 1'b1);
         shape.vs2_shape = SHAPE_WIDE;
         shape.sew_ok = 4'b0111;
       end
       VS1_VFNCVT_F_XU, VS1_VFNCVT_F_X: begin
-        shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_F_X : FPU_CVT_F_XU, 1'b0, 1'b1);
+        shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_F_X : FPU_CVT_F_XU, 1'b1, 1'b1);
         shape.vs2_shape = SHAPE_WIDE;
         shape.sew_ok = 4'b0110;
       end
       VS1_VFNCVT_F_F, VS1_VFNCVT_ROD_F_F: begin
-        shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_ROD_F_F : FPU_CVT_F_F, 1'b0, !vs1_field[0]);
+        shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_ROD_F_F : FPU_CVT_F_F, 1'b1, !vs1_field[0]);
         shape.vs2_shape = SHAPE_WIDE;
         shape.sew_ok = 4'b0110;
       end
       VS1_VFNCVT_RTZ_XU_F, VS1_VFNCVT_RTZ_X_F: begin
-        shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_RTZ_X_F : FPU_CVT_RTZ_XU_F, 1'b0, 1'b0);
+        shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_RTZ_X_F : FPU_CVT_RTZ_XU_F, 1'b1, 1'b0);
         shape.vs2_shape = SHAPE_WIDE;
         shape.sew_ok = 4'b0111;
       end
@@ -482,9 +482,9 @@ module spw_decode
       F6_VFUNARY1: begin
         if (vv_only) begin
           unique case (vs1_field)
-            VS1_VFSQRT: shape = fp_op(UNIT_FPU, FPU_SQRT, 1'b0, 1'b1);
-            VS1_VFRSQRT7: shape = fp_op(UNIT_FPU, FPU_RSQRT7, 1'b0, 1'b0);
-            VS1_VFREC7: shape = fp_op(UNIT_FPU, FPU_REC7, 1'b0, 1'b1);
+            VS1_VFSQRT: shape = fp_op(UNIT_FPU, FPU_SQRT, 1'b1, 1'b1);
+            VS1_VFRSQRT7: shape = fp_op(UNIT_FPU, FPU_RSQRT7, 1'b1, 1'b0);
+            VS1_VFREC7: shape = fp_op(UNIT_FPU, FPU_REC7, 1'b1, 1'b1);
             VS1_VFCLASS: shape = fp_op(UNIT_FPU, FPU_CLASS, 1'b1, 1'b0);
             default: shape = '0;
           endcase
@@ -514,8 +514,8 @@ module spw_decode
           shape.v0_exempt = 1'b1;
         end
       end
-      F6_VFDIV: shape = fp_op(UNIT_FPU, FPU_DIV, 1'b0, 1'b1);
-      F6_VFRDIV: if (vf_only) shape = fp_op(UNIT_FPU, FPU_RDIV, 1'b0, 1'b1);
+      F6_VFDIV: shape = fp_op(UNIT_FPU, FPU_DIV, 1'b1, 1'b1);
+      F6_VFRDIV: if (vf_only) shape = fp_op(UNIT_FPU, FPU_RDIV, 1'b1, 1'b1);
       F6_VFMUL: shape = fp_op(UNIT_FMA, FMA_MUL, 1'b1, 1'b1);
       F6_VFRSUB: if (vf_only) shape = fp_op(UNIT_FPU, FPU_RSUB, 1'b1, 1'b1);
       F6_VFMADD, F6_VFNMADD, F6_VFMSUB, F6_VFNMSUB, F6_VFMACC, F6_VFNMACC, F6_VFMSAC,
