@@ -422,9 +422,7 @@ operations, the model predicts only the enables. Their written bits become
 unknown, the test checks only the bits around them and the result order, and
 their flags and ``vxsat`` are not predicted. Before an instruction with a
 modelled result reads a word that holds unknown bits, the test rewrites that
-word through a raw port. Each of these classes joins the random traffic
-once its unit is on the branch (``FcvtBuilt``, ``FdivBuilt`` and
-``IntuBuilt`` in the testbench).
+word through a raw port.
 
 A fourth phase sends sixteen micro-ops of one latency, each reading one word
 of a free bank, to each port at full rate and requires their writebacks to

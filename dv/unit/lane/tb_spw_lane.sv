@@ -10,11 +10,6 @@ module tb_spw_lane;
   localparam int unsigned WindowLimit = 48;
   localparam int unsigned StallLimit = 5000;
 
-  // Units that are still placeholders on this branch get no traffic
-  localparam bit FcvtBuilt = 1'b1;
-  localparam bit FdivBuilt = 1'b0;
-  localparam bit IntuBuilt = 1'b0;
-
   // One micro-op or raw request in program order
   class tb_uop;
     int unsigned seq;
@@ -482,7 +477,7 @@ module tb_spw_lane;
     bit divide;
 
     base   = '0;
-    divide = FdivBuilt && (!FcvtBuilt || $urandom_range(2) == 0);
+    divide = ($urandom_range(2) == 0);
     if (divide) begin
       op  = divide_ops[$urandom_range(divide_ops.size()-1)];
       sew = 1 + $urandom_range(2);
@@ -647,7 +642,7 @@ module tb_spw_lane;
     int unsigned vs2;
     bit compare;
 
-    if ((FcvtBuilt || FdivBuilt) && $urandom_range(99) < new_unit_percent) begin
+    if ($urandom_range(99) < new_unit_percent) begin
       add_fpu_unit_insn();
       return;
     end
@@ -717,7 +712,7 @@ module tb_spw_lane;
     int unsigned form;
     bit masked;
 
-    if (IntuBuilt && $urandom_range(99) < new_unit_percent) begin
+    if ($urandom_range(99) < new_unit_percent) begin
       add_int_unit_insn();
       return;
     end
@@ -1600,22 +1595,16 @@ module tb_spw_lane;
     run_back_to_back(PORT_INT, uop_code_t'(INT_ADD), EW32, 1'b0, 1'b0);
     run_back_to_back(PORT_FPU, uop_code_t'(FPU_SGNJ), EW32, 1'b0, 1'b0);
     run_back_to_back(PORT_FMA, uop_code_t'(FMA_MUL), EW64, 1'b0, 1'b0);
-    if (IntuBuilt) begin
-      run_back_to_back(PORT_INT, uop_code_t'(INT_MUL), EW16, 1'b0, 1'b0);
-      run_back_to_back(PORT_INT, uop_code_t'(INT_WMULU), EW8, 1'b1, 1'b0);
-    end
-    if (FcvtBuilt) begin
-      run_back_to_back(PORT_FPU, uop_code_t'(FPU_CVT_F_X), EW32, 1'b0, 1'b1);
-      run_back_to_back(PORT_FPU, uop_code_t'(FPU_CVT_F_F), EW16, 1'b1, 1'b1);
-    end
-    if (!int_only && (IntuBuilt || FcvtBuilt || FdivBuilt)) begin
-      new_unit_percent = 70;
-      run_random(count / 4, "phase 4");
-      wait_drained();
-      new_unit_percent = 25;
-      sweep_registers("phase 4");
-      check_counts("phase 4");
-    end
+    run_back_to_back(PORT_INT, uop_code_t'(INT_MUL), EW16, 1'b0, 1'b0);
+    run_back_to_back(PORT_INT, uop_code_t'(INT_WMULU), EW8, 1'b1, 1'b0);
+    run_back_to_back(PORT_FPU, uop_code_t'(FPU_CVT_F_X), EW32, 1'b0, 1'b1);
+    run_back_to_back(PORT_FPU, uop_code_t'(FPU_CVT_F_F), EW16, 1'b1, 1'b1);
+    new_unit_percent = 70;
+    run_random(count / 4, "phase 4");
+    wait_drained();
+    new_unit_percent = 25;
+    sweep_registers("phase 4");
+    check_counts("phase 4");
 
     $display("coverage: %0d masked instructions, %0d same-bank operand pairs", masked_hits,
              conflict_hits);
@@ -1632,20 +1621,18 @@ module tb_spw_lane;
       else passed++;
     end
     if (fma_hits == 0 && !int_only) error("no FMA multiply generated");
-    if (IntuBuilt) begin
-      foreach (multiply_ops[i]) check_generated(multiply_ops[i]);
-      foreach (widen_multiply_ops[i]) check_generated(widen_multiply_ops[i]);
-      foreach (divide_int_ops[i]) check_generated(divide_int_ops[i]);
-      foreach (fixed_ops[i]) check_generated(fixed_ops[i]);
-    end
-    if (FdivBuilt && !int_only) begin
+    foreach (multiply_ops[i]) check_generated(multiply_ops[i]);
+    foreach (widen_multiply_ops[i]) check_generated(widen_multiply_ops[i]);
+    foreach (divide_int_ops[i]) check_generated(divide_int_ops[i]);
+    foreach (fixed_ops[i]) check_generated(fixed_ops[i]);
+    if (!int_only) begin
       foreach (divide_ops[i]) begin
         if (!fpu_hits.exists(divide_ops[i]))
           error($sformatf("%s never generated", divide_ops[i].name()));
         else passed++;
       end
     end
-    if (FcvtBuilt && !int_only) begin
+    if (!int_only) begin
       foreach (convert_ops[i]) begin
         if (!fpu_hits.exists(convert_ops[i]))
           error($sformatf("%s never generated", convert_ops[i].name()));
