@@ -464,8 +464,9 @@ a divide on the same port therefore waits at most for that divide.
      - Meaning
    * - ``ready_o``
      - ``spw_fdiv_unit``, ``spw_int_unit``
-     - The unit accepts ``valid_i`` in this cycle. It does not depend on
-       ``valid_i``
+     - The divider accepts a divide on ``valid_i`` in this cycle. It does
+       not depend on ``valid_i``. The integer unit takes every other
+       micro-op whatever ``ready_o`` is
    * - ``sew_i``
      - ``spw_fcvt_unit``
      - SEW of the instruction (the source width of widening and the

@@ -48,6 +48,11 @@ What the block executes today:
   FP32 and FP64 with the widening forms, through a two-stage dual-path adder.
 - Every FP multiply-add form, `vfmul` and the widening forms through a
   five-stage packed Booth and CSA FMA, rounded once in all five modes.
+- Every `vfcvt`, `vfwcvt` and `vfncvt` form, `vfrec7` and `vfrsqrt7`, and
+  `vfdiv`, `vfrdiv` and `vfsqrt`, which share the lane's FPU port with the FP
+  adder.
+- Integer multiply, multiply-add, widening multiply, divide and remainder,
+  and the fixed-point set with `vxrm` rounding and `vxsat`.
 - Unit-stride loads and stores at EEW 8 to 64, masked and unmasked,
   whole-register loads and stores, and `vlm.v` and `vsm.v`, with precise
   traps, decoupled reads, 32 read slots, 16 write slots and eight-beat write
@@ -102,7 +107,8 @@ in two cycles and the core model keeping up to 32 instructions unreported.
 | LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first bank write | 1 cycle | at most 2 | yes |
 | LMUL=8 `vle32`/`vse32` copy | 84.6% of 32 bytes per cycle | at least 80% | yes |
 | LMUL=8 `vle32`/`vse32` copy in the LSU testbench (`test-lsu`) | 94.3% of 32 bytes per cycle | at least 80% | yes |
-| LMUL=8 `vfmacc.vv` micro-ops per cycle | 54.7% | none | reported |
+| LMUL=8 `vfmacc.vv` micro-ops per cycle, from the 8-bit layout of the prologue | 54.7% | none | reported |
+| LMUL=8 `vfmacc.vv` with two accumulators at e16, e32 and e64, FMA busy once the layouts match | 99.6% | at least 90% | yes |
 
 Test results of the last clean-clone CI run before this README was written:
 `test-dispatch` 419906 passed, `test-sequencer` 17 passed, `test-lsu` 24
@@ -134,10 +140,8 @@ Features not yet built:
 - Strided, indexed, segment and fault-only-first loads and stores (reported
   as illegal instructions, the LSU also traps them with an access fault), and
   the fault-only-first hold of younger instructions.
-- Integer multiply, multiply-add and divide, fixed point, FP conversions,
-  divide and square root, `vfrec7` and `vfrsqrt7`, reductions, slides,
-  gathers, compress, `viota`, `vcpop.m`, `vfirst.m`, `vmsbf`, `vmsif` and
-  `vmsof` (all reported as illegal instructions).
+- Reductions, slides, gathers, compress, `viota`, `vcpop.m`, `vfirst.m`,
+  `vmsbf`, `vmsif` and `vmsof` (all reported as illegal instructions).
 - `make coverage` is not built.
 - Mutant M11 (`spw_lsu_load`, the bad mark of an unsent read slot) survives
   `test-lsu`. It is equivalent by the argument in `dv/mutants/README.rst`,
@@ -152,8 +156,12 @@ Failing tests:
 
 Missed targets:
 
-- LMUL=8 `vfmacc.vv` issues 0.55 micro-ops per cycle where the design
-  review expected about one. No target is set on it.
+- LMUL=8 `vfmacc.vv` right after the prologue's `vl8re8.v` loads issues
+  0.55 micro-ops per cycle (`dr12_lmul8_banks`), because its first
+  instructions wait for the reshuffles of all four register groups into the
+  32-bit layout, which complete about one register per five cycles. The FMA
+  stream itself keeps the FMA busy at 99.6% once the layouts match
+  (`perf_fmacc_vv`).
 - The full design was not synthesized in one run (about 1,200,000 cells),
   and `spw_sequencer` has no timing figure yet. `spw_lsu` misses 400 MHz at
   the slow corner by 517 ps on its one input-to-output path, from the load
