@@ -23,17 +23,25 @@ module spw_lane_vrf
 
   localparam word_idx_t V0Low = word_idx_t'(0);
   localparam word_idx_t V0High = word_idx_t'(1);
+  localparam row_t V0Row = word_row(V0Low);
 
-  lane_word_t storage_q[NUM_BANKS][BANK_DEPTH];
+  if (word_row(V0High) != V0Row) begin : g_v0_check
+    $error("both words of v0 must sit in one row");
+  end
+
   lane_word_t [NUM_BANKS-1:0] rd_data_q;
+  lane_word_t [NUM_BANKS-1:0] v0_row;
 
+  // Keep one array per bank, so no single array exceeds the synthesis memory limit
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    lane_word_t storage_q[BANK_DEPTH];
+
     // Write bytes
     always_ff @(posedge clk_i) begin
       if (wr_en_i[bank]) begin
         for (int unsigned j = 0; j < LANE_WORD_BYTES; j++) begin
           if (wr_be_i[bank][j]) begin
-            storage_q[bank][wr_row_i[bank]][8*j+:8] <= wr_data_i[bank][8*j+:8];
+            storage_q[wr_row_i[bank]][8*j+:8] <= wr_data_i[bank][8*j+:8];
           end
         end
       end
@@ -42,17 +50,17 @@ module spw_lane_vrf
     // Read word
     always_ff @(posedge clk_i) begin
       if (rd_en_i[bank]) begin
-        rd_data_q[bank] <= storage_q[bank][rd_row_i[bank]];
+        rd_data_q[bank] <= storage_q[rd_row_i[bank]];
       end
     end
+
+    assign v0_row[bank] = storage_q[V0Row];
   end
 
   assign rd_data_o = rd_data_q;
 
   // Tap v0 straight from its rows, so it is current in the cycle after every write
-  assign v0_o = {
-    storage_q[word_bank(V0High)][word_row(V0High)], storage_q[word_bank(V0Low)][word_row(V0Low)]
-  };
+  assign v0_o = {v0_row[word_bank(V0High)], v0_row[word_bank(V0Low)]};
 
 `ifndef SYNTHESIS
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_check
