@@ -247,8 +247,14 @@ to 32 element groups. Every other block had positive setup slack before
 placement.
 
 The lane figure was taken before the sixteen hidden scratch registers were
-added, which make each bank 24 words deep instead of 16. Expect the lane's
-register file to grow by half.
+added, which make each bank 24 words deep instead of 16, and before the
+divide, conversion, multiply, integer divide and fixed-point units joined the
+lane. Expect the lane's register file to grow by half and the lane as a whole
+to grow by those units. A new ``make synth SYNTH_DESIGNS=spw_lane JOBS=2``
+with all of them was started but had not finished synthesis when this page
+was written, so the lane has no current figure. Its first attempt stopped at
+the flow's 4,096-bit memory check, because the register file was one array
+of four banks (6,144 bits). Each bank is now an array of its own.
 
 Place and route
 ~~~~~~~~~~~~~~~
