@@ -128,9 +128,9 @@ Synthesis and timing
 ~~~~~~~~~~~~~~~~~~~~
 
 The full design (``spw_vpu``) was not synthesized as one block. The lane
-alone has about 197,000 cells and took 39 minutes in Yosys on the shared
+alone has about 327,000 cells and took 43 minutes in Yosys on the shared
 machine, and the LSU has about 301,000, so the four lanes with the central
-units would be near 1,200,000 cells, which is far beyond the 40 minutes
+units would be near 1,700,000 cells, which is far beyond the 40 minutes
 available for a run. Each unit was
 synthesized and timed on its own instead, from the same configuration and
 SDC. Each block was run through the steps of ``make synth`` one at a time
@@ -146,10 +146,10 @@ SDC. Each block was run through the steps of ``make synth`` one at a time
      - WC setup slack
      - BC setup slack
    * - ``spw_lane`` (``make synth``, timed after synthesis)
-     - 197,080
-     - 25,472
-     - +741
-     - +1540
+     - 326,698
+     - 40,797
+     - +387
+     - +1456
    * - ``spw_fp_add_unit`` (``make synth``)
      - 20,676
      - 2,313
@@ -182,7 +182,7 @@ SDC. Each block was run through the steps of ``make synth`` one at a time
      -
 
 The lane was timed on its synthesized netlist (stage ``1_synth``) because the
-floorplan's timing repair on 197,000 cells did not fit in the session. The
+floorplan's timing repair on 327,000 cells did not fit in the session. The
 other blocks were timed after floorplan (stage ``2_floorplan``). Neither has
 wire parasitics, so expect less slack after placement.
 
@@ -197,10 +197,10 @@ The worst setup paths at the slow corner are listed below.
      - Logic depth
      - Slack
    * - ``spw_lane``
-     - ``u_fp_add.u_add_f64.u_far.shift_q[1]``
-     - ``u_fp_add.result_o[36]``
-     - 32
-     - +741
+     - ``u_fdiv.rm_q[1]``
+     - ``u_fdiv.u_slot_f64.result_o[10]``
+     - 40
+     - +387
    * - ``spw_fp_add_unit``
      - input ``a_i[18]``
      - ``g_add_f32[1].u_add.u_far.shift_q[1]``
@@ -227,12 +227,12 @@ The worst setup paths at the slow corner are listed below.
      - 33
      - -517
 
-In the lane the f64 far path of the FP adder sets the limit. Its second
-stage goes from the registered alignment shift through the significand add
-and rounding to the result register in 32 cells. In ``spw_fp_add_unit`` alone
-the first stage is worst, because the 750 ps input budget sits in front of
-the exponent compare and the shift decision of the f32 far path. Inside the
-lane those inputs come from operand collector registers. The dispatch path
+In the lane the FP64 rounding of the divider sets the limit, from its
+registered rounding mode to the result register, closely followed by the
+fixed-point datapath of the integer unit (+407 ps). In ``spw_fp_add_unit``
+alone the first stage is worst, because the 750 ps input budget sits in front
+of the exponent compare and the shift decision of the f32 far path. Inside
+the lane those inputs come from operand collector registers. The dispatch path
 runs from the execute stage register through decode to the unregistered
 ``insn_o`` output, where the 750 ps output budget applies.
 
@@ -246,15 +246,14 @@ this pair of ports. The LSU figure was taken before the store data buffer grew
 to 32 element groups. Every other block had positive setup slack before
 placement.
 
-The lane figure was taken before the sixteen hidden scratch registers were
-added, which make each bank 24 words deep instead of 16, and before the
-divide, conversion, multiply, integer divide and fixed-point units joined the
-lane. Expect the lane's register file to grow by half and the lane as a whole
-to grow by those units. A new ``make synth SYNTH_DESIGNS=spw_lane JOBS=2``
-with all of them was started but had not finished synthesis when this page
-was written, so the lane has no current figure. Its first attempt stopped at
-the flow's 4,096-bit memory check, because the register file was one array
-of four banks (6,144 bits). Each bank is now an array of its own.
+The lane figure includes the sixteen hidden scratch registers and the
+divide, conversion, multiply, integer divide and fixed-point units. Its run
+(``make synth SYNTH_DESIGNS=spw_lane JOBS=2``) took 43 minutes and 7 GB in
+Yosys on the shared machine, and the lane was then timed with
+``syn/timing.tcl`` at stage ``1_synth``. The floorplan did not finish in the
+session. A first attempt stopped at the flow's 4,096-bit memory check,
+because the register file was one array of four banks (6,144 bits), so each
+bank is now an array of its own.
 
 Place and route
 ~~~~~~~~~~~~~~~

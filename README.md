@@ -123,15 +123,15 @@ Timing, from `make synth` run unit by unit on ASAP7 at the slow (WC) and fast
 
 | Block | Cells | WC setup slack | BC setup slack |
 |---|---|---|---|
-| `spw_lane` | 197,080 | +741 ps | +1540 ps |
+| `spw_lane` | 326,698 | +387 ps | +1456 ps |
 | `spw_fp_add_unit` | 20,676 | +338 ps | +1052 ps |
 | `spw_dispatch` | 42,105 | +300 ps | +824 ps |
 | `spw_permute_unit` | 15,273 | +1373 ps | +1544 ps |
 | `spw_trap_ctrl` | 659 | +1459 ps | +1587 ps |
 | `spw_lsu` | 301,084 | -517 ps | +248 ps |
 
-The lane and LSU figures predate the scratch registers and the larger store
-data buffer, and the sequencer has no figure yet.
+The LSU figure predates the larger store data buffer, and the sequencer has
+no figure yet.
 
 ## Known issues
 
@@ -162,7 +162,7 @@ Missed targets:
   32-bit layout, which complete about one register per five cycles. The FMA
   stream itself keeps the FMA busy at 99.6% once the layouts match
   (`perf_fmacc_vv`).
-- The full design was not synthesized in one run (about 1,200,000 cells),
+- The full design was not synthesized in one run (about 1,700,000 cells),
   and `spw_sequencer` has no timing figure yet. `spw_lsu` misses 400 MHz at
   the slow corner by 517 ps on its one input-to-output path, from the load
   write grant `ldw_i` to `ldw_ready_o`, which carries both port budgets
