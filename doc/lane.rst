@@ -248,8 +248,8 @@ Integer unit
 swaps and inverts operands and extracts the shift amounts. The second stage
 holds one packed adder whose carries break at element boundaries, the
 shifters, the compare logic and the result select. The multiplier, the
-divider and the fixed-point datapath will be separate modules inside this
-unit.
+divider and the fixed-point datapath are separate pipelines inside this unit,
+described in the integer and fixed-point unit document (``int_unit.rst``).
 
 .. list-table::
    :header-rows: 1

@@ -187,6 +187,7 @@ Other weaknesses:
 | doc/dispatch.rst | Decode, legality, CSRs, report queue and layout tags |
 | doc/sequencer.rst | Window, streams, hazards and micro-op expansion |
 | doc/lane.rst | Register file, collectors, writeback and the integer ALU |
+| doc/int_unit.rst | Integer multiplier, divider and fixed-point datapath |
 | doc/fp_add.rst, doc/fma.rst | The FP adder and the FMA |
 | doc/lsu.rst | Load-store unit, trap control and the ordering model |
 | doc/reference_model.rst | The reference model |
