@@ -201,6 +201,7 @@ module tb_spw_dispatch;
   // One-shot overrides for the next non-reshuffle instruction sent
   int next_complete_delay;
   fflags_t next_fflags;
+  logic next_vxsat;
   bit next_mem_fault;
   mem_report_t next_mem_report;
 
@@ -255,11 +256,14 @@ module tb_spw_dispatch;
           schedule(EV_COMPLETE, insn.iid, cycle + delay, '0, '0, '0);
         end else begin
           fflags_t flags;
+          logic vxsat;
           flags = next_fflags;
+          vxsat = next_vxsat;
           if (next_complete_delay > 0) begin
             delay = next_complete_delay;
           end
           next_fflags = '0;
+          next_vxsat = 1'b0;
           next_complete_delay = 0;
           if (insn.unit == UNIT_LOAD || insn.unit == UNIT_STORE) begin
             mem_rpt = '0;
@@ -281,6 +285,9 @@ module tb_spw_dispatch;
           end else begin
             schedule(EV_COMPLETE, insn.iid, cycle + delay, flags, '0, '0);
           end
+
+          // Attach the saturation to the completion planned last
+          events[events.size()-1].vxsat = vxsat;
         end
       end
 
@@ -542,6 +549,7 @@ module tb_spw_dispatch;
     hold_complete = 1'b0;
     next_complete_delay = 0;
     next_fflags = '0;
+    next_vxsat = 1'b0;
     next_mem_fault = 1'b0;
     err_clear_count = 0;
     stray_vstart_count = 0;

@@ -327,6 +327,52 @@
     csr_write(CSR_FFLAGS, 0);
   endtask
 
+  // Saturation of an older instruction lands before a vxsat or vcsr clear
+  task automatic test_vxsat();
+    int vl;
+    xlen_t value;
+    $display("dispatch: vxsat accrual and clears after a late older completion");
+    setvl(8, 32, 0, vl);
+    csr_write(CSR_VCSR, 64'h4);
+    clear_reports();
+    next_complete_delay = 40;
+    next_vxsat = 1'b1;
+    issue(opv(6'b000000, 1'b1, 5'd8, 5'd2, IVV, 5'd4));
+    issue(csr(3'b101, CSR_VXSAT, 5'd0, 5'd0));
+    issue(csr(3'b010, CSR_VCSR, 5'd0, 5'd1));
+    wait_reports(3, "vadd, csrwi vxsat, csrr vcsr");
+    if (reports.size() >= 3) begin
+      check(reports[2].result == 64'h4, $sformatf("vcsr reads vxrm 2 and no vxsat, got %h",
+                                                  reports[2].result));
+      check(report_cycle[1] >= issue_cycle[issue_cycle.size() - 3] + 40,
+            "the vxsat clear waits for the older completion");
+    end
+
+    // Read vxsat behind a late saturating completion, then clear it through vcsr
+    clear_reports();
+    next_complete_delay = 30;
+    next_vxsat = 1'b1;
+    issue(opv(6'b000000, 1'b1, 5'd8, 5'd2, IVV, 5'd4));
+    issue(csr(3'b010, CSR_VXSAT, 5'd0, 5'd1));
+    wait_reports(2, "vadd, csrr vxsat");
+    if (reports.size() >= 2) begin
+      check(reports[1].result == 64'h1, $sformatf("vxsat reads 1, got %h", reports[1].result));
+    end
+    clear_reports();
+    next_complete_delay = 30;
+    next_vxsat = 1'b1;
+    issue(opv(6'b000000, 1'b1, 5'd8, 5'd2, IVV, 5'd4));
+    issue(csr(3'b111, CSR_VCSR, 5'd1, 5'd1));
+    wait_reports(2, "vadd, csrrci vcsr");
+    if (reports.size() >= 2) begin
+      check(reports[1].result == 64'h5, $sformatf("csrrci vcsr returns 5, got %h",
+                                                  reports[1].result));
+    end
+    csr_read(CSR_VCSR, value);
+    check(value == 64'h4, $sformatf("vcsr after csrrci keeps vxrm, got %h", value));
+    csr_write(CSR_VCSR, 0);
+  endtask
+
   // Flush beside a report and a CSR write behind a trap
   task automatic test_dr07();
     report_t result;
@@ -893,6 +939,7 @@
     test_basic();
     test_robustness();
     test_dr05();
+    test_vxsat();
     test_dr07();
     test_dr08();
     test_mem_trap();
