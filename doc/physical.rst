@@ -306,3 +306,29 @@ the flow's hold repair no longer found after global route. The
 requirement of a routed block with no negative setup or hold slack at WC and
 BC and no router violations is not met yet for any block, because no layout
 finished.
+
+Integer unit
+~~~~~~~~~~~~
+
+``spw_int_unit`` with its multiplier, divider and fixed-point datapath was
+synthesized and timed after floorplan with
+``make synth SYNTH_DESIGNS=spw_int_unit JOBS=2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Area (um\ :sup:`2`)
+     - WC setup slack
+     - BC setup slack
+   * - 64,234
+     - 7,273
+     - +67.2
+     - +919.4
+
+Every one of the ten worst paths at the slow corner runs from ``op_i`` into
+the first stage of the multiplier (``u_mul.s1_rows_q``), with a logic depth
+of 33 to 35. That stage selects and extends the factors, forms the byte
+products and runs three carry-save levels. The figures have no wire
+parasitics, so this stage is the first place to look if the placed unit
+misses setup. The unit has not been placed or routed.

@@ -245,7 +245,6 @@ module spw_int_mul
 
   logic s1_valid_q;
   ew_e s1_ew_q;
-  ew_e s1_sew_q;
   pick_e s1_pick_q;
   logic s1_negate_q;
   logic [1:0] s1_vxrm_q;
@@ -263,7 +262,6 @@ module spw_int_mul
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
       s1_ew_q <= compute_ew;
-      s1_sew_q <= sew_i;
       s1_pick_q <= pick;
       s1_negate_q <= negate;
       s1_vxrm_q <= vxrm_i;
@@ -356,12 +354,6 @@ module spw_int_mul
       s2_product_q <= product;
     end
   end
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the destination width travels on, the source width is implied by it
-  ew_e unused_sew;
-  assign unused_sew = s1_sew_q;
-  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Stage 3, half select, vsmul rounding and saturation
