@@ -129,9 +129,9 @@ dropped, in the tree as well as in the adder, so each field is exact modulo
    * - Stage
      - Work
    * - 1
-     - Operand select and extension, byte products, three carry-save levels (19 to 6 rows)
+     - Operand select and extension, byte products, two carry-save levels (19 to 9 rows)
    * - 2
-     - Three carry-save levels (6 to 2 rows) and the 128-bit carry-propagate add
+     - Four carry-save levels (9 to 2 rows) and the 128-bit carry-propagate add
    * - 3
      - Half select, ``vsmul`` rounding and saturation
 

@@ -97,7 +97,7 @@ module spw_int_mul
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Stage 1, operands, partial products and the first compression levels
+  // Stage 1, operands, partial products and two compression levels
   // ---------------------------------------------------------------------------
 
   ew_e compute_ew;
@@ -121,7 +121,6 @@ module spw_int_mul
   logic [TreeRows-1:0][ProductW-1:0] tree_rows;
   logic [Level1Rows-1:0][ProductW-1:0] level_1;
   logic [Level2Rows-1:0][ProductW-1:0] level_2;
-  logic [Level3Rows-1:0][ProductW-1:0] level_3;
 
   always_comb begin
     compute_ew = wide_dst_i ? ew_e'(sew_i + 2'd1) : sew_i;
@@ -234,22 +233,13 @@ module spw_int_mul
       .rows_o(level_2)
   );
 
-  spw_int_csa_level #(
-      .Width (ProductW),
-      .InRows(Level2Rows)
-  ) u_level_3 (
-      .rows_i(level_2),
-      .kill_i(kill_1),
-      .rows_o(level_3)
-  );
-
   logic s1_valid_q;
   ew_e s1_ew_q;
   pick_e s1_pick_q;
   logic s1_negate_q;
   logic [1:0] s1_vxrm_q;
   slot_mask_t s1_overflow_q;
-  logic [Level3Rows-1:0][ProductW-1:0] s1_rows_q;
+  logic [Level2Rows-1:0][ProductW-1:0] s1_rows_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,16 +256,17 @@ module spw_int_mul
       s1_negate_q <= negate;
       s1_vxrm_q <= vxrm_i;
       s1_overflow_q <= smul_overflow;
-      s1_rows_q <= level_3;
+      s1_rows_q <= level_2;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2, last compression levels and the carry-propagate add
+  // Stage 2, four compression levels and the carry-propagate add
   // ---------------------------------------------------------------------------
 
   product_t kill_2;
   logic [ProductBytes-1:0] field_bytes;
+  logic [Level3Rows-1:0][ProductW-1:0] level_3;
   logic [Level4Rows-1:0][ProductW-1:0] level_4;
   logic [Level5Rows-1:0][ProductW-1:0] level_5;
   logic [Level6Rows-1:0][ProductW-1:0] level_6;
@@ -290,9 +281,18 @@ module spw_int_mul
 
   spw_int_csa_level #(
       .Width (ProductW),
+      .InRows(Level2Rows)
+  ) u_level_3 (
+      .rows_i(s1_rows_q),
+      .kill_i(kill_2),
+      .rows_o(level_3)
+  );
+
+  spw_int_csa_level #(
+      .Width (ProductW),
       .InRows(Level3Rows)
   ) u_level_4 (
-      .rows_i(s1_rows_q),
+      .rows_i(level_3),
       .kill_i(kill_2),
       .rows_o(level_4)
   );
