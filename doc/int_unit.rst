@@ -10,9 +10,11 @@ ORs the four result registers onto ``result_o`` and ``sat_o``. The lane port
 issues a micro-op only when its result leaves after that of every older one,
 so no two results ever leave in the same cycle.
 
-Each pipeline has a fixed latency, from the cycle in which ``valid_i`` and
-``ready_o`` are both high to the cycle in which ``valid_o`` is high.
-``int_latency()`` in ``spw_if_pkg`` returns the same figures.
+Each pipeline has a fixed latency, from the cycle in which the unit takes the
+micro-op to the cycle in which ``valid_o`` is high. A divide is taken when
+``valid_i`` and ``ready_o`` are both high, and every other micro-op when
+``valid_i`` is high. ``int_latency()`` in ``spw_if_pkg`` returns the same
+figures.
 
 .. list-table::
    :header-rows: 1
