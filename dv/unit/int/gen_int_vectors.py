@@ -233,7 +233,7 @@ def vector(rng, op, sew, vxrm):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Integer unit vectors from Python integers")
     parser.add_argument("--count", type=int, default=100, help="words per op, SEW and vxrm")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
