@@ -330,6 +330,7 @@
   // Saturation of an older instruction lands before a vxsat or vcsr clear
   task automatic test_vxsat();
     int vl;
+    int index;
     xlen_t value;
     $display("dispatch: vxsat accrual and clears after a late older completion");
     setvl(8, 32, 0, vl);
@@ -370,6 +371,20 @@
     end
     csr_read(CSR_VCSR, value);
     check(value == 64'h4, $sformatf("vcsr after csrrci keeps vxrm, got %h", value));
+
+    // An instruction right behind a vxrm or vcsr write captures the new rounding mode
+    clear_reports();
+    issue(csr(3'b101, CSR_VXRM, 5'd3, 5'd0));
+    issue(opv(6'b000000, 1'b1, 5'd8, 5'd2, IVV, 5'd4));
+    wait_reports(2, "csrwi vxrm, vadd");
+    index = find_sent(UNIT_INT, INT_ADD);
+    check(index >= 0 && sent_log[index].insn.vxrm == 2'd3, "vxrm write reaches the next vadd");
+    clear_reports();
+    issue(csr(3'b101, CSR_VCSR, 5'd2, 5'd0));
+    issue(opv(6'b000000, 1'b1, 5'd8, 5'd2, IVV, 5'd4));
+    wait_reports(2, "csrwi vcsr, vadd");
+    index = find_sent(UNIT_INT, INT_ADD);
+    check(index >= 0 && sent_log[index].insn.vxrm == 2'd1, "vcsr write reaches the next vadd");
     csr_write(CSR_VCSR, 0);
   endtask
 
