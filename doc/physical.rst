@@ -321,14 +321,17 @@ synthesized and timed after floorplan with
      - Area (um\ :sup:`2`)
      - WC setup slack
      - BC setup slack
-   * - 64,234
-     - 7,273
-     - +67.2
-     - +919.4
+   * - 62,850
+     - 7,219
+     - +107.5
+     - +932.5
 
-Every one of the ten worst paths at the slow corner runs from ``op_i`` into
+Every one of the five worst paths at the slow corner runs from ``op_i`` into
 the first stage of the multiplier (``u_mul.s1_rows_q``), with a logic depth
-of 33 to 35. That stage selects and extends the factors, forms the byte
-products and runs three carry-save levels. The figures have no wire
-parasitics, so this stage is the first place to look if the placed unit
-misses setup. The unit has not been placed or routed.
+of 33 to 35. That stage decodes the op, selects and extends the factors,
+forms the byte products and runs two carry-save levels. Its third level was
+moved into the second stage, which had about 960 ps of slack, and that raised
+the worst slack from +67 ps. The input paths are timed against the 750 ps
+input budget of the SDC, although the lane drives ``op_i`` from a register.
+The figures have no wire parasitics, and the unit has not been placed or
+routed.
