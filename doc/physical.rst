@@ -330,7 +330,7 @@ Every one of the five worst paths at the slow corner runs from ``op_i`` into
 the first stage of the multiplier (``u_mul.s1_rows_q``), with a logic depth
 of 33 to 35. That stage decodes the op, selects and extends the factors,
 forms the byte products and runs two carry-save levels. Its third level was
-moved into the second stage, which had about 960 ps of slack, and that raised
+moved into the second stage, which has far more slack, and that raised
 the worst slack from +67 ps. The input paths are timed against the 750 ps
 input budget of the SDC, although the lane drives ``op_i`` from a register.
 The figures have no wire parasitics, and the unit has not been placed or
