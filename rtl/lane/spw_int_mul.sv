@@ -43,19 +43,24 @@ module spw_int_mul
     PICK_ROUNDED
   } pick_e;
 
-  // Widen each element of source from source_ew to dest_ew
-  function automatic lane_word_t extend(input lane_word_t source, input ew_e source_ew,
-                                        input ew_e dest_ew, input logic is_signed);
+  // Widen each element of source from ew to the next width
+  function automatic lane_word_t widen(input lane_word_t source, input ew_e ew,
+                                       input logic is_signed);
     lane_word_t result;
-    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
-      int unsigned element;
-      int unsigned offset;
-      element = p >> (3 + dest_ew);
-      offset  = p & ((8 << dest_ew) - 1);
-      if (offset < (8 << source_ew)) begin
-        result[p] = source[6'((element<<(3+source_ew))+offset)];
-      end else begin
-        result[p] = is_signed && source[6'((element<<(3+source_ew))+(8<<source_ew)-1)];
+    result = '0;
+    for (int unsigned w = 0; w < 3; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
+          int unsigned element;
+          int unsigned offset;
+          element = p >> (4 + w);
+          offset  = p & ((16 << w) - 1);
+          if (offset < (8 << w)) begin
+            result[p] = source[(element<<(3+w))+offset];
+          end else begin
+            result[p] = is_signed && source[(element<<(3+w))+(8<<w)-1];
+          end
+        end
       end
     end
     return result;
@@ -64,15 +69,21 @@ module spw_int_mul
   // Place each element of a word in one half of its double-width product field
   function automatic product_t spread(input lane_word_t source, input ew_e ew, input logic upper);
     product_t result;
-    for (int unsigned p = 0; p < ProductW; p++) begin
-      int unsigned element;
-      int unsigned offset;
-      element = p >> (4 + ew);
-      offset  = p & ((16 << ew) - 1);
-      if (upper) begin
-        result[p] = (offset >= (8 << ew)) && source[6'((element<<(3+ew))+offset-(8<<ew))];
-      end else begin
-        result[p] = (offset < (8 << ew)) && source[6'((element<<(3+ew))+offset)];
+    result = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned p = 0; p < ProductW; p++) begin
+          int unsigned element;
+          int unsigned offset;
+          element = p >> (4 + w);
+          offset  = p & ((16 << w) - 1);
+          if (upper && (offset >= (8 << w))) begin
+            result[p] = source[(element<<(3+w))+offset-(8<<w)];
+          end
+          if (!upper && (offset < (8 << w))) begin
+            result[p] = source[(element<<(3+w))+offset];
+          end
+        end
       end
     end
     return result;
@@ -81,8 +92,13 @@ module spw_int_mul
   // Per-element sign bits
   function automatic slot_mask_t signs(input lane_word_t source, input ew_e ew);
     slot_mask_t result;
-    for (int unsigned k = 0; k < Slots; k++) begin
-      result[k] = source[6'(((k+1)<<(3+ew))-1)] && (k < (Slots >> ew));
+    result = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned k = 0; k < (Slots >> w); k++) begin
+          result[k] = source[((k+1)<<(3+w))-1];
+        end
+      end
     end
     return result;
   endfunction
@@ -90,8 +106,13 @@ module spw_int_mul
   // Bits at which a product field starts above bit 0
   function automatic product_t field_starts(input ew_e ew);
     product_t result;
-    for (int unsigned p = 0; p < ProductW; p++) begin
-      result[p] = (p != 0) && ((p & ((16 << ew) - 1)) == 0);
+    result = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned p = 16 << w; p < ProductW; p += 16 << w) begin
+          result[p] = 1'b1;
+        end
+      end
     end
     return result;
   endfunction
@@ -148,8 +169,8 @@ module spw_int_mul
     y = b_i;
     addend = swap_operands ? a_i : c_i;
     if (wide_dst_i) begin
-      x = extend(x, sew_i, compute_ew, x_signed);
-      y = extend(y, sew_i, compute_ew, y_signed);
+      x = widen(x, sew_i, x_signed);
+      y = widen(y, sew_i, y_signed);
     end
     if (!accumulate) begin
       addend = '0;
@@ -163,37 +184,32 @@ module spw_int_mul
     // Signed high halves subtract the other factor once per negative factor
     x_negative = signs(x, compute_ew) & {Slots{x_signed && !wide_dst_i}};
     y_negative = signs(y, compute_ew) & {Slots{y_signed && !wide_dst_i}};
-    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
-      logic [2:0] slot;
-      slot = 3'(p >> (3 + compute_ew));
-      x_correction[p] = x_negative[slot] && !y[p];
-      y_correction[p] = y_negative[slot] && !x[p];
-      correction_count[p] = ((p & ((8 << compute_ew) - 1)) == 0)
-          && (x_negative[slot] != y_negative[slot]);
-      correction_count[p] = correction_count[p] || (((p & ((8 << compute_ew) - 1)) == 1)
-          && x_negative[slot] && y_negative[slot]);
-      round_half[p] = (pick == PICK_ROUNDED) && !vxrm_i[1]
-          && ((p & ((8 << compute_ew) - 1)) == (8 << compute_ew) - 2);
-    end
-
-    // Only the most negative value squared leaves the vsmul range
-    for (int unsigned k = 0; k < Slots; k++) begin
-      logic x_minimum;
-      logic y_minimum;
-      x_minimum = 1'b1;
-      y_minimum = 1'b1;
-      for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
-        if ((p >> (3 + compute_ew)) == k) begin
-          if (x[p] != ((p & ((8 << compute_ew) - 1)) == (8 << compute_ew) - 1)) begin
-            x_minimum = 1'b0;
+    x_correction = '0;
+    y_correction = '0;
+    correction_count = '0;
+    round_half = '0;
+    smul_overflow = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (compute_ew == ew_e'(w)) begin
+        for (int unsigned k = 0; k < (Slots >> w); k++) begin
+          for (int unsigned i = 0; i < (8 << w); i++) begin
+            x_correction[(k<<(3+w))+i] = x_negative[k] && !y[(k<<(3+w))+i];
+            y_correction[(k<<(3+w))+i] = y_negative[k] && !x[(k<<(3+w))+i];
           end
-          if (y[p] != ((p & ((8 << compute_ew) - 1)) == (8 << compute_ew) - 1)) begin
-            y_minimum = 1'b0;
+          correction_count[k<<(3+w)] = x_negative[k] != y_negative[k];
+          correction_count[(k<<(3+w))+1] = x_negative[k] && y_negative[k];
+          round_half[(k<<(3+w))+(8<<w)-2] = (pick == PICK_ROUNDED) && !vxrm_i[1];
+
+          // Only the most negative value squared leaves the vsmul range
+          smul_overflow[k] = (pick == PICK_ROUNDED);
+          for (int unsigned i = 0; i < (8 << w); i++) begin
+            if ((x[(k<<(3+w))+i] != (i == (8 << w) - 1))
+                || (y[(k<<(3+w))+i] != (i == (8 << w) - 1))) begin
+              smul_overflow[k] = 1'b0;
+            end
           end
         end
       end
-      smul_overflow[k] = (pick == PICK_ROUNDED) && x_minimum && y_minimum
-          && (k < (Slots >> compute_ew));
     end
 
     // Byte products of one element, two rows per multiplier byte without overlap
@@ -274,8 +290,13 @@ module spw_int_mul
 
   always_comb begin
     kill_2 = field_starts(s1_ew_q);
-    for (int unsigned j = 0; j < ProductBytes; j++) begin
-      field_bytes[j] = (j & ((2 << s1_ew_q) - 1)) == 0;
+    field_bytes = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (s1_ew_q == ew_e'(w)) begin
+        for (int unsigned j = 0; j < ProductBytes; j += 2 << w) begin
+          field_bytes[j] = 1'b1;
+        end
+      end
     end
   end
 
@@ -366,43 +387,46 @@ module spw_int_mul
   lane_word_t result;
 
   always_comb begin
-    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
-      int unsigned base;
-      base = ((p >> (3 + s2_ew_q)) << (4 + s2_ew_q)) + (p & ((8 << s2_ew_q) - 1));
-      low_half[p] = s2_product_q[7'(base)];
-      high_half[p] = s2_product_q[7'(base+(8<<s2_ew_q))];
-      rounded[p] = s2_product_q[7'(base+(8<<s2_ew_q)-1)];
-    end
+    low_half  = '0;
+    high_half = '0;
+    rounded   = '0;
+    rest_zero = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (s2_ew_q == ew_e'(w)) begin
+        for (int unsigned k = 0; k < (Slots >> w); k++) begin
+          int unsigned field;
+          int unsigned lsb;
+          field = k << (4 + w);
+          lsb   = k << (3 + w);
+          for (int unsigned i = 0; i < (8 << w); i++) begin
+            low_half[lsb+i]  = s2_product_q[field+i];
+            high_half[lsb+i] = s2_product_q[field+(8<<w)+i];
+            rounded[lsb+i]   = s2_product_q[field+(8<<w)-1+i];
+          end
 
-    // Bits below the vsmul result, with the half already added for rnu and rne
-    for (int unsigned k = 0; k < Slots; k++) begin
-      rest_zero[k] = 1'b1;
-      for (int unsigned p = 0; p < ProductW; p++) begin
-        if (((p >> (4 + s2_ew_q)) == k) && ((p & ((16 << s2_ew_q) - 1)) < (8 << s2_ew_q) - 1)
-            && s2_product_q[p]) begin
-          rest_zero[k] = 1'b0;
-        end
-      end
-    end
+          // Find the bits below the vsmul result, with the half already added for rnu and rne
+          rest_zero[k] = 1'b1;
+          for (int unsigned i = 0; i < (8 << w) - 1; i++) begin
+            if (s2_product_q[field+i]) begin
+              rest_zero[k] = 1'b0;
+            end
+          end
 
-    // Clear the lsb of an rne tie and jam it for rod
-    for (int unsigned k = 0; k < Slots; k++) begin
-      logic [5:0] lsb;
-      lsb = 6'(k << (3 + s2_ew_q));
-      if (k < (Slots >> s2_ew_q)) begin
-        if ((s2_vxrm_q == 2'd1) && rest_zero[k]) begin
-          rounded[lsb] = 1'b0;
-        end
-        if ((s2_vxrm_q == 2'd3) && !rest_zero[k]) begin
-          rounded[lsb] = 1'b1;
-        end
-      end
-    end
+          // Clear the lsb of an rne tie and jam it for rod
+          if ((s2_vxrm_q == 2'd1) && rest_zero[k]) begin
+            rounded[lsb] = 1'b0;
+          end
+          if ((s2_vxrm_q == 2'd3) && !rest_zero[k]) begin
+            rounded[lsb] = 1'b1;
+          end
 
-    // Saturate the most negative value squared
-    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
-      if (s2_overflow_q[p>>(3+s2_ew_q)]) begin
-        rounded[p] = (p & ((8 << s2_ew_q) - 1)) != (8 << s2_ew_q) - 1;
+          // Saturate the most negative value squared
+          if (s2_overflow_q[k]) begin
+            for (int unsigned i = 0; i < (8 << w); i++) begin
+              rounded[lsb+i] = i != (8 << w) - 1;
+            end
+          end
+        end
       end
     end
 
