@@ -47,8 +47,13 @@ module spw_int_fixp
   // Bytes that start an element
   function automatic logic [Bytes-1:0] element_starts(input ew_e ew);
     logic [Bytes-1:0] result;
-    for (int unsigned j = 0; j < Bytes; j++) begin
-      result[j] = (j & ((1 << ew) - 1)) == 0;
+    result = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned j = 0; j < Bytes; j += 1 << w) begin
+          result[j] = 1'b1;
+        end
+      end
     end
     return result;
   endfunction
@@ -56,18 +61,27 @@ module spw_int_fixp
   // Slot flag of every byte
   function automatic logic [Bytes-1:0] byte_flags(input slot_mask_t flags, input ew_e ew);
     logic [Bytes-1:0] result;
-    for (int unsigned j = 0; j < Bytes; j++) begin
-      result[j] = flags[j>>ew];
+    result = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned j = 0; j < Bytes; j++) begin
+          result[j] = flags[j>>w];
+        end
+      end
     end
     return result;
   endfunction
 
-  // Bit i of every element
-  function automatic slot_mask_t element_bit(input lane_word_t source, input ew_e ew,
-                                             input int unsigned index);
+  // Top bit of every element
+  function automatic slot_mask_t element_signs(input lane_word_t source, input ew_e ew);
     slot_mask_t result;
-    for (int unsigned k = 0; k < Slots; k++) begin
-      result[k] = (k < (Slots >> ew)) && source[6'((k<<(3+ew))+index)];
+    result = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned k = 0; k < (Slots >> w); k++) begin
+          result[k] = source[((k+1)<<(3+w))-1];
+        end
+      end
     end
     return result;
   endfunction
@@ -75,8 +89,13 @@ module spw_int_fixp
   // Carry out of the last byte of each element
   function automatic slot_mask_t element_carries(input logic [Bytes-1:0] carries, input ew_e ew);
     slot_mask_t result;
-    for (int unsigned k = 0; k < Slots; k++) begin
-      result[k] = (k < (Slots >> ew)) && carries[3'(((k+1)<<ew)-1)];
+    result = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned k = 0; k < (Slots >> w); k++) begin
+          result[k] = carries[((k+1)<<w)-1];
+        end
+      end
     end
     return result;
   endfunction
@@ -122,36 +141,55 @@ module spw_int_fixp
   // Average as (a >> 1) + (b >> 1) plus the carry of the bit below and the rounding
   // increment, which can reach 2, so the three rows go through one carry-save step here
   always_comb begin
-    sign_a = element_bit(a_i, sew_i, (8 << sew_i) - 1) & {Slots{is_signed}};
-    sign_b = (element_bit(b_i, sew_i, (8 << sew_i) - 1) & {Slots{is_signed}}) ^ {Slots{invert}};
-    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
-      logic [2:0] slot;
-      logic top;
-      slot = 3'(p >> (3 + sew_i));
-      top = (p & ((8 << sew_i) - 1)) == (8 << sew_i) - 1;
-      half_a[p] = top ? sign_a[slot] : a_i[6'(p+1)];
-      half_b[p] = top ? sign_b[slot] : b_i[6'(p+1)] ^ invert;
-    end
-    for (int unsigned k = 0; k < Slots; k++) begin
-      logic bit_a;
-      logic bit_b;
-      bit_a = a_i[6'(k<<(3+sew_i))];
-      bit_b = b_i[6'(k<<(3+sew_i))] ^ invert;
-      low_carry[k] = (bit_a && bit_b) || (invert && (bit_a || bit_b));
-      half_sum[k] = bit_a ^ bit_b ^ invert;
-      next_bit[k] = half_a[6'(k<<(3+sew_i))] ^ half_b[6'(k<<(3+sew_i))] ^ low_carry[k];
-      average_round[k] = round_up(vxrm_i, next_bit[k], half_sum[k], 1'b0);
-    end
+    logic bit_a;
+    logic bit_b;
+    logic x;
+    logic y;
+    logic z;
+    bit_a = 1'b0;
+    bit_b = 1'b0;
+    x = 1'b0;
+    y = 1'b0;
+    z = 1'b0;
+    sign_a = element_signs(a_i, sew_i) & {Slots{is_signed}};
+    sign_b = (element_signs(b_i, sew_i) & {Slots{is_signed}}) ^ {Slots{invert}};
+    half_a = '0;
+    half_b = '0;
+    low_carry = '0;
+    half_sum = '0;
+    next_bit = '0;
+    average_round = '0;
     increment = '0;
-    for (int unsigned k = 0; k < Slots; k++) begin
-      if (k < (Slots >> sew_i)) begin
-        increment[6'(k<<(3+sew_i))+:2] = {1'b0, low_carry[k]} + {1'b0, average_round[k]};
+    carry_row = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (sew_i == ew_e'(w)) begin
+        for (int unsigned k = 0; k < (Slots >> w); k++) begin
+          for (int unsigned i = 0; i < (8 << w) - 1; i++) begin
+            half_a[(k<<(3+w))+i] = a_i[(k<<(3+w))+i+1];
+            half_b[(k<<(3+w))+i] = b_i[(k<<(3+w))+i+1] ^ invert;
+          end
+          half_a[((k+1)<<(3+w))-1] = sign_a[k];
+          half_b[((k+1)<<(3+w))-1] = sign_b[k];
+          bit_a = a_i[k<<(3+w)];
+          bit_b = b_i[k<<(3+w)] ^ invert;
+          low_carry[k] = (bit_a && bit_b) || (invert && (bit_a || bit_b));
+          half_sum[k] = bit_a ^ bit_b ^ invert;
+          next_bit[k] = half_a[k<<(3+w)] ^ half_b[k<<(3+w)] ^ low_carry[k];
+          average_round[k] = round_up(vxrm_i, next_bit[k], half_sum[k], 1'b0);
+          increment[k<<(3+w)] = low_carry[k] ^ average_round[k];
+          increment[(k<<(3+w))+1] = low_carry[k] && average_round[k];
+        end
+
+        // Shift the carries up inside each element
+        for (int unsigned k = 0; k < (Slots >> w); k++) begin
+          for (int unsigned i = 1; i < (8 << w); i++) begin
+            x = half_a[(k<<(3+w))+i-1];
+            y = half_b[(k<<(3+w))+i-1];
+            z = increment[(k<<(3+w))+i-1];
+            carry_row[(k<<(3+w))+i] = (x && y) || (x && z) || (y && z);
+          end
+        end
       end
-    end
-    carry_row = (half_a & half_b) | (half_a & increment) | (half_b & increment);
-    carry_row = carry_row << 1;
-    for (int unsigned k = 0; k < Slots; k++) begin
-      carry_row[6'(k<<(3+sew_i))] = 1'b0;
     end
   end
 
@@ -300,9 +338,9 @@ module spw_int_fixp
     slot_mask_t sign_y;
     slot_mask_t sign_sum;
     carry_out = element_carries(sum_carry, s1_ew_q);
-    sign_x = element_bit(s1_x_q, s1_ew_q, (8 << s1_ew_q) - 1);
-    sign_y = element_bit(s1_y_q, s1_ew_q, (8 << s1_ew_q) - 1);
-    sign_sum = element_bit(sum, s1_ew_q, (8 << s1_ew_q) - 1);
+    sign_x = element_signs(s1_x_q, s1_ew_q);
+    sign_y = element_signs(s1_y_q, s1_ew_q);
+    sign_sum = element_signs(sum, s1_ew_q);
     if (s1_signed_q) begin
       overflow = ~(sign_x ^ sign_y) & (sign_sum ^ sign_x);
     end else if (s1_invert_q) begin
@@ -311,17 +349,20 @@ module spw_int_fixp
       overflow = carry_out;
     end
     overflow &= ~({Slots{1'b1}} << (Slots >> s1_ew_q));
-    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
-      logic [2:0] slot;
-      logic top;
-      slot = 3'(p >> (3 + s1_ew_q));
-      top  = (p & ((8 << s1_ew_q) - 1)) == (8 << s1_ew_q) - 1;
-      if (!overflow[slot]) begin
-        saturated[p] = sum[p];
-      end else if (s1_signed_q) begin
-        saturated[p] = top ^ !sign_x[slot];
-      end else begin
-        saturated[p] = !s1_invert_q;
+    saturated = sum;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (s1_ew_q == ew_e'(w)) begin
+        for (int unsigned k = 0; k < (Slots >> w); k++) begin
+          if (overflow[k]) begin
+            for (int unsigned i = 0; i < (8 << w); i++) begin
+              if (s1_signed_q) begin
+                saturated[(k<<(3+w))+i] = (i == (8 << w) - 1) ^ !sign_x[k];
+              end else begin
+                saturated[(k<<(3+w))+i] = !s1_invert_q;
+              end
+            end
+          end
+        end
       end
     end
   end
@@ -329,44 +370,46 @@ module spw_int_fixp
   // Clip the rounded wide elements to SEW and pack both source words
   always_comb begin
     lane_word_t [1:0] wide;
+    int unsigned part;
+    int unsigned base;
+    logic upper_zero;
+    logic upper_ones;
+    logic sign;
+    logic fits;
     wide = {sum_hi, sum};
+    part = 0;
+    base = 0;
+    upper_zero = 1'b0;
+    upper_ones = 1'b0;
+    sign = 1'b0;
+    fits = 1'b0;
     clipped = '0;
     clip_sat = '0;
-    for (int unsigned k = 0; k < Slots; k++) begin
-      int unsigned half_slots;
-      int unsigned part;
-      int unsigned base;
-      logic upper_zero;
-      logic upper_ones;
-      logic sign;
-      logic fits;
-      half_slots = 4 >> s1_sew_q;
-      part = (k >= half_slots) ? 1 : 0;
-      base = (k - part * half_slots) << (4 + s1_sew_q);
-      upper_zero = 1'b1;
-      upper_ones = 1'b1;
-      for (int unsigned i = 0; i < LANE_WORD_W / 2; i++) begin
-        if (i < (8 << s1_sew_q)) begin
-          upper_zero = upper_zero && !wide[part][6'(base+(8<<s1_sew_q)+i)];
-          upper_ones = upper_ones && wide[part][6'(base+(8<<s1_sew_q)+i)];
-        end
-      end
-      sign = wide[part][6'(base+(16<<s1_sew_q)-1)];
-      if (s1_signed_q) begin
-        fits = wide[part][6'(base+(8<<s1_sew_q)-1)] ? upper_ones : upper_zero;
-      end else begin
-        fits = upper_zero;
-      end
-      if (k < (Slots >> s1_sew_q)) begin
-        clip_sat[k] = !fits;
-        for (int unsigned i = 0; i < LANE_WORD_W; i++) begin
-          if (i < (8 << s1_sew_q)) begin
+    for (int unsigned w = 0; w < 3; w++) begin
+      if (s1_sew_q == ew_e'(w)) begin
+        for (int unsigned k = 0; k < (Slots >> w); k++) begin
+          part = k >> (2 - w);
+          base = (k & ((4 >> w) - 1)) << (4 + w);
+          upper_zero = 1'b1;
+          upper_ones = 1'b1;
+          for (int unsigned i = 0; i < (8 << w); i++) begin
+            upper_zero = upper_zero && !wide[part][base+(8<<w)+i];
+            upper_ones = upper_ones && wide[part][base+(8<<w)+i];
+          end
+          sign = wide[part][base+(16<<w)-1];
+          if (s1_signed_q) begin
+            fits = wide[part][base+(8<<w)-1] ? upper_ones : upper_zero;
+          end else begin
+            fits = upper_zero;
+          end
+          clip_sat[k] = !fits;
+          for (int unsigned i = 0; i < (8 << w); i++) begin
             if (fits) begin
-              clipped[6'((k<<(3+s1_sew_q))+i)] = wide[part][6'(base+i)];
+              clipped[(k<<(3+w))+i] = wide[part][base+i];
             end else if (s1_signed_q) begin
-              clipped[6'((k<<(3+s1_sew_q))+i)] = (i == (8 << s1_sew_q) - 1) ^ !sign;
+              clipped[(k<<(3+w))+i] = (i == (8 << w) - 1) ^ !sign;
             end else begin
-              clipped[6'((k<<(3+s1_sew_q))+i)] = 1'b1;
+              clipped[(k<<(3+w))+i] = 1'b1;
             end
           end
         end
