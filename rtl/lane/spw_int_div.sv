@@ -35,8 +35,13 @@ module spw_int_div
   // Bytes that start an element
   function automatic logic [Bytes-1:0] element_starts(input ew_e ew);
     logic [Bytes-1:0] result;
-    for (int unsigned j = 0; j < Bytes; j++) begin
-      result[j] = (j & ((1 << ew) - 1)) == 0;
+    result = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned j = 0; j < Bytes; j += 1 << w) begin
+          result[j] = 1'b1;
+        end
+      end
     end
     return result;
   endfunction
@@ -44,18 +49,28 @@ module spw_int_div
   // Carry out of the last byte of each element
   function automatic slot_mask_t element_carries(input logic [Bytes-1:0] carries, input ew_e ew);
     slot_mask_t result;
-    for (int unsigned k = 0; k < Slots; k++) begin
-      result[k] = (k < (Slots >> ew)) && carries[3'(((k+1)<<ew)-1)];
+    result = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned k = 0; k < (Slots >> w); k++) begin
+          result[k] = carries[((k+1)<<w)-1];
+        end
+      end
     end
     return result;
   endfunction
 
-  // Bit i of every element
+  // Bit i of every element, counted from the top
   function automatic slot_mask_t element_bit(input lane_word_t source, input ew_e ew,
-                                             input int unsigned index);
+                                             input int unsigned from_top);
     slot_mask_t result;
-    for (int unsigned k = 0; k < Slots; k++) begin
-      result[k] = (k < (Slots >> ew)) && source[6'((k<<(3+ew))+index)];
+    result = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned k = 0; k < (Slots >> w); k++) begin
+          result[k] = source[((k+1)<<(3+w))-1-from_top];
+        end
+      end
     end
     return result;
   endfunction
@@ -65,9 +80,12 @@ module spw_int_div
                                           input ew_e ew);
     lane_word_t result;
     result = source << 2;
-    for (int unsigned k = 0; k < Slots; k++) begin
-      if (k < (Slots >> ew)) begin
-        result[6'(k<<(3+ew))+:2] = fill[k];
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned k = 0; k < (Slots >> w); k++) begin
+          result[k<<(3+w)] = fill[k][0];
+          result[(k<<(3+w))+1] = fill[k][1];
+        end
       end
     end
     return result;
@@ -76,8 +94,13 @@ module spw_int_div
   // Spread one flag per element over its bits
   function automatic lane_word_t element_bits(input slot_mask_t flags, input ew_e ew);
     lane_word_t result;
-    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
-      result[p] = flags[p>>(3+ew)];
+    result = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
+          result[p] = flags[p>>(3+w)];
+        end
+      end
     end
     return result;
   endfunction
@@ -117,27 +140,31 @@ module spw_int_div
   assign accept  = valid_i && ready_o;
 
   always_comb begin
+    logic upper_zero;
+    logic upper_ones;
+    upper_zero = 1'b0;
+    upper_ones = 1'b0;
     is_signed = (op_i == INT_DIV) || (op_i == INT_REM);
     starts = element_starts(sew_i);
-    dividend_negative = element_bit(a_i, sew_i, (8 << sew_i) - 1) & {Slots{is_signed}};
-    divisor_negative = element_bit(b_i, sew_i, (8 << sew_i) - 1) & {Slots{is_signed}};
+    dividend_negative = element_bit(a_i, sew_i, 0) & {Slots{is_signed}};
+    divisor_negative = element_bit(b_i, sew_i, 0) & {Slots{is_signed}};
 
     // Find zero and unit divisors, a unit magnitude is 1 or, when signed, -1
-    for (int unsigned k = 0; k < Slots; k++) begin
-      logic all_zero;
-      logic all_ones;
-      all_zero = 1'b1;
-      all_ones = 1'b1;
-      for (int unsigned p = 1; p < LANE_WORD_W; p++) begin
-        if ((p >> (3 + sew_i)) == k) begin
-          if ((p & ((8 << sew_i) - 1)) != 0) begin
-            all_zero = all_zero && !b_i[p];
-            all_ones = all_ones && b_i[p];
+    divisor_zero = '0;
+    divisor_one = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (sew_i == ew_e'(w)) begin
+        for (int unsigned k = 0; k < (Slots >> w); k++) begin
+          upper_zero = 1'b1;
+          upper_ones = 1'b1;
+          for (int unsigned i = 1; i < (8 << w); i++) begin
+            upper_zero = upper_zero && !b_i[(k<<(3+w))+i];
+            upper_ones = upper_ones && b_i[(k<<(3+w))+i];
           end
+          divisor_zero[k] = upper_zero && !b_i[k<<(3+w)];
+          divisor_one[k]  = b_i[k<<(3+w)] && (upper_zero || (upper_ones && is_signed));
         end
       end
-      divisor_zero[k] = all_zero && !b_i[6'(k<<(3+sew_i))];
-      divisor_one[k]  = b_i[6'(k<<(3+sew_i))] && (all_zero || (all_ones && is_signed));
     end
   end
 
@@ -197,18 +224,30 @@ module spw_int_div
   slot_pair_t triple_top;
 
   always_comb begin
+    slot_mask_t dividend_msb;
+    slot_mask_t dividend_next;
+    slot_mask_t partial_msb;
+    slot_mask_t partial_next_msb;
     iterate_starts = element_starts(ew_q);
+    dividend_msb = element_bit(quotient_q, ew_q, 0);
+    dividend_next = element_bit(quotient_q, ew_q, 1);
+    partial_msb = element_bit(partial_q, ew_q, 0);
+    partial_next_msb = element_bit(partial_q, ew_q, 1);
     for (int unsigned k = 0; k < Slots; k++) begin
-      logic [5:0] top;
-      top = 6'((k << (3 + ew_q)) + (8 << ew_q) - 2);
-      dividend_top[k] = (k < (Slots >> ew_q)) ? quotient_q[top+:2] : 2'd0;
-      partial_top[k] = (k < (Slots >> ew_q)) ? partial_q[top+:2] : 2'd0;
+      dividend_top[k] = {dividend_msb[k], dividend_next[k]};
+      partial_top[k]  = {partial_msb[k], partial_next_msb[k]};
     end
-    divisor_msb = element_bit(divisor_q, ew_q, (8 << ew_q) - 1);
+    divisor_msb = element_bit(divisor_q, ew_q, 0);
     shifted = shift_in(partial_q, dividend_top, ew_q);
+
+    // Double the divisor inside each element
     double = divisor_q << 1;
-    for (int unsigned k = 0; k < Slots; k++) begin
-      double[6'(k<<(3+ew_q))] = 1'b0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew_q == ew_e'(w)) begin
+        for (int unsigned k = 0; k < (Slots >> w); k++) begin
+          double[k<<(3+w)] = 1'b0;
+        end
+      end
     end
   end
 
@@ -264,23 +303,29 @@ module spw_int_div
 
     // The first step runs before 3d is ready, and only a divisor of 0 or 1 can take 3 there
     if (first_q) begin
-      fits[2] = divisor_zero_q |
-          (divisor_one_q & element_bit(shifted, ew_q, 0) & element_bit(shifted, ew_q, 1));
+      for (int unsigned k = 0; k < Slots; k++) begin
+        fits[2][k] = divisor_zero_q[k] || (divisor_one_q[k] && (dividend_top[k] == 2'd3));
+      end
     end
 
     partial_next = '0;
     for (int unsigned k = 0; k < Slots; k++) begin
       digit[k] = fits[2][k] ? 2'd3 : fits[1][k] ? 2'd2 : fits[0][k] ? 2'd1 : 2'd0;
     end
-    for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
-      int unsigned slot;
-      slot = p >> (3 + ew_q);
-      unique case (digit[slot])
-        2'd3: partial_next[p] = first_q ? (divisor_zero_q[slot] && shifted[p]) : difference[2][p];
-        2'd2: partial_next[p] = difference[1][p];
-        2'd1: partial_next[p] = difference[0][p];
-        default: partial_next[p] = shifted[p];
-      endcase
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew_q == ew_e'(w)) begin
+        for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
+          unique case (digit[p>>(3+w)])
+            2'd3: begin
+              partial_next[p] = first_q ? (divisor_zero_q[p>>(3+w)] && shifted[p])
+                  : difference[2][p];
+            end
+            2'd2: partial_next[p] = difference[1][p];
+            2'd1: partial_next[p] = difference[0][p];
+            default: partial_next[p] = shifted[p];
+          endcase
+        end
+      end
     end
   end
 
