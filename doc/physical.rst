@@ -321,14 +321,14 @@ synthesized and timed after floorplan with
      - Area (um\ :sup:`2`)
      - WC setup slack
      - BC setup slack
-   * - 62,850
-     - 7,219
-     - +107.5
-     - +932.5
+   * - 62,965
+     - 7,236
+     - +112.8
+     - +933.2
 
 Every one of the five worst paths at the slow corner runs from ``op_i`` into
 the first stage of the multiplier (``u_mul.s1_rows_q``), with a logic depth
-of 33 to 35. That stage decodes the op, selects and extends the factors,
+of 32 to 35. That stage decodes the op, selects and extends the factors,
 forms the byte products and runs two carry-save levels. Its third level was
 moved into the second stage, which has far more slack, and that raised
 the worst slack from +67 ps. The input paths are timed against the 750 ps
