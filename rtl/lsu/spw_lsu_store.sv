@@ -17,7 +17,7 @@ module spw_lsu_store
     input lsu_entry_t [QUEUE_DEPTH-1:0] ent_i,
     input qmask_t alloc_i,
     input xlate_state_t [QUEUE_DEPTH-1:0] xstate_i,
-    input vmask_t [QUEUE_DEPTH-1:0] mask_i,
+    input vmask_t [MASK_SLOTS-1:0] mask_i,
     input qmask_t mask_ready_i,
     input iid_mask_t permit_i,
     output qmask_t done_o,
@@ -305,7 +305,7 @@ module spw_lsu_store
   qidx_t bq;
   lsu_entry_t bent;
   logic beat_fire;
-  logic [1:0][SEG_IDX_W-1:0] ring_read_idx;
+  seg_idx_t ring_read_idx;
   logic [1:0][EG_W-1:0] ring_read_data;
   logic [4:0] boff;
   logic [2*EG_W-1:0] beat_pair;
@@ -326,10 +326,9 @@ module spw_lsu_store
   always_comb begin
     rblk_t low_eg;
     low_eg = beat_rblk - 1'b1;
-    ring_read_idx[0] = first_seg_q[bq] + seg_idx_t'(low_eg - rblk_t'(first_eg_q[bq]));
-    ring_read_idx[1] = first_seg_q[bq] + seg_idx_t'(beat_rblk - rblk_t'(first_eg_q[bq]));
-    be_low = (beat_rblk == '0) ? '0 : eg_enables(bent, bbyte_end, low_eg, mask_i[bq]);
-    be_high = eg_enables(bent, bbyte_end, beat_rblk, mask_i[bq]);
+    ring_read_idx = first_seg_q[bq] + seg_idx_t'(low_eg - rblk_t'(first_eg_q[bq]));
+    be_low = (beat_rblk == '0) ? '0 : eg_enables(bent, bbyte_end, low_eg, mask_i[bent.mask_slot]);
+    be_high = eg_enables(bent, bbyte_end, beat_rblk, mask_i[bent.mask_slot]);
   end
 
   spw_lsu_rdbuf #(
@@ -599,14 +598,23 @@ module spw_lsu_store
   assign rec_o = rec_q;
   assign done_o = done_q;
 
+  // Count the buffered groups of each entry instead of searching the ring for it
+  logic [QUEUE_DEPTH-1:0][SEG_IDX_W:0] held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        held_q[q] <= held_q[q] + (SEG_IDX_W + 1)'(seg_alloc_i && (seg_alloc_qidx_i == qidx_t'(q)))
+            - (SEG_IDX_W + 1)'(seg_free && (seg_head_qidx == qidx_t'(q)));
+      end
+    end
+  end
+
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
-      busy_o[q] = (bursts_q[q] != '0);
-      for (int s = 0; s < STORE_EGS; s++) begin
-        if (seg_valid_q[s] && (seg_qidx_q[s] == qidx_t'(q))) begin
-          busy_o[q] = 1'b1;
-        end
-      end
+      busy_o[q] = (bursts_q[q] != '0) || (held_q[q] != '0);
       for (int r = 0; r < STORE_RECS; r++) begin
         if (rec_valid_q[r] && (rec_q[r].qidx == qidx_t'(q))) begin
           busy_o[q] = 1'b1;
@@ -619,6 +627,21 @@ module spw_lsu_store
       && !aw_valid_o && !w_valid_o && burst_empty;
 
 `ifndef SYNTHESIS
+  qmask_t held_mismatch;
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      logic found;
+      found = 1'b0;
+      for (int g = 0; g < STORE_EGS; g++) begin
+        if (seg_valid_q[g] && (seg_qidx_q[g] == qidx_t'(q))) begin
+          found = 1'b1;
+        end
+      end
+      held_mismatch[q] = found != (held_q[q] != '0);
+    end
+  end
+  held_counts_match_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_mismatch == '0);
   aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(

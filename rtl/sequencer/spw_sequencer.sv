@@ -30,6 +30,7 @@ module spw_sequencer
     input lane_report_t [NUM_LANES-1:0] lane_report_i,
 
     // Load-store unit
+    input ldw_count_t [WINDOW_DEPTH-1:0] ldw_count_i,
     output logic ldw_valid_o,
     input logic ldw_ready_i,
     output ldw_grant_t ldw_o,
@@ -364,6 +365,7 @@ module spw_sequencer
       .query_o            (query[QueryLoadRead+:3]),
       .pend_write_i       (pend_write[QueryLoadRead+:3]),
       .grant_pend_read_i  (pend_read[QueryLoadWrite]),
+      .ldw_count_i        (ldw_count_i),
       .ldw_valid_o        (ldw_valid_o),
       .ldw_ready_i        (ldw_ready_i),
       .ldw_o              (ldw_o),
@@ -588,6 +590,9 @@ module spw_sequencer
       if (xlane_finish_valid) begin
         xlane_done_q[xlane_finish_iid] <= 1'b1;
       end
+      if (xln_done_valid_i) begin
+        fflags_q[xln_done_iid_i] <= fflags_q[xln_done_iid_i] | xln_done_fflags_i;
+      end
 
       // Retire, discard and drain
       for (int e = 0; e < WINDOW_DEPTH; e++) begin
@@ -626,12 +631,6 @@ module spw_sequencer
       entry_q[in_iid] <= in_entry_q;
     end
   end
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Cross-lane flags join the completion flags with the reductions.
-  fflags_t unused_xln_fflags;
-  assign unused_xln_fflags = xln_done_fflags_i;
-  // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
   for (genvar e = 0; e < WINDOW_DEPTH; e++) begin : g_entry_check

@@ -34,6 +34,7 @@ module spw_lsu_tb;
   tlb_resp_t tlb_resp;
   axi_req_t axi_req;
   axi_resp_t axi_resp;
+  ldw_count_t [WINDOW_DEPTH-1:0] ldw_count;
   logic ldw_valid;
   logic ldw_ready;
   ldw_grant_t ldw;
@@ -79,6 +80,7 @@ module spw_lsu_tb;
       .tlb_resp_i(tlb_resp),
       .axi_req_o(axi_req),
       .axi_resp_i(axi_resp),
+      .ldw_count_o(ldw_count),
       .ldw_valid_i(ldw_valid),
       .ldw_ready_o(ldw_ready),
       .ldw_i(ldw),
@@ -777,7 +779,11 @@ module spw_lsu_tb;
           insn_t i;
           i = insns[window[w]];
           if (i.spec.m.is_store || i.next_grant >= i.end_eg) continue;
-          if (next_permit[i.iid] && ($urandom_range(99) >= grant_stall_pct)) begin
+          // Grant only element groups that the LSU counts as ready, from the cycle after the
+          // handshake as in the sequencer
+          if (next_permit[i.iid] && (cycle > i.issue_cycle)
+              && (i.next_grant - i.first_eg < 32'(ldw_count[i.iid]))
+              && ($urandom_range(99) >= grant_stall_pct)) begin
             int unsigned word;
             word = i.spec.m.vd * 2 + i.next_grant;
             if (older_reads_done(w, word) && older_writes_done(w, word)) begin
@@ -1376,6 +1382,39 @@ module spw_lsu_tb;
     pending.push_back(make(1'b0, MEM_UNIT, EW32, 24, 8, RegionBase + 64'h2100, 128));
     run_and_check();
     discard_delay = 1;
+    finish_test();
+
+    // More masked accesses than mask slots, so dispatch waits for a free slot
+    start_test("mask_slots_full");
+    reset_all();
+    init_registers();
+    u_mem.set_latency(30, 60);
+    u_mem.set_reorder(1'b1);
+    for (int i = 0; i < 12; i++) begin
+      pending.push_back(make(i % 3 == 2, MEM_UNIT, ew_e'(i % 4), 8 + (i % 3) * 8, 2,
+                             RegionBase + 64'h4000 + 64'(i * 128), 256 >> (i % 4), 0, 1'b0));
+    end
+    run_and_check();
+    finish_test();
+
+    // A fault-only-first load writes nothing at or past the element it trims vl to
+    start_test("model_fof_stops_at_fault");
+    reset_all();
+    init_registers();
+    u_mem.set_latency(5, 40);
+    u_mem.set_reorder(1'b1);
+    u_tlb.set_fault((RegionBase >> 12) + 1, 1);
+    for (int e = 0; e < 4; e++) begin
+      // Fault past element 0, at several elements and widths
+      pending.push_back(make(1'b0, MEM_FOF, ew_e'(e), 8, 8,
+                             RegionBase + 64'h1000 - 64'((e + 1) * 40), 200 >> e));
+      // Fault at element 0 traps
+      pending.push_back(make(1'b0, MEM_FOF, ew_e'(e), 16, 4, RegionBase + 64'h1000, 16));
+      // Masked, with the trimmed element inactive
+      pending.push_back(make(1'b0, MEM_FOF, ew_e'(e), 24, 4,
+                             RegionBase + 64'h0fc0 + 64'(e * 8), 96 >> e, 0, 1'b0));
+    end
+    run_and_check();
     finish_test();
   endtask
 
