@@ -92,6 +92,7 @@ package spw_dispatch_tb_pkg;
     if (opcode == LOAD_FP || opcode == STORE_FP) begin
       if (mop != 2'b00) return 0;
       if (vs2 == 5'b00000) return nf == 3'd0;
+      if (vs2 == 5'b10000) return opcode == LOAD_FP && nf == 3'd0;
       return vs2 == 5'b01000 || vs2 == 5'b01011;
     end
     if (opcode == SYSTEM) return 1;
