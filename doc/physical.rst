@@ -370,95 +370,34 @@ were replaced by behavioral models for this run, because Verilator skips the
 timing checks that drive the delayed inputs of the library's cell models.
 The run has no make target, and the reset-from-X run in Icarus was not done.
 
-LSU size
-~~~~~~~~
+Integer unit
+~~~~~~~~~~~~
 
-The architecture gives ``spw_lsu`` a budget of 150,000 ASAP7 cells with every
-access type. You can see where its cells go with a generic synthesis that
-keeps the hierarchy::
-
-   make size SIZE_TOP=spw_lsu
-
-It runs Yosys's ``synth -noabc -noshare`` without a cell library and lists
-the cells of every module instance. The ASAP7 figures come from the synthesis
-step of ``make synth SYNTH_DESIGNS=spw_lsu``. Both columns below were measured
-on this repository, before and after the changes listed after the tables.
+``spw_int_unit`` with its multiplier, divider and fixed-point datapath was
+synthesized and timed after floorplan with
+``make synth SYNTH_DESIGNS=spw_int_unit JOBS=2``.
 
 .. list-table::
    :header-rows: 1
 
-   * - ``spw_lsu``
-     - Generic cells (``make size``)
-     - ASAP7 cells (``make synth``)
+   * - Cells
      - Area (um\ :sup:`2`)
-   * - Before
-     - 191,947
-     - 301,084
-     - 36,313
-   * - After
-     - 146,097
-     - 241,814
-     - 30,846
+     - WC setup slack
+     - BC setup slack
+   * - 62,965
+     - 7,236
+     - +112.8
+     - +933.2
 
-.. list-table::
-   :header-rows: 1
-
-   * - Module, with its buffers and FIFOs
-     - Generic cells before
-     - Generic cells after
-   * - ``spw_lsu`` itself (queue and masks)
-     - 12,429
-     - 6,508
-   * - ``spw_lsu_xlate``
-     - 27,514
-     - 11,896
-   * - ``spw_lsu_load``
-     - 73,839
-     - 67,787
-   * - ``spw_lsu_store``
-     - 70,439
-     - 52,180
-   * - ``spw_lsu_lane_rd``
-     - 7,726
-     - 7,726
-
-These changes made the difference:
-
-* The masks of masked accesses sit in four shared mask slots instead of one
-  512-bit mask per queue entry, which removes 6,144 flops and turns three
-  16-way 512-bit multiplexers into 4-way ones.
-* Each element group picks its mask bits with a multiplexer over the groups
-  instead of shifting the whole mask, and the byte range is clipped to the
-  group before the per-byte compares.
-* The walker finds the first active element of a faulting page 32 bits at a
-  time, instead of with two 512-bit shifters and a 512-bit priority encoder.
-* The load buffer and the store data buffer are split into even and odd
-  halves, because their two read ports always read neighbouring entries. Each
-  half needs one read port, which saves about 7,700 generic cells per buffer.
-* Each entry counts its read slots and buffered store groups, instead of
-  searching the 32 slots and 32 groups for its index.
-
-The published load counts of the new grant path add logic to
-``spw_lsu_load``, which is why that module shrank least.
-
-The new grant path also closes the LSU's timing. The version above was
-synthesized and timed on its synthesized netlist with::
-
-   make flow-finish FLOW_DESIGN=spw_lsu FLOW_STEPS=synth FLOW_STAGE=1_synth
-
-It has +143 ps of setup slack at WC and +572 ps at BC, without wire
-parasitics. The worst path runs from the instruction queue through the
-register read handshake to ``rd_ready_o`` (34 cells), and the grant paths now
-end in the write stage registers with +153 ps or more. An earlier run of this
-branch through floorplan was stopped in timing repair, at -647 ps on the
-published count, which is now registered in two stages.
-
-The LSU is still above its budget before any strided, indexed or segment
-logic is added. The two 32-entry buffers take 16,455 generic cells each, of
-which 8,192 are flops, and the rest of the load and store pipelines is mostly
-per-slot and per-entry bookkeeping. Reaching the budget needs the two buffers
-in the PDK's register-file macros behind a RAM wrapper, which the
-architecture does not plan yet.
+Every one of the five worst paths at the slow corner runs from ``op_i`` into
+the first stage of the multiplier (``u_mul.s1_rows_q``), with a logic depth
+of 32 to 35. That stage decodes the op, selects and extends the factors,
+forms the byte products and runs two carry-save levels. Its third level was
+moved into the second stage, which has far more slack, and that raised
+the worst slack from +67 ps. The input paths are timed against the 750 ps
+input budget of the SDC, although the lane drives ``op_i`` from a register.
+The figures have no wire parasitics, and the unit has not been placed or
+routed.
 
 Permute and reduction units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -497,63 +436,6 @@ has its worst path from its read data input to the same adder stage. The
 source group buffer, the v0 and mask buffers and the gather and slide
 selects make up most of the cells. No layout was run for these blocks.
 
-Conversion and estimate unit
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``spw_fcvt_unit`` was synthesized and timed on its own with
-``make synth SYNTH_DESIGNS=spw_fcvt_unit``, before the lane instantiated it.
-The figures are from the floorplan, so they cover setup only and carry no
-wire parasitics.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Block (measured with)
-     - Cells
-     - Area (um\ :sup:`2`)
-     - WC setup slack
-     - BC setup slack
-   * - ``spw_fcvt_unit`` (``make synth``)
-     - 26,730
-     - 3,052
-     - +917
-     - +1333
-
-The worst path runs from input ``a_i[10]`` through the first stage of the
-64-bit slot to ``s1_significand[62]`` (16 cells), and it includes the 750 ps
-input budget. The third stage, with its 64-bit rounding adder, is not among
-the five worst paths. The unit has not been placed or routed.
-
-Divide and square root unit
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``spw_fdiv_unit`` was synthesized and timed alone after floorplan with
-``make synth SYNTH_DESIGNS=spw_fdiv_unit JOBS=2``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cells
-     - Area (um\ :sup:`2`)
-     - WC setup slack
-     - BC setup slack
-   * - 29,276
-     - 3,369
-     - +903
-     - +1539
-
-The worst path is the recurrence of the f64 slot, from the sum half of the
-residual register (``u_slot_f64.sum_q[56]``) through both radix-4 steps back
-into the residual register, 31 cells deep. Placement, routing and hold were
-not run for this unit.
-
-The synthesized netlist of this run was also simulated with the unit
-testbench in Verilator and passed 2,700 micro-ops (the vectors of
-``make test-fdiv FDIV_COUNT=300``). The two flip-flop cells of the netlist
-were replaced by behavioral models for this run, because Verilator skips the
-timing checks that drive the delayed inputs of the library's cell models.
-The run has no make target, and the reset-from-X run in Icarus was not done.
-
 LSU size
 ~~~~~~~~
 
@@ -643,32 +525,3 @@ which 8,192 are flops, and the rest of the load and store pipelines is mostly
 per-slot and per-entry bookkeeping. Reaching the budget needs the two buffers
 in the PDK's register-file macros behind a RAM wrapper, which the
 architecture does not plan yet.
-
-Integer unit
-~~~~~~~~~~~~
-
-``spw_int_unit`` with its multiplier, divider and fixed-point datapath was
-synthesized and timed after floorplan with
-``make synth SYNTH_DESIGNS=spw_int_unit JOBS=2``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cells
-     - Area (um\ :sup:`2`)
-     - WC setup slack
-     - BC setup slack
-   * - 62,965
-     - 7,236
-     - +112.8
-     - +933.2
-
-Every one of the five worst paths at the slow corner runs from ``op_i`` into
-the first stage of the multiplier (``u_mul.s1_rows_q``), with a logic depth
-of 32 to 35. That stage decodes the op, selects and extends the factors,
-forms the byte products and runs two carry-save levels. Its third level was
-moved into the second stage, which has far more slack, and that raised
-the worst slack from +67 ps. The input paths are timed against the 750 ps
-input budget of the SDC, although the lane drives ``op_i`` from a register.
-The figures have no wire parasitics, and the unit has not been placed or
-routed.
