@@ -40,12 +40,12 @@ the reviews was simulated, so the last column is the only evidence.
      - ``vfdiv`` by zero, ``csrwi fflags,0``, ``csrr fflags``. The divide's flag landed after the clear.
      - major
      - Accesses to ``fflags``, ``fcsr``, ``vxsat`` and ``vcsr`` wait until every older instruction has completed.
-     - ``test-dispatch`` (directed), ``test-top`` (``dr05_flag_order``)
+     - ``test-dispatch`` (directed), ``test-top`` (``dr05_flag_order``, and ``dr05_vfdiv_flags`` with the divider, ``vxsat_order`` with saturating instructions)
    * - DR-06
      - ``vluxei32.v`` at m8 over 128 pages. Writes held until the load's own report filled the read slots, and the report needed all translations, so the load hung.
      - critical
      - Write permission needs every older instruction reported without a trap, not the entry's own report.
-     - ``test-top`` (``dr06_slow_translation``) runs the same rule with a unit-stride load behind slow translation. The indexed case is not yet run, because indexed loads are not built
+     - ``test-top`` (``dr06_slow_translation``) runs the same rule with a unit-stride load behind slow translation. The indexed cases (``dr06_indexed``, ``indexed_self_overlap``) are in the test list and fail while indexed loads are not built (known failures)
    * - DR-07
      - A trap report and a flush in the same cycle discarded the new stream, and a forwarded CSR write that had taken effect ran twice.
      - critical
@@ -70,12 +70,12 @@ the reviews was simulated, so the last column is the only evidence.
      - Indexed and strided stores through 16 write slots reach about 0.5 elements per cycle, not the one per cycle stated.
      - major
      - The plan states the real rates.
-     - Not yet run, because strided and indexed accesses are not built
+     - ``test-top`` (``perf_strided_store``, ``perf_indexed_store``) holds the measurement, which fails while strided and indexed accesses are not built (known failures)
    * - DR-12
      - Bank ``(r + w) mod 4`` put v0, v8, v16 and v24 in one bank, so LMUL=8 ``vfmacc.vv`` ran at 0.58 to 0.84 micro-ops per cycle.
      - minor
      - Word ``n`` goes to bank ``(n + n div 4 + n div 16) mod 4``.
-     - ``test-top`` (``dr12_lmul8_banks``) measures the LMUL=8 ``vfmacc.vv`` rate, which is still below the review's estimate, see the known issues
+     - ``test-top`` (``perf_fmacc_vv``) measures 99.6% FMA busy for LMUL=8 ``vfmacc.vv`` at e16, e32 and e64 and fails below 90%. ``dr12_lmul8_banks`` reads lower because its window includes the reshuffles of its operands
    * - DR-13
      - A core that waits for each report before the next issue caps the SGEMM loop far below its target.
      - minor
@@ -90,12 +90,12 @@ the reviews was simulated, so the last column is the only evidence.
      - ``vluxei32.v v8,(a0),v8`` at e8 faulting at element 5. The load committed tag 8 for v8 while its remaining indices were still in the 32-bit layout, so the resumed load read wrong indices.
      - major
      - Every load reshuffles its destination first whenever the tag differs, whatever vl and the mask.
-     - ``test-top`` (``dr06_slow_translation``) runs the same rule with a unit-stride load behind slow translation. The indexed case is not yet run, because indexed loads are not built
+     - ``test-top`` (``dr06_slow_translation``) runs the same rule with a unit-stride load behind slow translation. The indexed cases (``dr06_indexed``, ``indexed_self_overlap``) are in the test list and fail while indexed loads are not built (known failures)
    * - R2-3
      - ``vsoxei32.v`` writing data then a flag. Single-beat stores with different IDs may complete out of element order.
      - major
      - Ordered indexed accesses send each element after the previous one's response. The rule is in doc/lsu.rst and the test plan.
-     - Not yet run, because indexed accesses are not built
+     - ``test-top`` (``ordered_store``, with the AXI model's serial check) and ``make model`` (``lsu_element.m``) hold the case. The test fails while indexed accesses are not built (known failure)
    * - R2-4
      - Two loads of one address with different IDs, served in reverse order around another core's write.
      - major
