@@ -1,0 +1,27 @@
+// Coverage run of tb_top
+
+#include <memory>
+
+#include "Vtb_top.h"
+#include "verilated.h"
+
+int main(int argc, char** argv) {
+    const std::unique_ptr<VerilatedContext> contextp{new VerilatedContext};
+    contextp->threads(1);
+
+    // Let $fatal and failed assertions end the run like $finish, so a failing test still writes
+    // its coverage data
+    contextp->fatalOnError(false);
+    contextp->commandArgs(argc, argv);
+
+    const std::unique_ptr<Vtb_top> topp{new Vtb_top{contextp.get(), ""}};
+    while (!contextp->gotFinish()) {
+        topp->eval();
+        if (!topp->eventsPending()) break;
+        contextp->time(topp->nextTimeSlot());
+    }
+
+    topp->final();
+    contextp->coveragep()->write();
+    return contextp->gotError() ? 1 : 0;
+}

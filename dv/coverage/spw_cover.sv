@@ -1,0 +1,1015 @@
+// Test plan cover points
+
+module spw_cover
+  import spw_pkg::*;
+  import spw_isa_pkg::*;
+  import spw_if_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic issue_valid_i,
+    input logic issue_ready_o,
+    input issue_t issue_i,
+    input logic report_valid_o,
+    input logic report_ready_i,
+    input report_t report_o,
+    input logic flush_i,
+    input logic tlb_req_valid_o,
+    input logic tlb_req_ready_i,
+    input logic tlb_resp_valid_i,
+    input tlb_resp_t tlb_resp_i,
+    input axi_req_t axi_req_o,
+    input axi_resp_t axi_resp_i,
+    input logic drain_req_i,
+    input logic drain_ack_o,
+    input logic [5:0] store_count_o,
+    input logic err_irq_o
+);
+
+  // Instruction classes
+  typedef enum logic [2:0] {
+    ClassLoad,
+    ClassStore,
+    ClassInt,
+    ClassFp,
+    ClassFma,
+    ClassCross,
+    ClassOther
+  } insn_class_e;
+
+  // Operand kinds of an FP value
+  typedef enum logic [2:0] {
+    KindNormal,
+    KindZero,
+    KindSubnormal,
+    KindInfinity,
+    KindQuietNan,
+    KindSignalingNan
+  } fp_kind_e;
+
+  typedef struct {
+    issue_t issue;
+    insn_class_e kind;
+  } entry_t;
+
+  // Instruction fields
+  function automatic logic [6:0] opcode(logic [31:0] insn);
+    return insn[6:0];
+  endfunction
+
+  function automatic logic [2:0] funct3(logic [31:0] insn);
+    return insn[14:12];
+  endfunction
+
+  function automatic logic [5:0] funct6(logic [31:0] insn);
+    return insn[31:26];
+  endfunction
+
+  function automatic bit is_vector_mem(logic [31:0] insn);
+    return (opcode(insn) == OPC_LOAD_FP || opcode(insn) == OPC_STORE_FP) &&
+        (funct3(insn) == 3'b000 || funct3(insn) [2:1] == 2'b11 || funct3(insn) == 3'b101);
+  endfunction
+
+  function automatic bit is_load(logic [31:0] insn);
+    return is_vector_mem(insn) && opcode(insn) == OPC_LOAD_FP;
+  endfunction
+
+  function automatic bit is_store(logic [31:0] insn);
+    return is_vector_mem(insn) && opcode(insn) == OPC_STORE_FP;
+  endfunction
+
+  function automatic bit is_unit_stride(logic [31:0] insn);
+    return is_vector_mem(insn) && insn[27:26] == 2'b00 && insn[24:20] == 5'b00000;
+  endfunction
+
+  function automatic bit is_arith(logic [31:0] insn);
+    return opcode(insn) == OPC_OP_V && funct3(insn) != OPCFG;
+  endfunction
+
+  function automatic bit is_vset(logic [31:0] insn);
+    return opcode(insn) == OPC_OP_V && funct3(insn) == OPCFG;
+  endfunction
+
+  function automatic bit is_csr(logic [31:0] insn);
+    return opcode(insn) == OPC_SYSTEM && funct3(insn) != 3'b000 && funct3(insn) != 3'b100;
+  endfunction
+
+  function automatic bit is_fp_op(logic [31:0] insn);
+    return is_arith(insn) && (funct3(insn) == OPFVV || funct3(insn) == OPFVF);
+  endfunction
+
+  function automatic bit is_fma_op(logic [31:0] insn);
+    logic [5:0] f6;
+    f6 = funct6(insn);
+    return is_fp_op(
+        insn
+    ) && (f6 == F6_VFMUL || f6[5:3] == 3'b101 || f6 == F6_VFWMUL || f6[5:2] == 4'b1111);
+  endfunction
+
+  function automatic bit is_widening(logic [31:0] insn);
+    return is_arith(insn) && funct6(insn) [5:4] == 2'b11 &&
+        (funct3(insn) == OPMVV || funct3(insn) == OPMVX || funct3(insn) == OPFVV ||
+         funct3(insn) == OPFVF);
+  endfunction
+
+  function automatic bit is_wide_source(logic [31:0] insn);
+    return is_widening(insn) && funct6(insn) [3:2] == 2'b01;
+  endfunction
+
+  function automatic bit is_narrowing(logic [31:0] insn);
+    return is_arith(insn) && funct6(insn) [5:2] == 4'b1011 &&
+        (funct3(insn) == OPIVV || funct3(insn) == OPIVX || funct3(insn) == OPIVI);
+  endfunction
+
+  function automatic bit is_cross_lane(logic [31:0] insn);
+    logic [5:0] f6;
+    logic [2:0] f3;
+    f6 = funct6(insn);
+    f3 = funct3(insn);
+    if (!is_arith(insn)) return 1'b0;
+    if (f3 == OPMVV)
+      return f6[5:3] == 3'b000 || f6 == F6_VWXUNARY0 || f6 == F6_VCOMPRESS
+        || (f6 == F6_VMUNARY0 && insn[19:15] != 5'b10001);
+    if (f3 == OPMVX || f3 == OPFVF) return f6 == F6_VWXUNARY0 || f6[5:1] == 5'b00111;
+    if (f3 == OPFVV)
+      return f6 == F6_VWFUNARY0 || (f6[5:3] == 3'b000 && f6[0])
+        || f6 == F6_VFWREDUSUM || f6 == F6_VFWREDOSUM;
+    return f6 == F6_VRGATHER || f6[5:1] == 5'b00111 || (f3 == OPIVV && f6[5:1] == 5'b11000);
+  endfunction
+
+  function automatic insn_class_e classify(logic [31:0] insn);
+    if (is_load(insn)) return ClassLoad;
+    if (is_store(insn)) return ClassStore;
+    if (is_cross_lane(insn)) return ClassCross;
+    if (is_fma_op(insn)) return ClassFma;
+    if (is_fp_op(insn)) return ClassFp;
+    if (is_arith(insn)) return ClassInt;
+    return ClassOther;
+  endfunction
+
+  // Register use, by group base
+  function automatic bit writes_register(logic [31:0] insn, logic [4:0] register);
+    return (is_load(insn) || is_arith(insn)) && insn[11:7] == register;
+  endfunction
+
+  function automatic bit reads_register(logic [31:0] insn, logic [4:0] register);
+    logic [2:0] f3;
+    f3 = funct3(insn);
+    if (is_store(insn)) return insn[11:7] == register;
+    if (!is_arith(insn)) return 1'b0;
+    if (insn[24:20] == register) return 1'b1;
+    if ((f3 == OPIVV || f3 == OPFVV || f3 == OPMVV) && insn[19:15] == register) return 1'b1;
+    return is_fma_op(insn) && insn[11:7] == register;
+  endfunction
+
+  // Model state, as it stands before the instruction being reported
+  function automatic int unsigned model_sew();
+    if (tb_top.model == null) return 8;
+    return 8 << tb_top.model.vtype[5:3];
+  endfunction
+
+  function automatic logic [2:0] model_vlmul();
+    if (tb_top.model == null) return 3'd0;
+    return tb_top.model.vtype[2:0];
+  endfunction
+
+  function automatic int unsigned model_lmul_registers();
+    return model_vlmul() [2] ? 1 : 1 << model_vlmul();
+  endfunction
+
+  function automatic bit model_vill();
+    if (tb_top.model == null) return 1'b1;
+    return tb_top.model.vtype[63];
+  endfunction
+
+  function automatic int unsigned model_vl();
+    if (tb_top.model == null) return 0;
+    return tb_top.model.vl;
+  endfunction
+
+  function automatic int unsigned model_vstart();
+    if (tb_top.model == null) return 0;
+    return tb_top.model.vstart;
+  endfunction
+
+  function automatic logic [2:0] model_frm();
+    if (tb_top.model == null) return 3'd0;
+    return tb_top.model.frm;
+  endfunction
+
+  // Read element i of width sew from the group at base, as the model holds it
+  function automatic logic [63:0] model_element(logic [4:0] base, int unsigned sew,
+                                                int unsigned index);
+    logic [63:0] value;
+    int unsigned byte_index;
+    value = '0;
+    if (tb_top.model == null) return value;
+    for (int k = 0; k < int'(sew / 8); k++) begin
+      byte_index = index * (sew / 8) + k;
+      value[k*8+:8] = tb_top.model.vreg[(int'(base)+byte_index/VLENB)%32][byte_index%VLENB];
+    end
+    return value;
+  endfunction
+
+  // Classify an FP value of width 16, 32 or 64
+  function automatic fp_kind_e fp_kind(logic [63:0] value, int unsigned sew);
+    logic [10:0] exponent;
+    logic [51:0] fraction;
+    logic quiet;
+    case (sew)
+      16: begin
+        exponent = (value[14:10] == 5'h1f) ? 11'h7ff : 11'(value[14:10]);
+        fraction = 52'(value[9:0]);
+        quiet = value[9];
+      end
+      32: begin
+        exponent = (value[30:23] == 8'hff) ? 11'h7ff : 11'(value[30:23]);
+        fraction = 52'(value[22:0]);
+        quiet = value[22];
+      end
+      default: begin
+        exponent = value[62:52];
+        fraction = value[51:0];
+        quiet = value[51];
+      end
+    endcase
+    if (exponent == 11'h7ff) begin
+      if (fraction == '0) return KindInfinity;
+      return quiet ? KindQuietNan : KindSignalingNan;
+    end
+    if (exponent == '0) return (fraction == '0) ? KindZero : KindSubnormal;
+    return KindNormal;
+  endfunction
+
+  function automatic logic [1:0] width_code(int unsigned sew);
+    return (sew == 16) ? 2'd1 : (sew == 32) ? 2'd2 : (sew == 64) ? 2'd3 : 2'd0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Covergroups, one per test of the test plan
+  // ---------------------------------------------------------------------------
+
+  covergroup smoke with function sample (bit unit_load, bit unit_store, bit scalar_result);
+    unit_stride_load: coverpoint unit_load {bins done = {1};}
+    unit_stride_store: coverpoint unit_store {bins done = {1};}
+    scalar_result_returned: coverpoint scalar_result {bins done = {1};}
+  endgroup
+
+  covergroup reset_first_cycle with function sample (bit in_reset, bit first_after);
+    issue_valid_in_reset: coverpoint in_reset {bins seen = {1};}
+    issue_first_cycle_after_release: coverpoint first_after {bins seen = {1};}
+  endgroup
+
+  covergroup reset_mid_traffic with function sample (
+      bit axi_read, bit axi_write, bit tlb, bit reports
+  );
+    reset_with_axi_read_outstanding: coverpoint axi_read {bins seen = {1};}
+    reset_with_axi_write_outstanding: coverpoint axi_write {bins seen = {1};}
+    reset_with_tlb_request_outstanding: coverpoint tlb {bins seen = {1};}
+    reset_with_reports_pending: coverpoint reports {bins seen = {1};}
+  endgroup
+
+  covergroup csr_forward with function sample (
+      logic [2:0] form, bit read_only_write, bit vcsr, bit fcsr, bit frm
+  );
+    csr_instruction_form: coverpoint form {
+      bins csrrw = {CSR_F3_RW};
+      bins csrrs = {CSR_F3_RS};
+      bins csrrc = {CSR_F3_RC};
+      bins csrrwi = {CSR_F3_RWI};
+      bins csrrsi = {CSR_F3_RSI};
+      bins csrrci = {CSR_F3_RCI};
+    }
+    write_to_read_only_csr: coverpoint read_only_write {bins illegal = {1};}
+    vcsr_field_packing: coverpoint vcsr {bins accessed = {1};}
+    fcsr_access: coverpoint fcsr {bins accessed = {1};}
+    frm_access: coverpoint frm {bins accessed = {1};}
+  endgroup
+
+  covergroup vsetvl_forms with function sample (
+      logic [1:0] form, logic [1:0] avl_kind, bit vill_then_vector
+  );
+    instruction_form: coverpoint form {bins vsetvli = {0}; bins vsetivli = {1}; bins vsetvl = {2};}
+    avl_form: coverpoint avl_kind {
+      bins register_avl = {0}; bins vlmax_form = {1}; bins keep_vl_form = {2};
+    }
+    vill_then_vector_instruction: coverpoint vill_then_vector {bins illegal = {1};}
+  endgroup
+
+  covergroup illegal_encodings with function sample (logic [3:0] rule);
+    legality_rule: coverpoint rule {
+      bins vill = {1};
+      bins group_alignment = {2};
+      bins widening_overlap = {3};
+      bins narrowing_overlap = {4};
+      bins masked_write_over_v0 = {5};
+      bins fp_at_sew8 = {6};
+      bins reserved_rounding_mode = {7};
+      bins nonzero_vstart = {8};
+      bins other = {9};
+    }
+  endgroup
+
+  covergroup scalar_moves with function sample (logic [2:0] move);
+    element_zero_at_vl0: coverpoint move {
+      bins vmv_x_s = {1}; bins vfmv_f_s = {2}; bins vmv_s_x = {3}; bins vfmv_s_f = {4};
+    }
+    whole_register_move_at_vl0: coverpoint move {bins vmvnr = {5};}
+  endgroup
+
+  covergroup random_int with function sample (
+      logic [6:0] operation, logic [1:0] form, bit masked, logic [4:0] shape
+  );
+    integer_operation: coverpoint operation {
+      bins vadd = {7'h00};
+      bins vsub = {7'h02};
+      bins vrsub = {7'h03};
+      bins vminu = {7'h04};
+      bins vmin = {7'h05};
+      bins vmaxu = {7'h06};
+      bins vmax = {7'h07};
+      bins vand = {7'h09};
+      bins vor = {7'h0a};
+      bins vxor = {7'h0b};
+      bins vadc = {7'h10};
+      bins vmadc = {7'h11};
+      bins vsbc = {7'h12};
+      bins vmsbc = {7'h13};
+      bins vmerge_vmv = {7'h17};
+      bins vmseq = {7'h18};
+      bins vmsne = {7'h19};
+      bins vmsltu = {7'h1a};
+      bins vmslt = {7'h1b};
+      bins vmsleu = {7'h1c};
+      bins vmsle = {7'h1d};
+      bins vmsgtu = {7'h1e};
+      bins vmsgt = {7'h1f};
+      bins vsll = {7'h25};
+      bins vsrl = {7'h28};
+      bins vsra = {7'h29};
+      bins vnsrl = {7'h2c};
+      bins vnsra = {7'h2d};
+      bins vext = {7'h52};
+      bins vid = {7'h54};
+      bins vmandn = {7'h58};
+      bins vmand = {7'h59};
+      bins vmor = {7'h5a};
+      bins vmxor = {7'h5b};
+      bins vmorn = {7'h5c};
+      bins vmnand = {7'h5d};
+      bins vmnor = {7'h5e};
+      bins vmxnor = {7'h5f};
+      bins vwaddu = {7'h70};
+      bins vwadd = {7'h71};
+      bins vwsubu = {7'h72};
+      bins vwsub = {7'h73};
+      bins vwaddu_w = {7'h74};
+      bins vwadd_w = {7'h75};
+      bins vwsubu_w = {7'h76};
+      bins vwsub_w = {7'h77};
+    }
+    operand_form: coverpoint form {bins vv = {0}; bins vx = {1}; bins vi = {2};}
+    mask: coverpoint masked {bins unmasked = {1}; bins masked = {0};}
+    sew_and_lmul: coverpoint shape {
+      bins e8_mf8 = {5'h05};
+      bins e8_mf4 = {5'h06};
+      bins e8_mf2 = {5'h07};
+      bins e8_m1 = {5'h00};
+      bins e8_m2 = {5'h01};
+      bins e8_m4 = {5'h02};
+      bins e8_m8 = {5'h03};
+      bins e16_mf4 = {5'h0e};
+      bins e16_mf2 = {5'h0f};
+      bins e16_m1 = {5'h08};
+      bins e16_m2 = {5'h09};
+      bins e16_m4 = {5'h0a};
+      bins e16_m8 = {5'h0b};
+      bins e32_mf2 = {5'h17};
+      bins e32_m1 = {5'h10};
+      bins e32_m2 = {5'h11};
+      bins e32_m4 = {5'h12};
+      bins e32_m8 = {5'h13};
+      bins e64_m1 = {5'h18};
+      bins e64_m2 = {5'h19};
+      bins e64_m4 = {5'h1a};
+      bins e64_m8 = {5'h1b};
+    }
+  endgroup
+
+  covergroup random_fp with function sample (
+      logic [1:0] width, fp_kind_e kind, logic [2:0] rm, bit reserved, bit boxing
+  );
+    operand_width: coverpoint width {bins f16 = {1}; bins f32 = {2}; bins f64 = {3};}
+    operand_kind: coverpoint kind {
+      bins zero = {KindZero};
+      bins subnormal = {KindSubnormal};
+      bins infinity = {KindInfinity};
+      bins quiet_nan = {KindQuietNan};
+      bins signaling_nan = {KindSignalingNan};
+    }
+    special_value_at_width: cross operand_width, operand_kind;
+    rounding_mode: coverpoint rm {
+      bins rne = {0}; bins rtz = {1}; bins rdn = {2}; bins rup = {3}; bins rmm = {4};
+    }
+    reserved_rounding_mode: coverpoint reserved {bins illegal = {1};}
+    improperly_boxed_scalar: coverpoint boxing {bins seen = {1};}
+  endgroup
+
+  covergroup random_mem with function sample (logic [2:0] event_kind);
+    memory_event: coverpoint event_kind {
+      bins fault_at_element_0 = {1};
+      bins fault_past_element_0 = {2};
+      bins misaligned_element = {3};
+      bins error_beat = {4};
+      bins masked_off_elements = {5};
+    }
+  endgroup
+
+  covergroup random_mixed with function sample (logic [3:0] pair, logic [1:0] trap);
+    chaining_across_streams: coverpoint pair {
+      bins load_to_int = {1};
+      bins load_to_fp = {2};
+      bins load_to_fma = {3};
+      bins int_to_store = {4};
+      bins fp_to_store = {5};
+      bins fma_to_store = {6};
+      bins fma_to_fp = {7};
+      bins fp_to_fma = {8};
+      bins int_to_fp = {9};
+    }
+    trap_with_younger_in_flight: coverpoint trap {bins illegal = {1}; bins memory_trap = {2};}
+  endgroup
+
+  covergroup mem_traps with function sample (logic [1:0] event_kind);
+    resume_from_vstart: coverpoint event_kind {bins load = {1}; bins store = {2};}
+    store_fault_with_earlier_elements_stored: coverpoint event_kind {bins seen = {3};}
+  endgroup
+
+  covergroup axi_errors with function sample (logic [1:0] event_kind);
+    error_event: coverpoint event_kind {
+      bins error_read_beat = {1}; bins lost_error_write = {2}; bins second_error_overflow = {3};
+    }
+  endgroup
+
+  covergroup drain with function sample (bit held_off, bit count_in_drain);
+    acknowledge_held_off_while_busy: coverpoint held_off {bins seen = {1};}
+    store_count_above_zero_in_drain: coverpoint count_in_drain {bins seen = {1};}
+  endgroup
+
+  covergroup widening_overlap with function sample (logic [1:0] case_kind, bit floating);
+    overlap_case: coverpoint case_kind {
+      bins legal_highest_register = {1}; bins illegal_lowest_register = {2};
+    }
+    operation_type: coverpoint floating {bins integer_op = {0}; bins fp_op = {1};}
+    overlap_case_by_type: cross overlap_case, operation_type;
+  endgroup
+
+  covergroup fwmacc_subnormal with function sample (logic [1:0] operation, logic [2:0] rm);
+    fp16_subnormal_into_fp32: coverpoint operation {
+      bins vfwmacc = {1}; bins vfwnmsac = {2}; bins vfwmul = {3};
+    }
+    rounding_mode: coverpoint rm {
+      bins rne = {0}; bins rtz = {1}; bins rdn = {2}; bins rup = {3}; bins rmm = {4};
+    }
+  endgroup
+
+  covergroup layout with function sample (logic [2:0] case_kind);
+    two_layout_operand: coverpoint case_kind {
+      bins widening_source_in_destination = {1};
+      bins narrowing_self = {2};
+      bins mask_destination_over_source = {3};
+      bins wide_and_narrow_source = {4};
+      bins v0_as_mask_and_data = {5};
+    }
+  endgroup
+
+  covergroup vmvnr_vstart with function sample (bit resumed);
+    whole_register_move_with_vstart: coverpoint resumed {bins seen = {1};}
+  endgroup
+
+  covergroup vfredosum_nan with function sample (bit nan_partial);
+    nan_and_partial_lane_vl: coverpoint nan_partial {bins seen = {1};}
+  endgroup
+
+  covergroup segment_resume with function sample (bit resumed);
+    resumed_nf8_segment_load: coverpoint resumed {bins seen = {1};}
+  endgroup
+
+  covergroup vrgather_past_vlmax with function sample (logic [1:0] form);
+    index_at_or_past_vlmax: coverpoint form {bins vv = {0}; bins vx = {1}; bins vi = {2};}
+  endgroup
+
+  covergroup fault_only_first with function sample (bit trimmed);
+    vl_trim_seen_by_younger: coverpoint trimmed {bins seen = {1};}
+  endgroup
+
+  smoke smoke_cov = new();
+  reset_first_cycle reset_first_cycle_cov = new();
+  reset_mid_traffic reset_mid_traffic_cov = new();
+  csr_forward csr_forward_cov = new();
+  vsetvl_forms vsetvl_forms_cov = new();
+  illegal_encodings illegal_encodings_cov = new();
+  scalar_moves scalar_moves_cov = new();
+  random_int random_int_cov = new();
+  random_fp random_fp_cov = new();
+  random_mem random_mem_cov = new();
+  random_mixed random_mixed_cov = new();
+  mem_traps mem_traps_cov = new();
+  axi_errors axi_errors_cov = new();
+  drain drain_cov = new();
+  widening_overlap widening_overlap_cov = new();
+  fwmacc_subnormal fwmacc_subnormal_cov = new();
+  layout layout_cov = new();
+  vmvnr_vstart vmvnr_vstart_cov = new();
+  vfredosum_nan vfredosum_nan_cov = new();
+  segment_resume segment_resume_cov = new();
+  vrgather_past_vlmax vrgather_past_vlmax_cov = new();
+  fault_only_first fault_only_first_cov = new();
+
+  // ---------------------------------------------------------------------------
+  // Port tracking
+  // ---------------------------------------------------------------------------
+
+  entry_t pending[$];
+  bit discarding = 1'b0;
+  bit reset_last = 1'b0;
+  int axi_reads = 0;
+  int axi_writes = 0;
+  int tlb_requests = 0;
+  bit trim_check = 1'b0;
+  int unsigned trim_vl = 0;
+
+  wire issue_fire = issue_valid_i && issue_ready_o;
+  wire report_fire = report_valid_o && report_ready_i;
+  wire ar_fire = axi_req_o.ar_valid && axi_resp_i.ar_ready;
+  wire aw_fire = axi_req_o.aw_valid && axi_resp_i.aw_ready;
+  wire r_fire = axi_resp_i.r_valid && axi_req_o.r_ready;
+  wire b_fire = axi_resp_i.b_valid && axi_req_o.b_ready;
+
+  // Sample the traffic that reset cuts off
+  always @(negedge rst_ni) begin
+    reset_mid_traffic_cov.sample(axi_reads > 0, axi_writes > 0, tlb_requests > 0,
+                                 report_valid_o || pending.size() > 0);
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pending.delete();
+      discarding = 1'b0;
+      axi_reads = 0;
+      axi_writes = 0;
+      tlb_requests = 0;
+      trim_check = 1'b0;
+      reset_first_cycle_cov.sample(issue_valid_i, 1'b0);
+    end else begin
+      if (reset_last) reset_first_cycle_cov.sample(1'b0, issue_valid_i);
+      track_traffic();
+      if (report_fire) on_report();
+      if (issue_fire && !discarding) on_issue();
+      if (flush_i && !report_fire) discarding = 1'b0;
+    end
+    reset_last = !rst_ni;
+  end
+
+  // Count outstanding transfers at the boundary
+  function automatic void track_traffic();
+    if (ar_fire) axi_reads++;
+    if (r_fire && axi_resp_i.r.last) axi_reads--;
+    if (aw_fire) axi_writes++;
+    if (b_fire) axi_writes--;
+    if (tlb_req_valid_o && tlb_req_ready_i) tlb_requests++;
+    if (tlb_resp_valid_i) tlb_requests--;
+
+    // Note AXI errors, the second one while the record is held sets overflow
+    if (r_fire && axi_resp_i.r.resp[1]) begin
+      axi_errors_cov.sample(2'd1);
+      random_mem_cov.sample(3'd4);
+    end
+    if (b_fire && axi_resp_i.b.resp[1]) axi_errors_cov.sample(2'd2);
+    if ((r_fire && axi_resp_i.r.resp[1] || b_fire && axi_resp_i.b.resp[1]) && err_irq_o) begin
+      axi_errors_cov.sample(2'd3);
+    end
+
+    // Watch the drain handshake
+    drain_cov.sample(drain_req_i && !drain_ack_o && (axi_reads > 0 || axi_writes > 0),
+                     drain_req_i && store_count_o != 0);
+  endfunction
+
+  // Record an accepted instruction and look for a producer in another stream
+  function automatic void on_issue();
+    entry_t entry;
+    insn_class_e producer;
+    entry.issue = issue_i;
+    entry.kind  = classify(issue_i.insn);
+    for (int i = pending.size() - 1; i >= 0; i--) begin
+      logic [31:0] older;
+      older = pending[i].issue.insn;
+      if (!writes_register(older, older[11:7])) continue;
+      if (!reads_register(issue_i.insn, older[11:7])) continue;
+      producer = pending[i].kind;
+      random_mixed_cov.sample(chain_pair(producer, entry.kind), 2'd0);
+      break;
+    end
+    pending.push_back(entry);
+  endfunction
+
+  function automatic logic [3:0] chain_pair(insn_class_e producer, insn_class_e consumer);
+    case ({
+      producer, consumer
+    })
+      {ClassLoad, ClassInt} : return 4'd1;
+      {ClassLoad, ClassFp} : return 4'd2;
+      {ClassLoad, ClassFma} : return 4'd3;
+      {ClassInt, ClassStore} : return 4'd4;
+      {ClassFp, ClassStore} : return 4'd5;
+      {ClassFma, ClassStore} : return 4'd6;
+      {ClassFma, ClassFp} : return 4'd7;
+      {ClassFp, ClassFma} : return 4'd8;
+      {ClassInt, ClassFp} : return 4'd9;
+      default: return 4'd0;
+    endcase
+  endfunction
+
+  // Retire the oldest instruction against its report
+  function automatic void on_report();
+    entry_t entry;
+    bit trap;
+    if (pending.size() == 0) return;
+    entry = pending.pop_front();
+    trap  = report_o.status != RPT_DONE;
+    sample_report(entry.issue, report_o);
+    if (trap) begin
+      random_mixed_cov.sample(
+          4'd0, (pending.size() > 0) ? ((report_o.status == RPT_ILLEGAL) ? 2'd1 : 2'd2) : 2'd0);
+      pending.delete();
+      discarding = 1'b1;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-report cover points
+  // ---------------------------------------------------------------------------
+
+  function automatic void sample_report(issue_t issue, report_t report);
+    logic [31:0] insn;
+    bit done;
+    bit illegal;
+    insn = issue.insn;
+    done = report.status == RPT_DONE;
+    illegal = report.status == RPT_ILLEGAL;
+
+    // Check the trim of the fault-only-first load reported just before
+    if (trim_check) begin
+      fault_only_first_cov.sample(model_vl() < trim_vl);
+      trim_check = 1'b0;
+    end
+
+    smoke_cov.sample(done && is_load(insn) && is_unit_stride(insn), done && is_store(insn
+                     ) && is_unit_stride(insn), report.result_valid);
+
+    if (is_csr(insn)) sample_csr(insn, illegal);
+    if (is_vset(insn)) sample_vset(insn);
+    if (illegal) illegal_encodings_cov.sample(illegal_rule(insn));
+    if (illegal && model_vill() && (is_arith(insn) || is_vector_mem(insn))) begin
+      vsetvl_forms_cov.sample(2'd3, 2'd3, 1'b1);
+    end
+    if (is_vector_mem(insn)) sample_memory(insn, report);
+    if (is_arith(insn)) sample_arith(issue, done, illegal);
+    if (done && is_load(insn) && insn[27:26] == 2'b00 && insn[24:20] == 5'b10000) begin
+      trim_check = 1'b1;
+      trim_vl = model_vl();
+    end
+  endfunction
+
+  function automatic void sample_csr(logic [31:0] insn, bit illegal);
+    logic [11:0] csr;
+    bit writes;
+    csr = insn[31:20];
+    writes = funct3(insn) [1:0] == 2'b01 || insn[19:15] != 5'd0;
+    csr_forward_cov.sample(
+        funct3(insn), illegal && writes && (csr == CSR_VL || csr == CSR_VTYPE || csr == CSR_VLENB),
+        !illegal && csr == CSR_VCSR, !illegal && csr == CSR_FCSR, !illegal && csr == CSR_FRM);
+  endfunction
+
+  function automatic void sample_vset(logic [31:0] insn);
+    logic [1:0] form;
+    logic [1:0] avl;
+    form = !insn[31] ? 2'd0 : insn[30] ? 2'd1 : 2'd2;
+    avl  = 2'd0;
+    if (form != 2'd1 && insn[19:15] == 5'd0) avl = (insn[11:7] == 5'd0) ? 2'd2 : 2'd1;
+    vsetvl_forms_cov.sample(form, avl, 1'b0);
+  endfunction
+
+  // Name the legality rule an illegal instruction breaks, checked in this order
+  function automatic logic [3:0] illegal_rule(logic [31:0] insn);
+    int unsigned lmul;
+    if (!(is_arith(insn) || is_vector_mem(insn))) return 4'd9;
+    if (model_vill()) return 4'd1;
+    lmul = model_lmul_registers();
+    if (is_arith(insn) && insn[25] == 1'b0 && insn[11:7] == 5'd0 && !writes_mask(insn)) begin
+      return 4'd5;
+    end
+    if (is_fp_op(insn) && model_sew() == 8) return 4'd6;
+    if (is_fp_op(insn) && model_frm() > 3'd4) return 4'd7;
+    if (is_widening(insn) && !is_wide_source(insn) && widening_bad_overlap(insn, lmul)) return 4'd3;
+    if (is_narrowing(
+            insn
+        ) && insn[11:7] != insn[24:20] && overlaps(
+            insn[11:7], lmul, insn[24:20], 2 * lmul
+        )) begin
+      return 4'd4;
+    end
+    if (is_arith(
+            insn
+        ) && lmul > 1 && (int'(insn[11:7]) % lmul != 0 || int'(insn[24:20]) % lmul != 0)) begin
+      return 4'd2;
+    end
+    if (model_vstart() != 0) return 4'd8;
+    return 4'd9;
+  endfunction
+
+  function automatic bit overlaps(logic [4:0] first, int unsigned first_count, logic [4:0] second,
+                                  int unsigned second_count);
+    return int'(first) < int'(second) + int'(second_count)
+        && int'(second) < int'(first) + int'(first_count);
+  endfunction
+
+  // Widening source overlapping its destination anywhere but the highest-numbered part
+  function automatic bit widening_bad_overlap(logic [31:0] insn, int unsigned lmul);
+    bit fractional;
+    int unsigned wide;
+    fractional = model_vlmul() [2];
+    wide = fractional ? 1 : 2 * lmul;
+    if (overlaps(
+            insn[11:7], wide, insn[24:20], lmul
+        ) && (fractional || int'(insn[24:20]) != int'(insn[11:7]) + int'(lmul))) begin
+      return 1'b1;
+    end
+    if (has_vector_vs1(
+            insn
+        ) && overlaps(
+            insn[11:7], wide, insn[19:15], lmul
+        ) && (fractional || int'(insn[19:15]) != int'(insn[11:7]) + int'(lmul))) begin
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit has_vector_vs1(logic [31:0] insn);
+    return funct3(insn) == OPIVV || funct3(insn) == OPMVV || funct3(insn) == OPFVV;
+  endfunction
+
+  function automatic bit writes_mask(logic [31:0] insn);
+    logic [2:0] f3;
+    f3 = funct3(insn);
+    if (f3 == OPMVV || f3 == OPMVX) return 1'b0;
+    return funct6(insn) [5:3] == 3'b011 || funct6(insn) == F6_VMADC || funct6(insn) == F6_VMSBC;
+  endfunction
+
+  function automatic void sample_memory(logic [31:0] insn, report_t report);
+    bit store;
+    store = is_store(insn);
+    if (report.status == RPT_MEM_TRAP) begin
+      if (report.cause == CAUSE_LOAD_MISALIGNED || report.cause == CAUSE_STORE_MISALIGNED) begin
+        random_mem_cov.sample(3'd3);
+      end else begin
+        random_mem_cov.sample(report.vstart == 0 ? 3'd1 : 3'd2);
+        if (store && report.vstart != 0) mem_traps_cov.sample(2'd3);
+      end
+    end
+    if (report.status != RPT_DONE) return;
+    if (insn[25] == 1'b0) random_mem_cov.sample(3'd5);
+    if (model_vstart() != 0) mem_traps_cov.sample(store ? 2'd2 : 2'd1);
+    if (!store && insn[31:29] == 3'd7 && insn[27:26] == 2'b00 && insn[24:20] == 5'd0
+        && model_vstart() != 0) begin
+      segment_resume_cov.sample(1'b1);
+    end
+  endfunction
+
+  function automatic void sample_arith(issue_t issue, bit done, bit illegal);
+    logic [31:0] insn;
+    logic [2:0] f3;
+    logic [5:0] f6;
+    int unsigned sew;
+    int unsigned lmul;
+    insn = issue.insn;
+    f3   = funct3(insn);
+    f6   = funct6(insn);
+    sew  = model_sew();
+    lmul = model_lmul_registers();
+
+    if (illegal && !model_vill()) sample_illegal_shape(insn, lmul);
+    if (illegal && is_fp_op(insn) && model_frm() > 3'd4) begin
+      random_fp_cov.sample(2'd0, KindNormal, 3'd7, 1'b1, 1'b0);
+    end
+    if (!done) return;
+
+    // Scalar and whole-register moves at vl 0
+    if (model_vl() == 0) begin
+      if (f3 == OPMVV && f6 == F6_VWXUNARY0 && insn[19:15] == 5'd0) scalar_moves_cov.sample(3'd1);
+      if (f3 == OPFVV && f6 == F6_VWFUNARY0 && insn[19:15] == 5'd0) scalar_moves_cov.sample(3'd2);
+      if (f3 == OPMVX && f6 == F6_VWXUNARY0) scalar_moves_cov.sample(3'd3);
+      if (f3 == OPFVF && f6 == F6_VWFUNARY0) scalar_moves_cov.sample(3'd4);
+    end
+    if (f3 == OPIVI && f6 == F6_VMVNR) begin
+      if (model_vl() == 0) scalar_moves_cov.sample(3'd5);
+      if (model_vstart() != 0) vmvnr_vstart_cov.sample(1'b1);
+    end
+
+    if (classify(insn) == ClassInt) sample_integer(insn, sew);
+    if (is_fp_op(insn)) sample_fp(issue, sew);
+    sample_layout(insn, lmul);
+
+    // Legal widening overlap in the highest-numbered register of the destination
+    if (is_widening(
+            insn
+        ) && !is_wide_source(
+            insn
+        ) && !model_vlmul() [2] &&
+            (int'(insn[24:20]) == int'(insn[11:7]) + int'(lmul) || (has_vector_vs1(
+            insn
+        ) && int'(insn[19:15]) == int'(insn[11:7]) + int'(lmul)))) begin
+      widening_overlap_cov.sample(2'd1, is_fp_op(insn));
+    end
+
+    // Reductions and gathers of the requirements' corner cases
+    if (f3 == OPFVV && f6 == F6_VFREDOSUM && model_vl() % 4 != 0 && any_kind(
+            insn[24:20], sew, KindQuietNan, KindSignalingNan
+        )) begin
+      vfredosum_nan_cov.sample(1'b1);
+    end
+    if (f6 == F6_VRGATHER && (f3 == OPIVV || f3 == OPIVX || f3 == OPIVI)) sample_gather(issue, sew);
+  endfunction
+
+  // Rules that the shape of an illegal instruction shows
+  function automatic void sample_illegal_shape(logic [31:0] insn, int unsigned lmul);
+    if (is_widening(
+            insn
+        ) && !is_wide_source(
+            insn
+        ) && (insn[24:20] == insn[11:7] || (has_vector_vs1(
+            insn
+        ) && insn[19:15] == insn[11:7]))) begin
+      widening_overlap_cov.sample(2'd2, is_fp_op(insn));
+    end
+  endfunction
+
+  function automatic void sample_integer(logic [31:0] insn, int unsigned sew);
+    logic [2:0] f3;
+    logic [1:0] form;
+    logic [6:0] operation;
+    logic [4:0] shape;
+    f3 = funct3(insn);
+    operation = {(f3 == OPMVV || f3 == OPMVX), funct6(insn)};
+    form = (f3 == OPIVV || f3 == OPMVV) ? 2'd0 : (f3 == OPIVI) ? 2'd2 : 2'd1;
+    shape = {width_index(sew), model_vlmul()};
+    random_int_cov.sample(operation, form, insn[25], shape);
+  endfunction
+
+  function automatic logic [1:0] width_index(int unsigned sew);
+    return (sew == 8) ? 2'd0 : (sew == 16) ? 2'd1 : (sew == 32) ? 2'd2 : 2'd3;
+  endfunction
+
+  // Operand kinds of every active element, and the rounding mode in force
+  function automatic void sample_fp(issue_t issue, int unsigned sew);
+    logic [31:0] insn;
+    logic [5:0] seen;
+    bit boxing;
+    insn = issue.insn;
+    seen = '0;
+    for (int i = model_vstart(); i < int'(model_vl()); i++) begin
+      int unsigned source_sew;
+      source_sew = is_wide_source(insn) ? 2 * sew : sew;
+      if (source_sew <= 64)
+        seen[fp_kind(model_element(insn[24:20], source_sew, i), source_sew)] = 1'b1;
+      if (funct3(insn) == OPFVV) seen[fp_kind(model_element(insn[19:15], sew, i), sew)] = 1'b1;
+    end
+    boxing = 1'b0;
+    if (funct3(insn) == OPFVF) begin
+      if (sew < 64 && (issue.frs1 | ((64'd1 << sew) - 64'd1)) != '1) boxing = 1'b1;
+      else seen[fp_kind(issue.frs1, sew)] = 1'b1;
+    end
+    seen[KindNormal] = 1'b1;
+    for (int kind = 0; kind < 6; kind++) begin
+      if (seen[kind])
+        random_fp_cov.sample(width_code(sew), fp_kind_e'(kind), model_frm(), 1'b0, boxing);
+    end
+
+    // Widening FMA with an FP16 subnormal source
+    if (sew == 16 && seen[KindSubnormal]) begin
+      case (funct6(
+          insn
+      ))
+        F6_VFWMACC: fwmacc_subnormal_cov.sample(2'd1, model_frm());
+        F6_VFWNMSAC: fwmacc_subnormal_cov.sample(2'd2, model_frm());
+        F6_VFWMUL: fwmacc_subnormal_cov.sample(2'd3, model_frm());
+        default: ;
+      endcase
+    end
+  endfunction
+
+  function automatic bit any_kind(logic [4:0] base, int unsigned sew, fp_kind_e first,
+                                  fp_kind_e second);
+    for (int i = 0; i < int'(model_vl()); i++) begin
+      fp_kind_e kind;
+      kind = fp_kind(model_element(base, sew, i), sew);
+      if (kind == first || kind == second) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // One register read in two layouts by one instruction
+  function automatic void sample_layout(logic [31:0] insn, int unsigned lmul);
+    logic [2:0] f3;
+    bit vector_vs1;
+    f3 = funct3(insn);
+    vector_vs1 = f3 == OPIVV || f3 == OPMVV || f3 == OPFVV;
+    if (insn[25] == 1'b0 && (insn[24:20] == 5'd0 || (vector_vs1 && insn[19:15] == 5'd0))) begin
+      layout_cov.sample(3'd5);
+    end
+    if (is_widening(
+            insn
+        ) && !is_wide_source(
+            insn
+        ) && (overlaps(
+            insn[11:7], 2 * lmul, insn[24:20], lmul
+        ) || (vector_vs1 && overlaps(
+            insn[11:7], 2 * lmul, insn[19:15], lmul
+        )))) begin
+      layout_cov.sample(3'd1);
+    end
+    if (is_wide_source(
+            insn
+        ) && vector_vs1 && overlaps(
+            insn[24:20], 2 * lmul, insn[19:15], lmul
+        )) begin
+      layout_cov.sample(3'd4);
+    end
+    if (is_narrowing(insn) && overlaps(insn[11:7], lmul, insn[24:20], 2 * lmul)) begin
+      layout_cov.sample(3'd2);
+    end
+    if (funct6(
+            insn
+        ) [5:3] == 3'b011 &&
+            (f3 == OPIVV || f3 == OPIVX || f3 == OPIVI || f3 == OPFVV || f3 == OPFVF) && (overlaps(
+            insn[11:7], 1, insn[24:20], lmul
+        ) || (vector_vs1 && overlaps(
+            insn[11:7], 1, insn[19:15], lmul
+        )))) begin
+      layout_cov.sample(3'd3);
+    end
+    if (funct3(
+            insn
+        ) == OPIVV && funct6(
+            insn
+        ) == F6_VMADC && (insn[11:7] == insn[24:20] || insn[11:7] == insn[19:15])) begin
+      layout_cov.sample(3'd3);
+    end
+  endfunction
+
+  // Gather indices at or past VLMAX
+  function automatic void sample_gather(issue_t issue, int unsigned sew);
+    logic [31:0] insn;
+    longint unsigned vlmax;
+    insn  = issue.insn;
+    vlmax = 64'(VLEN) / 64'(sew);
+    vlmax = model_vlmul() [2] ? vlmax >> (4'd8 - 4'(model_vlmul())) : vlmax << model_vlmul();
+    case (funct3(
+        insn
+    ))
+      OPIVX: if (issue.rs1 >= vlmax) vrgather_past_vlmax_cov.sample(2'd1);
+      OPIVI: if (longint'(insn[19:15]) >= vlmax) vrgather_past_vlmax_cov.sample(2'd2);
+      default: begin
+        for (int i = 0; i < int'(model_vl()); i++) begin
+          if (model_element(insn[19:15], sew, i) >= vlmax) begin
+            vrgather_past_vlmax_cov.sample(2'd0);
+            break;
+          end
+        end
+      end
+    endcase
+  endfunction
+
+endmodule
+
+bind spw_vpu spw_cover u_cover (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .issue_valid_i(issue_valid_i),
+    .issue_ready_o(issue_ready_o),
+    .issue_i(issue_i),
+    .report_valid_o(report_valid_o),
+    .report_ready_i(report_ready_i),
+    .report_o(report_o),
+    .flush_i(flush_i),
+    .tlb_req_valid_o(tlb_req_valid_o),
+    .tlb_req_ready_i(tlb_req_ready_i),
+    .tlb_resp_valid_i(tlb_resp_valid_i),
+    .tlb_resp_i(tlb_resp_i),
+    .axi_req_o(axi_req_o),
+    .axi_resp_i(axi_resp_i),
+    .drain_req_i(drain_req_i),
+    .drain_ack_o(drain_ack_o),
+    .store_count_o(store_count_o),
+    .err_irq_o(err_irq_o)
+);
