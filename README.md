@@ -67,6 +67,7 @@ are:
 
 ```
 make lint elab test formal
+make coverage
 make mutants
 ```
 
@@ -76,6 +77,7 @@ make mutants
 | `make elab` | Yosys `read_slang` on the whole design, checking for latches, loops, undriven and multiply driven nets |
 | `make test` | The unit testbenches, the reference-model checks, the Spike flow and the top-level tests with the performance measurements |
 | `make formal` | SymbiYosys proofs of the scoreboard (two registers, two lanes) and the AXI ID tracker, whose properties the simulations also check as concurrent assertions (`dv/sva`) |
+| `make coverage` | The top-level tests on a coverage build, reporting RTL line and branch coverage per unit and the test plan's cover points (doc/coverage.rst) |
 | `make mutants` | The 30 one-line RTL faults of `dv/mutants`, each applied to a copy and run against its unit test, for all six tested units |
 | `make model` | The Murphi ordering model of the LSU (outside CI) |
 | `make synth` | ASAP7 synthesis and timing (outside CI) |
@@ -138,7 +140,6 @@ Features not yet built:
   divide and square root, `vfrec7` and `vfrsqrt7`, reductions, slides,
   gathers, compress, `viota`, `vcpop.m`, `vfirst.m`, `vmsbf`, `vmsif` and
   `vmsof` (all reported as illegal instructions).
-- `make coverage` is not built.
 - Mutant M11 (`spw_lsu_load`, the bad mark of an unsent read slot) survives
   `test-lsu`. It is equivalent by the argument in `dv/mutants/README.rst`,
   which the assertion `unsent_slots_disabled` checks in every LSU run, but no
@@ -192,6 +193,7 @@ Other weaknesses:
 | doc/lsu.rst | Load-store unit, trap control and the ordering model |
 | doc/reference_model.rst | The reference model |
 | doc/verification.rst | Top-level testbench and test plan |
+| doc/coverage.rst | The coverage run, its exclusions and figures |
 | doc/software_flow.rst | Spike programs, replay and the estimate sweep |
 | doc/physical.rst | Synthesis and layout |
 | doc/design_review.rst | Review findings and the tests that cover them |
