@@ -192,6 +192,16 @@ module spw_cover
     return tb_top.model.vstart;
   endfunction
 
+  function automatic logic [1:0] model_vxrm();
+    if (tb_top.model == null) return 2'd0;
+    return tb_top.model.vxrm;
+  endfunction
+
+  function automatic bit model_vxsat();
+    if (tb_top.model == null) return 1'b0;
+    return tb_top.model.vxsat;
+  endfunction
+
   function automatic logic [2:0] model_frm();
     if (tb_top.model == null) return 3'd0;
     return tb_top.model.frm;
@@ -503,6 +513,113 @@ module spw_cover
     vl_trim_seen_by_younger: coverpoint trimmed {bins seen = {1};}
   endgroup
 
+  covergroup random_fdiv with function sample (
+      logic [3:0] operation, logic [2:0] rm, bit masked, bit sew8_conversion
+  );
+    divide_and_conversion: coverpoint operation {
+      bins vfdiv = {1};
+      bins vfrdiv = {2};
+      bins vfsqrt = {3};
+      bins vfrec7 = {4};
+      bins vfrsqrt7 = {5};
+      bins single_width_conversion = {6};
+      bins widening_conversion = {7};
+      bins narrowing_conversion = {8};
+    }
+    rounding_mode: coverpoint rm {
+      bins rne = {0}; bins rtz = {1}; bins rdn = {2}; bins rup = {3}; bins rmm = {4};
+    }
+    mask: coverpoint masked {bins unmasked = {1}; bins masked = {0};}
+    sew8_conversion: coverpoint sew8_conversion {bins seen = {1};}
+  endgroup
+
+  covergroup random_intmul with function sample (
+      logic [3:0] operation, logic [1:0] width, logic [2:0] rounding, bit masked, bit saturated
+  );
+    multiply_divide_fixed_point: coverpoint operation {
+      bins multiply = {1};
+      bins multiply_high = {2};
+      bins multiply_add = {3};
+      bins widening_multiply = {4};
+      bins widening_multiply_add = {5};
+      bins divide_remainder = {6};
+      bins saturating_add_subtract = {7};
+      bins averaging_add_subtract = {8};
+      bins fractional_multiply = {9};
+      bins scaling_shift = {10};
+      bins narrowing_clip = {11};
+    }
+    sew: coverpoint width {bins e8 = {0}; bins e16 = {1}; bins e32 = {2}; bins e64 = {3};}
+    operation_at_sew: cross multiply_divide_fixed_point, sew;
+    vxrm: coverpoint rounding {bins rnu = {0}; bins rne = {1}; bins rdn = {2}; bins rod = {3};}
+    mask: coverpoint masked {bins unmasked = {1}; bins masked = {0};}
+    saturation: coverpoint saturated {bins vxsat_set = {1};}
+  endgroup
+
+  covergroup int_div_edges with function sample (bit by_zero, bit overflow);
+    divide_by_zero: coverpoint by_zero {bins seen = {1};}
+    signed_overflow: coverpoint overflow {bins seen = {1};}
+  endgroup
+
+  covergroup random_permute with function sample (
+      logic [3:0] operation,
+      logic [2:0] vlmul,
+      logic [1:0] width,
+      bit masked,
+      bit past_vlmax,
+      bit vstart_illegal
+  );
+    permute_operation: coverpoint operation iff (!vstart_illegal) {
+      bins slide_up = {1};
+      bins slide_down = {2};
+      bins slide1 = {3};
+      bins fp_slide1 = {4};
+      bins gather = {5};
+      bins gather_ei16 = {6};
+      bins compress = {7};
+      bins iota = {8};
+      bins set_before_first = {9};
+      bins popcount_first = {10};
+      bins integer_reduction = {11};
+      bins fp_reduction = {12};
+    }
+    lmul: coverpoint vlmul iff (!vstart_illegal) {
+      bins mf8 = {5};
+      bins mf4 = {6};
+      bins mf2 = {7};
+      bins m1 = {0};
+      bins m2 = {1};
+      bins m4 = {2};
+      bins m8 = {3};
+    }
+    sew: coverpoint width iff (!vstart_illegal) {
+      bins e8 = {0}; bins e16 = {1}; bins e32 = {2}; bins e64 = {3};
+    }
+    mask: coverpoint masked iff (!vstart_illegal) {bins unmasked = {1}; bins masked = {0};}
+    offset_or_index_past_vlmax: coverpoint past_vlmax {bins seen = {1};}
+    vstart_above_zero_on_reduction_or_compress: coverpoint vstart_illegal {bins illegal = {1};}
+  endgroup
+
+  covergroup random_mem_ext with function sample (logic [2:0] mode, logic [1:0] event_kind);
+    addressing_mode: coverpoint mode {
+      bins strided = {1};
+      bins indexed_unordered = {2};
+      bins indexed_ordered = {3};
+      bins unit_stride_segment = {4};
+      bins strided_segment = {5};
+      bins indexed_segment = {6};
+      bins fault_only_first = {7};
+    }
+    memory_event: coverpoint event_kind {
+      bins fault_in_segment = {1}; bins misaligned_element = {2}; bins vl_trim = {3};
+    }
+  endgroup
+
+  covergroup subnormal_formats with function sample (logic [1:0] width, bit widening);
+    subnormal_operand_at_width: coverpoint width {bins f16 = {1}; bins f32 = {2}; bins f64 = {3};}
+    widening_of_subnormal: coverpoint widening {bins fp16 = {1};}
+  endgroup
+
   smoke smoke_cov = new();
   reset_first_cycle reset_first_cycle_cov = new();
   reset_mid_traffic reset_mid_traffic_cov = new();
@@ -525,6 +642,12 @@ module spw_cover
   segment_resume segment_resume_cov = new();
   vrgather_past_vlmax vrgather_past_vlmax_cov = new();
   fault_only_first fault_only_first_cov = new();
+  random_fdiv random_fdiv_cov = new();
+  random_intmul random_intmul_cov = new();
+  int_div_edges int_div_edges_cov = new();
+  random_permute random_permute_cov = new();
+  random_mem_ext random_mem_ext_cov = new();
+  subnormal_formats subnormal_formats_cov = new();
 
   // ---------------------------------------------------------------------------
   // Port tracking
@@ -537,6 +660,7 @@ module spw_cover
   int axi_writes = 0;
   int tlb_requests = 0;
   bit trim_check = 1'b0;
+  bit saturation_check = 1'b0;
   int unsigned trim_vl = 0;
 
   wire issue_fire = issue_valid_i && issue_ready_o;
@@ -560,6 +684,7 @@ module spw_cover
       axi_writes = 0;
       tlb_requests = 0;
       trim_check = 1'b0;
+      saturation_check = 1'b0;
       reset_first_cycle_cov.sample(issue_valid_i, 1'b0);
     end else begin
       if (reset_last) reset_first_cycle_cov.sample(1'b0, issue_valid_i);
@@ -658,9 +783,16 @@ module spw_cover
     done = report.status == RPT_DONE;
     illegal = report.status == RPT_ILLEGAL;
 
+    // Check whether the fixed-point instruction reported just before set vxsat
+    if (saturation_check) begin
+      random_intmul_cov.sample(4'd0, 2'd0, 3'd4, 1'b1, model_vxsat());
+      saturation_check = 1'b0;
+    end
+
     // Check the trim of the fault-only-first load reported just before
     if (trim_check) begin
       fault_only_first_cov.sample(model_vl() < trim_vl);
+      if (model_vl() < trim_vl) random_mem_ext_cov.sample(3'd0, 2'd3);
       trim_check = 1'b0;
     end
 
@@ -777,13 +909,36 @@ module spw_cover
         if (store && report.vstart != 0) mem_traps_cov.sample(2'd3);
       end
     end
+    if (report.status == RPT_MEM_TRAP && memory_mode(insn) != 3'd0) begin
+      if (report.cause == CAUSE_LOAD_MISALIGNED || report.cause == CAUSE_STORE_MISALIGNED) begin
+        random_mem_ext_cov.sample(memory_mode(insn), 2'd2);
+      end else if (insn[31:29] != 3'd0 && memory_mode(insn) != 3'd7) begin
+        random_mem_ext_cov.sample(memory_mode(insn), 2'd1);
+      end
+    end
     if (report.status != RPT_DONE) return;
     if (insn[25] == 1'b0) random_mem_cov.sample(3'd5);
     if (model_vstart() != 0) mem_traps_cov.sample(store ? 2'd2 : 2'd1);
-    if (!store && insn[31:29] == 3'd7 && insn[27:26] == 2'b00 && insn[24:20] == 5'd0
-        && model_vstart() != 0) begin
+    if (memory_mode(insn) != 3'd0) random_mem_ext_cov.sample(memory_mode(insn), 2'd0);
+    if (!store && insn[31:29] == 3'd7 && memory_mode(insn) != 3'd0 && model_vstart() != 0) begin
       segment_resume_cov.sample(1'b1);
     end
+  endfunction
+
+  // Name the addressing mode of the accesses beyond unit stride, zero for the rest
+  function automatic logic [2:0] memory_mode(logic [31:0] insn);
+    bit segment;
+    segment = insn[31:29] != 3'd0;
+    case (insn[27:26])
+      2'b01: return segment ? 3'd6 : 3'd2;
+      2'b10: return segment ? 3'd5 : 3'd1;
+      2'b11: return segment ? 3'd6 : 3'd3;
+      default: begin
+        if (is_load(insn) && insn[24:20] == 5'b10000) return 3'd7;
+        if (segment && insn[24:20] == 5'd0) return 3'd4;
+        return 3'd0;
+      end
+    endcase
   endfunction
 
   function automatic void sample_arith(issue_t issue, bit done, bit illegal);
@@ -799,6 +954,13 @@ module spw_cover
     lmul = model_lmul_registers();
 
     if (illegal && !model_vill()) sample_illegal_shape(insn, lmul);
+    if (illegal && !model_vill() && model_vstart() != 0 && is_cross_lane(
+            insn
+        ) && (f6 == F6_VCOMPRESS && f3 == OPMVV || reduction(
+            insn
+        ))) begin
+      random_permute_cov.sample(4'd0, 3'd4, 2'd0, 1'b1, 1'b0, 1'b1);
+    end
     if (illegal && is_fp_op(insn) && model_frm() > 3'd4) begin
       random_fp_cov.sample(2'd0, KindNormal, 3'd7, 1'b1, 1'b0);
     end
@@ -839,6 +1001,147 @@ module spw_cover
       vfredosum_nan_cov.sample(1'b1);
     end
     if (f6 == F6_VRGATHER && (f3 == OPIVV || f3 == OPIVX || f3 == OPIVI)) sample_gather(issue, sew);
+    if (is_fp_op(insn)) sample_divide_convert(insn, sew);
+    if (f3 != OPFVV && f3 != OPFVF) sample_multiply(issue, sew);
+    if (is_cross_lane(insn)) sample_permute(issue, sew);
+  endfunction
+
+  // Divide, square root, estimates and conversions
+  function automatic void sample_divide_convert(logic [31:0] insn, int unsigned sew);
+    logic [3:0] operation;
+    logic [4:0] code;
+    code = insn[19:15];
+    operation = 4'd0;
+    case (funct6(
+        insn
+    ))
+      F6_VFDIV: operation = 4'd1;
+      F6_VFRDIV: operation = 4'd2;
+      F6_VFUNARY1: begin
+        if (code == 5'b00000) operation = 4'd3;
+        if (code == 5'b00101) operation = 4'd4;
+        if (code == 5'b00100) operation = 4'd5;
+      end
+      F6_VFUNARY0: operation = (code[4:3] == 2'b00) ? 4'd6 : (code[4:3] == 2'b01) ? 4'd7 : 4'd8;
+      default: ;
+    endcase
+    if (operation == 4'd0) return;
+    random_fdiv_cov.sample(operation, model_frm(), insn[25], operation == 4'd7 && sew == 8);
+
+    // Widening conversion of an FP16 subnormal
+    if (operation == 4'd7 && sew == 16 && code == 5'b01100 && any_kind(
+            insn[24:20], sew, KindSubnormal, KindSubnormal
+        )) begin
+      subnormal_formats_cov.sample(2'd0, 1'b1);
+    end
+    if (operation <= 4'd5 && any_kind(insn[24:20], sew, KindSubnormal, KindSubnormal)) begin
+      subnormal_formats_cov.sample(width_code(sew), 1'b0);
+    end
+  endfunction
+
+  // Integer multiply, divide and fixed point, with the divide edge cases
+  function automatic void sample_multiply(issue_t issue, int unsigned sew);
+    logic [31:0] insn;
+    logic [5:0] f6;
+    logic [3:0] operation;
+    bit opm;
+    insn = issue.insn;
+    f6 = funct6(insn);
+    opm = funct3(insn) == OPMVV || funct3(insn) == OPMVX;
+    operation = 4'd0;
+    if (opm) begin
+      case (f6)
+        6'b100101: operation = 4'd1;
+        6'b100100, 6'b100110, 6'b100111: operation = 4'd2;
+        6'b101001, 6'b101011, 6'b101101, 6'b101111: operation = 4'd3;
+        6'b111000, 6'b111010, 6'b111011: operation = 4'd4;
+        6'b111100, 6'b111101, 6'b111110, 6'b111111: operation = 4'd5;
+        6'b100000, 6'b100001, 6'b100010, 6'b100011: operation = 4'd6;
+        6'b001000, 6'b001001, 6'b001010, 6'b001011: operation = 4'd8;
+        default: ;
+      endcase
+    end else begin
+      case (f6)
+        6'b100000, 6'b100001, 6'b100010, 6'b100011: operation = 4'd7;
+        6'b100111: operation = (funct3(insn) == OPIVI) ? 4'd0 : 4'd9;
+        6'b101010, 6'b101011: operation = 4'd10;
+        6'b101110, 6'b101111: operation = 4'd11;
+        default: ;
+      endcase
+    end
+    if (operation == 4'd0) return;
+    random_intmul_cov.sample(operation, width_index(sew),
+                             (operation >= 4'd7) ? 3'(model_vxrm()) : 3'd4, insn[25], 1'b0);
+    if (operation >= 4'd7 && !model_vxsat()) saturation_check = 1'b1;
+    if (operation == 4'd6) sample_divide_edges(issue, sew);
+  endfunction
+
+  function automatic void sample_divide_edges(issue_t issue, int unsigned sew);
+    logic [31:0] insn;
+    logic [63:0] most_negative;
+    logic [63:0] minus_one;
+    bit by_zero;
+    bit overflow;
+    insn = issue.insn;
+    most_negative = 64'd1 << (sew - 1);
+    minus_one = (sew == 64) ? '1 : (64'd1 << sew) - 64'd1;
+    by_zero = 1'b0;
+    overflow = 1'b0;
+    for (int i = model_vstart(); i < int'(model_vl()); i++) begin
+      logic [63:0] divisor;
+      divisor = (funct3(insn) == OPMVX) ? issue.rs1 & minus_one :
+          model_element(insn[19:15], sew, i);
+      if (divisor == '0) by_zero = 1'b1;
+      if (divisor == minus_one && model_element(
+              insn[24:20], sew, i
+          ) == most_negative && funct6(
+              insn
+          ) [0]) begin
+        overflow = 1'b1;
+      end
+    end
+    int_div_edges_cov.sample(by_zero, overflow);
+  endfunction
+
+  // Cross-lane operations by class, with offsets past VLMAX
+  function automatic void sample_permute(issue_t issue, int unsigned sew);
+    logic [31:0] insn;
+    logic [5:0] f6;
+    logic [2:0] f3;
+    logic [3:0] operation;
+    longint unsigned vlmax;
+    bit past;
+    insn = issue.insn;
+    f6 = funct6(insn);
+    f3 = funct3(insn);
+    operation = 4'd0;
+    vlmax = 64'(VLEN) / 64'(sew);
+    vlmax = model_vlmul() [2] ? vlmax >> (4'd8 - 4'(model_vlmul())) : vlmax << model_vlmul();
+    past = 1'b0;
+    if (f3 == OPMVV) begin
+      if (f6[5:3] == 3'b000) operation = 4'd11;
+      if (f6 == F6_VCOMPRESS) operation = 4'd7;
+      if (f6 == F6_VWXUNARY0 && insn[19:15] != 5'd0) operation = 4'd10;
+      if (f6 == F6_VMUNARY0) operation = (insn[19:15] == 5'b10000) ? 4'd8 : 4'd9;
+    end else if (f3 == OPFVV) begin
+      if (f6 != F6_VWFUNARY0) operation = 4'd12;
+    end else if (f3 == OPFVF) begin
+      if (f6 != F6_VWFUNARY0) operation = 4'd4;
+    end else if (f3 == OPMVX) begin
+      if (f6 != F6_VWXUNARY0) operation = 4'd3;
+    end else if (f6 == F6_VRGATHER) begin
+      operation = 4'd5;
+      past = gather_past_vlmax(issue, sew, vlmax);
+    end else if (f6[5:1] == 5'b11000) begin
+      operation = 4'd11;
+    end else if (f3 == OPIVV) begin
+      operation = 4'd6;
+    end else begin
+      operation = f6[0] ? 4'd2 : 4'd1;
+      past = (f3 == OPIVX) ? issue.rs1 >= vlmax : longint'(insn[19:15]) >= vlmax;
+    end
+    if (operation == 4'd0) return;
+    random_permute_cov.sample(operation, model_vlmul(), width_index(sew), insn[25], past, 1'b0);
   endfunction
 
   // Rules that the shape of an illegal instruction shows
@@ -967,26 +1270,48 @@ module spw_cover
     end
   endfunction
 
-  // Gather indices at or past VLMAX
-  function automatic void sample_gather(issue_t issue, int unsigned sew);
-    logic [31:0] insn;
-    longint unsigned vlmax;
-    insn  = issue.insn;
-    vlmax = 64'(VLEN) / 64'(sew);
-    vlmax = model_vlmul() [2] ? vlmax >> (4'd8 - 4'(model_vlmul())) : vlmax << model_vlmul();
+  function automatic bit reduction(logic [31:0] insn);
+    logic [5:0] f6;
+    f6 = funct6(insn);
     case (funct3(
         insn
     ))
-      OPIVX: if (issue.rs1 >= vlmax) vrgather_past_vlmax_cov.sample(2'd1);
-      OPIVI: if (longint'(insn[19:15]) >= vlmax) vrgather_past_vlmax_cov.sample(2'd2);
+      OPMVV:   return f6[5:3] == 3'b000;
+      OPFVV:   return (f6[5:3] == 3'b000 && f6[0]) || f6 == F6_VFWREDUSUM || f6 == F6_VFWREDOSUM;
+      OPIVV:   return f6[5:1] == 5'b11000;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic bit gather_past_vlmax(issue_t issue, int unsigned sew, longint unsigned vlmax);
+    logic [31:0] insn;
+    insn = issue.insn;
+    case (funct3(
+        insn
+    ))
+      OPIVX: return issue.rs1 >= vlmax;
+      OPIVI: return longint'(insn[19:15]) >= vlmax;
       default: begin
         for (int i = 0; i < int'(model_vl()); i++) begin
-          if (model_element(insn[19:15], sew, i) >= vlmax) begin
-            vrgather_past_vlmax_cov.sample(2'd0);
-            break;
-          end
+          if (model_element(insn[19:15], sew, i) >= vlmax) return 1'b1;
         end
+        return 1'b0;
       end
+    endcase
+  endfunction
+
+  // Gather indices at or past VLMAX
+  function automatic void sample_gather(issue_t issue, int unsigned sew);
+    longint unsigned vlmax;
+    vlmax = 64'(VLEN) / 64'(sew);
+    vlmax = model_vlmul() [2] ? vlmax >> (4'd8 - 4'(model_vlmul())) : vlmax << model_vlmul();
+    if (!gather_past_vlmax(issue, sew, vlmax)) return;
+    case (funct3(
+        issue.insn
+    ))
+      OPIVX:   vrgather_past_vlmax_cov.sample(2'd1);
+      OPIVI:   vrgather_past_vlmax_cov.sample(2'd2);
+      default: vrgather_past_vlmax_cov.sample(2'd0);
     endcase
   endfunction
 
