@@ -117,8 +117,8 @@ Units are taken from the file names:
      - ``rtl/lane/spw_int_*`` and the rest of ``rtl/lane``
    * - ``fp_add``, ``fma``, ``fdiv``, ``fcvt``
      - ``rtl/fpu/spw_fp_add_*``, ``spw_fma_*``, ``spw_fdiv_*``, ``spw_fcvt_*``
-   * - ``permute``, ``reduce``
-     - ``rtl/permute/spw_permute_*``, ``spw_reduce_*``
+   * - ``reduce``, ``permute``
+     - ``rtl/permute/spw_reduce_*`` and the rest of ``rtl/permute``
 
 A file that the design does not instantiate has no coverage points and
 appears in no figure.
@@ -266,10 +266,83 @@ outlive the code it was written for.
 Results
 -------
 
-Results are filled in from the measured run.
+Note that Verilator counts blocks, not statements. A point stands for every
+line of its block, and continuous assignments carry no point at all, so the
+line figure reads higher than a statement-level tool would give. The branch
+figure is the stricter of the two.
+
+The design on main
+~~~~~~~~~~~~~~~~~~
+
+``make coverage`` with ``JOBS=2`` on the design of main (the branch of this
+document, before the unit branches were merged) ran the 53 tests of its list.
+Spike was not on the path in that run, so ``spike_saxpy`` and
+``spike_intmask`` ran without their traces and stopped early. Every other
+test passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - dispatch
+     - 926 of 1134 (81.7%)
+     - 414 of 544 (76.1%)
+   * - sequencer
+     - 555 of 556 (99.8%)
+     - 192 of 193 (99.5%)
+   * - lane
+     - 321 of 321 (100%)
+     - 98 of 98 (100%)
+   * - int_unit
+     - 223 of 223 (100%)
+     - 86 of 86 (100%)
+   * - fp_add
+     - 279 of 279 (100%)
+     - 147 of 148 (99.3%)
+   * - fma
+     - 267 of 267 (100%)
+     - 101 of 101 (100%)
+   * - permute
+     - 120 of 120 (100%)
+     - 51 of 53 (96.2%)
+   * - lsu
+     - 789 of 790 (99.9%)
+     - 280 of 282 (99.3%)
+   * - trap_ctrl
+     - 39 of 39 (100%)
+     - 18 of 18 (100%)
+   * - common
+     - 35 of 39 (89.7%)
+     - 22 of 23 (95.7%)
+   * - total
+     - 3554 of 3768 (94.3%)
+     - 1409 of 1546 (91.1%)
+
+Both figures meet 90%. The dispatch unit is lowest, because its decode
+entries of the classes that main still reports illegal are never taken. The
+conversion and divide units are not instantiated in the lanes on main, so
+they have no points. All test plan cover points of the runnable tests were
+hit except two of ``reset_mid_traffic`` (a reset with an AXI write or a
+translation outstanding). The cover points of ``fault_only_first``,
+``segment_resume``, ``vfredosum_nan`` and ``vrgather_past_vlmax`` were
+missed, since those classes are reported illegal.
+
+The merged design
+~~~~~~~~~~~~~~~~~
+
+MERGED_RESULTS
+
+Run time
+~~~~~~~~
+
+RUN_TIME
 
 What was not run
 ----------------
 
 Only the top-level tests feed the figures. The unit testbenches are not built
-with coverage.
+with coverage, so a path that only a unit test reaches counts as missed.
+Expression and toggle coverage (``--coverage-expr``, ``--coverage-toggle``)
+are not measured.
