@@ -534,25 +534,32 @@ module spw_cover
   endgroup
 
   covergroup random_intmul with function sample (
-      logic [3:0] operation, logic [1:0] width, logic [2:0] rounding, bit masked, bit saturated
+      logic [3:0] single_op,
+      logic [3:0] wide_op,
+      logic [2:0] width,
+      logic [2:0] rounding,
+      logic [1:0] mask_state,
+      bit saturated
   );
-    multiply_divide_fixed_point: coverpoint operation {
+    single_width_operation: coverpoint single_op {
       bins multiply = {1};
       bins multiply_high = {2};
       bins multiply_add = {3};
-      bins widening_multiply = {4};
-      bins widening_multiply_add = {5};
       bins divide_remainder = {6};
       bins saturating_add_subtract = {7};
       bins averaging_add_subtract = {8};
       bins fractional_multiply = {9};
       bins scaling_shift = {10};
-      bins narrowing_clip = {11};
+    }
+    widening_or_narrowing_operation: coverpoint wide_op {
+      bins widening_multiply = {4}; bins widening_multiply_add = {5}; bins narrowing_clip = {11};
     }
     sew: coverpoint width {bins e8 = {0}; bins e16 = {1}; bins e32 = {2}; bins e64 = {3};}
-    operation_at_sew: cross multiply_divide_fixed_point, sew;
+    narrow_sew: coverpoint width {bins e8 = {0}; bins e16 = {1}; bins e32 = {2};}
+    single_width_at_sew: cross single_width_operation, sew;
+    widening_or_narrowing_at_sew: cross widening_or_narrowing_operation, narrow_sew;
     vxrm: coverpoint rounding {bins rnu = {0}; bins rne = {1}; bins rdn = {2}; bins rod = {3};}
-    mask: coverpoint masked {bins unmasked = {1}; bins masked = {0};}
+    mask: coverpoint mask_state {bins masked = {0}; bins unmasked = {1};}
     saturation: coverpoint saturated {bins vxsat_set = {1};}
   endgroup
 
@@ -785,7 +792,7 @@ module spw_cover
 
     // Check whether the fixed-point instruction reported just before set vxsat
     if (saturation_check) begin
-      random_intmul_cov.sample(4'd0, 2'd0, 3'd4, 1'b1, model_vxsat());
+      random_intmul_cov.sample(4'd0, 4'd0, 3'd4, 3'd4, 2'd2, model_vxsat());
       saturation_check = 1'b0;
     end
 
@@ -1045,6 +1052,7 @@ module spw_cover
     logic [5:0] f6;
     logic [3:0] operation;
     bit opm;
+    bit wide;
     insn = issue.insn;
     f6 = funct6(insn);
     opm = funct3(insn) == OPMVV || funct3(insn) == OPMVX;
@@ -1070,8 +1078,9 @@ module spw_cover
       endcase
     end
     if (operation == 4'd0) return;
-    random_intmul_cov.sample(operation, width_index(sew),
-                             (operation >= 4'd7) ? 3'(model_vxrm()) : 3'd4, insn[25], 1'b0);
+    wide = operation == 4'd4 || operation == 4'd5 || operation == 4'd11;
+    random_intmul_cov.sample(wide ? 4'd0 : operation, wide ? operation : 4'd0, 3'(width_index(sew)),
+                             (operation >= 4'd7) ? 3'(model_vxrm()) : 3'd4, 2'(insn[25]), 1'b0);
     if (operation >= 4'd7 && !model_vxsat()) saturation_check = 1'b1;
     if (operation == 4'd6) sample_divide_edges(issue, sew);
   endfunction
