@@ -215,7 +215,7 @@ the covergroup ``layout``.
      - ``vfdiv``, ``vfrdiv``, ``vfsqrt``, ``vfrec7``, ``vfrsqrt7`` and single-width, widening and narrowing conversions completed, the five rounding modes, masked and unmasked, a widening conversion at SEW 8
      - completed instructions and the model's ``frm``
    * - ``random_intmul``
-     - eleven classes of multiply, divide and fixed point and their cross with SEW, the four ``vxrm`` modes, masked and unmasked, ``vxsat`` set by a fixed-point instruction
+     - eight single-width classes of multiply, divide and fixed point crossed with every SEW, widening multiply, widening multiply-add and narrowing clip crossed with SEW 8 to 32, the four ``vxrm`` modes, masked and unmasked, ``vxsat`` set by a fixed-point instruction
      - completed instructions and the model's ``vxrm`` and ``vxsat``
    * - ``int_div_edges``
      - divide by zero, most negative value divided by -1
@@ -332,12 +332,89 @@ missed, since those classes are reported illegal.
 The merged design
 ~~~~~~~~~~~~~~~~~
 
-MERGED_RESULTS
+To measure the design as it will be integrated, the branches lane, central,
+perm, lsu and verify were merged on top of this branch in a scratch copy,
+with only documents and the known-failure list in conflict, and
+``make coverage`` was run there with ``JOBS=2`` and Spike. Its list has 81
+tests. The 12 tests of strided, indexed, segment and fault-only-first
+accesses failed, all of them listed as known failures, and every other test
+passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - dispatch
+     - 1158 of 1169 (99.1%)
+     - 521 of 563 (92.5%)
+   * - sequencer
+     - 574 of 575 (99.8%)
+     - 203 of 204 (99.5%)
+   * - lane
+     - 348 of 356 (97.8%)
+     - 108 of 110 (98.2%)
+   * - int_unit
+     - 734 of 734 (100%)
+     - 239 of 239 (100%)
+   * - fp_add
+     - 279 of 279 (100%)
+     - 148 of 148 (100%)
+   * - fma
+     - 267 of 267 (100%)
+     - 101 of 101 (100%)
+   * - fdiv
+     - 334 of 334 (100%)
+     - 165 of 165 (100%)
+   * - fcvt
+     - 263 of 265 (99.2%)
+     - 104 of 108 (96.3%)
+   * - permute
+     - 505 of 506 (99.8%)
+     - 204 of 208 (98.1%)
+   * - reduce
+     - 248 of 248 (100%)
+     - 103 of 106 (97.2%)
+   * - lsu
+     - 932 of 933 (99.9%)
+     - 324 of 326 (99.4%)
+   * - trap_ctrl
+     - 39 of 39 (100%)
+     - 18 of 18 (100%)
+   * - common
+     - 35 of 39 (89.7%)
+     - 22 of 23 (95.7%)
+   * - total
+     - 5716 of 5744 (99.5%)
+     - 2260 of 2319 (97.5%)
+
+The exclusions removed 331 points. Of the 71 cover points, 63 were hit.
+These were missed:
+
+* ``random_mem_ext`` (both), ``segment_resume`` and ``fault_only_first``,
+  because strided, indexed, segment and fault-only-first accesses are still
+  reported illegal;
+* ``reset_mid_traffic``: a reset with an AXI write or a translation
+  outstanding, which the test's reset point does not reach;
+* ``random_permute``: LMUL 1/8;
+* ``random_intmul``: averaging and scaling instructions at SEW 64 (measured
+  with the earlier form of this cross, which also held the impossible
+  widening and narrowing pairs at SEW 64).
 
 Run time
 ~~~~~~~~
 
-RUN_TIME
+On this machine, shared with other builds at a load average of 15 to 29
+on eight cores, ``make coverage`` with ``JOBS=2`` took 356 s on the design of
+main (158 s to build, 53 tests whose own run times add up to 392 s) and
+792 s on the merged design (323 s to build, 81 tests adding up to 923 s).
+The longest tests are ``random_int`` seed 12 (76 s) and seed 11 (51 s). An
+earlier merged run under a heavier load took 1649 s. The build is one
+compile and gains little from more jobs, while the test phase divides by the
+number of jobs. With eight jobs the merged design should therefore take
+about eight minutes (323 s plus 923 s over eight), which fits next to the
+other CI targets, so the full list runs and no subset is needed.
 
 What was not run
 ----------------
