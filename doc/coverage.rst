@@ -398,9 +398,12 @@ These were missed:
 * ``reset_mid_traffic``: a reset with an AXI write or a translation
   outstanding, which the test's reset point does not reach;
 * ``random_permute``: LMUL 1/8;
-* ``random_intmul``: averaging and scaling instructions at SEW 64 (measured
-  with the earlier form of this cross, which also held the impossible
-  widening and narrowing pairs at SEW 64).
+* ``random_intmul``: averaging and scaling instructions at SEW 64.
+
+That run used an earlier form of the ``random_intmul`` cross, which also
+held three widening and narrowing pairs at SEW 64 that no instruction can
+hit. Both ``random_intmul`` seeds were rerun on the present form and hit
+every widening and narrowing pair.
 
 Run time
 ~~~~~~~~
