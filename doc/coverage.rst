@@ -263,6 +263,10 @@ outlive the code it was written for.
    * - The functions of ``spw_fma_csa_tree`` and ``spw_fma_booth``
      - Constant functions, called only to compute local parameters at elaboration
 
+Note that an arm that ends in ``return`` is therefore neither hit nor missed
+in the figures, and that the ``returns`` rule also removes the other arm of
+an ``if`` written on one line with its ``return``.
+
 Results
 -------
 
