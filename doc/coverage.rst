@@ -279,10 +279,8 @@ The design on main
 ~~~~~~~~~~~~~~~~~~
 
 ``make coverage`` with ``JOBS=2`` on the design of main (the branch of this
-document, before the unit branches were merged) ran the 53 tests of its list.
-Spike was not on the path in that run, so ``spike_saxpy`` and
-``spike_intmask`` ran without their traces and stopped early. Every other
-test passed.
+document, before the unit branches were merged) ran the 53 tests of its list
+with Spike, and every test passed.
 
 .. list-table::
    :header-rows: 1
@@ -413,8 +411,8 @@ Run time
 ~~~~~~~~
 
 On this machine, shared with other builds at a load average of 15 to 29
-on eight cores, ``make coverage`` with ``JOBS=2`` took 356 s on the design of
-main (158 s to build, 53 tests whose own run times add up to 392 s) and
+on eight cores, ``make coverage`` with ``JOBS=2`` took 229 s on the design of
+main (119 s to build, 53 tests whose own run times add up to 217 s) and
 792 s on the merged design (323 s to build, 81 tests adding up to 923 s).
 The longest tests are ``random_int`` seed 12 (76 s) and seed 11 (51 s). An
 earlier merged run under a heavier load took 1649 s. The build is one
