@@ -119,10 +119,10 @@ because cells have no position yet. Expect the placed figures to be lower.
 Results
 -------
 
-The figures below come from one copy of the repository taken before the last
-RTL changes to the LSU, the sequencer, dispatch and the trap controller
-landed, so rerun ``make synth`` for current numbers. Slack is in picoseconds
-against the 2500 ps clock.
+Each figure below was measured on the unit's own RTL as it stands in this
+repository, except ``spw_dispatch`` and ``spw_trap_ctrl``, whose figures
+predate their latest changes. Slack is in picoseconds against the 2500 ps
+clock. The units' own sections after this one give their worst paths.
 
 Synthesis and timing
 ~~~~~~~~~~~~~~~~~~~~
@@ -165,16 +165,36 @@ SDC. Each block was run through the steps of ``make synth`` one at a time
      - 110
      - +1459
      - +1587
-   * - ``spw_permute_unit`` (``make synth``)
-     - 15,273
-     - 2,109
-     - +1373
-     - +1544
-   * - ``spw_lsu`` (``make synth``)
-     - 301,084
-     - 36,313
-     - -517
-     - +248
+   * - ``spw_fcvt_unit`` (``make synth``)
+     - 26,730
+     - 3,052
+     - +917
+     - +1333
+   * - ``spw_fdiv_unit`` (``make synth``)
+     - 29,276
+     - 3,369
+     - +903
+     - +1539
+   * - ``spw_int_unit`` (``make synth``)
+     - 62,965
+     - 7,236
+     - +113
+     - +933
+   * - ``spw_permute_unit`` with ``spw_reduce_unit`` (``make synth``)
+     - 117,231
+     - 14,157
+     - +620
+     - +1403
+   * - ``spw_reduce_unit`` alone (``make synth``)
+     - 36,419
+     - 4,292
+     - +335
+     - +858
+   * - ``spw_lsu`` (``make synth``, timed after synthesis)
+     - 241,814
+     - see LSU size
+     - +143
+     - +572
    * - ``spw_sequencer``
      - not finished
      -
@@ -211,21 +231,11 @@ The worst setup paths at the slow corner are listed below.
      - output ``insn_o[118]``
      - 28
      - +300
-   * - ``spw_permute_unit``
-     - input ``insn_valid_i``
-     - ``wr_total_q[1]``
-     - 8
-     - +1373
    * - ``spw_trap_ctrl``
      - input ``lsu_report_i[17]``
      - ``report_o[89]``
      - 5
      - +1459
-   * - ``spw_lsu``
-     - input ``ldw_i[10]``
-     - output ``ldw_ready_o``
-     - 33
-     - -517
 
 In the lane the FP64 rounding of the divider sets the limit, from its
 registered rounding mode to the result register, closely followed by the
@@ -236,16 +246,10 @@ the lane those inputs come from operand collector registers. The dispatch path
 runs from the execute stage register through decode to the unregistered
 ``insn_o`` output, where the 750 ps output budget applies.
 
-``spw_lsu`` fails on its one combinational path from an input to an output.
-The load write grant (``ldw_i``) decides ``ldw_ready_o`` in the same cycle,
-and the path then carries both the 750 ps input budget and the 750 ps output
-budget, which leaves 1000 ps for 33 cells. Its worst path between flops,
-from the same grant to the load pipeline's group counter, has +80 ps. The
-fix is a registered ready or a tighter budget agreed with the sequencer for
-this pair of ports. The LSU figure was taken before the store data buffer grew
-to 32 element groups. The ready is now registered, and the current LSU figures
-are given under LSU size below. Every other block had positive setup slack before
-placement.
+``spw_lsu`` used to fail on its one combinational path from the load write
+grant to ``ldw_ready_o`` by 517 ps at the slow corner. That ready is now
+registered, and the current LSU figures and paths are given under LSU size
+below. Every block listed had positive setup slack before placement.
 
 The lane figure includes the sixteen hidden scratch registers and the
 divide, conversion, multiply, integer divide and fixed-point units. Its run
