@@ -26,7 +26,10 @@ FAILURE_REPORTS = [
     ("assertion", re.compile(r"^(\[[0-9]+\] )?%Error: .*Assertion failed.*$", re.M)),
 ]
 
-# Start the slowest tests first to shorten the tail
+# Closing line of an eqy run that proved every partition
+PROOF_PASSED = re.compile(r"^.*DONE \(PASS, rc=0\)\s*$", re.M)
+
+# Start the rows with proofs and then the slowest tests first, to shorten the tail
 SLOWEST_FIRST = ["test-lane", "test-fma", "test-sequencer"]
 
 
@@ -109,6 +112,19 @@ def prepare(root, row):
     return True
 
 
+def prove(root, row, timeout):
+    # Run each equivalence proof of the row in its copy, beside the unmutated file under gold/
+    failed = []
+    for name in row.get("proof", "").split():
+        workdir = f"eqy_{Path(name).stem}"
+        command = ["eqy", "-f", "-j", "1", "-d", workdir, f"dv/mutants/{name}"]
+        returncode, log, timed_out = run_command(command, root, timeout)
+        (root / f"{workdir}.log").write_text(log)
+        if timed_out or returncode != 0 or not PROOF_PASSED.search(log):
+            failed.append(name)
+    return failed
+
+
 def run_one(row, work, timeout):
     root = work / row["id"]
     if not prepare(root, row):
@@ -117,13 +133,20 @@ def run_one(row, work, timeout):
     start = time.monotonic()
     command = ["make", row["test"]] + MAKE_ARGS
     returncode, log, timed_out = run_command(command, root, timeout)
-    elapsed = time.monotonic() - start
     (root / "mutant.log").write_text(log)
 
     if timed_out:
-        return row, "no kill (wall-clock time-out)", "", elapsed
+        return row, "no kill (wall-clock time-out)", "", time.monotonic() - start
     outcome, evidence = classify(returncode, log)
-    return row, outcome, evidence, elapsed
+
+    # Rerun the proofs of a survivor, so that a proof broken by a later edit fails the row
+    if outcome == "survived" and row.get("proof", "").strip():
+        failed = prove(root, row, timeout)
+        if failed:
+            outcome, evidence = "survived, proof failed", " ".join(failed)
+        else:
+            outcome, evidence = "proved", row["proof"].strip()
+    return row, outcome, evidence, time.monotonic() - start
 
 
 def main():
@@ -160,8 +183,9 @@ def main():
           f"and {len(baselines)} unmutated baselines, {args.jobs} at a time", flush=True)
 
     jobs = baselines + rows
-    jobs.sort(key=lambda row: SLOWEST_FIRST.index(row["test"])
-              if row["test"] in SLOWEST_FIRST else len(SLOWEST_FIRST))
+    jobs.sort(key=lambda row: (not row.get("proof", "").strip(),
+                               SLOWEST_FIRST.index(row["test"])
+                               if row["test"] in SLOWEST_FIRST else len(SLOWEST_FIRST)))
     work = Path(args.work)
     outcomes = {}
     start = time.monotonic()
@@ -191,6 +215,8 @@ def main():
             verdict = "undecided, because the unmutated test fails"
         elif outcome.startswith("killed"):
             verdict = outcome
+        elif outcome == "proved":
+            verdict = f"proved equivalent ({row['proof'].strip()})"
         elif waiver and outcome == "survived":
             verdict = f"waived ({waiver})"
         elif listed and outcome == "survived":
@@ -198,7 +224,7 @@ def main():
         else:
             verdict = outcome
         if not (verdict.startswith("killed") or verdict.startswith("waived")
-                or verdict.startswith("survived, listed open")):
+                or verdict.startswith("proved") or verdict.startswith("survived, listed open")):
             failures += 1
         print(f"mutants: {row['id']} {row['unit']} {row['test']} -> {verdict}")
     minutes = (time.monotonic() - start) / 60
