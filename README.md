@@ -76,7 +76,7 @@ make mutants
 | `make elab` | Yosys `read_slang` on the whole design, checking for latches, loops, undriven and multiply driven nets |
 | `make test` | The unit testbenches, the reference-model checks, the Spike flow and the top-level tests with the performance measurements |
 | `make formal` | SymbiYosys proofs of the scoreboard (two registers, two lanes) and the AXI ID tracker, whose properties the simulations also check as concurrent assertions (`dv/sva`) |
-| `make mutants` | The 30 one-line RTL faults of `dv/mutants`, each applied to a copy and run against its unit test, for all six tested units |
+| `make mutants` | The one-line RTL faults of `dv/mutants`, each applied to a copy and run against its unit test, for all eight tested units, with the eqy proofs of the equivalent survivors |
 | `make model` | The Murphi ordering model of the LSU (outside CI) |
 | `make synth` | ASAP7 synthesis and timing (outside CI) |
 | `make pnr` | Place and route of the layout units (outside CI) |
@@ -84,7 +84,7 @@ make mutants
 `.ci/run` installs what the tests use: Python `softfloatpy` in a virtual
 environment, `gcc-riscv64-unknown-elf` and `device-tree-compiler` from Debian,
 and Spike from the PyPI package `spike`, whose wheel carries a complete Spike
-binary. Verilator 5.052, slang, Yosys and SymbiYosys are taken from the
+binary. Verilator 5.052, slang, Yosys, SymbiYosys and eqy are taken from the
 machine. `make model` needs Debian's `rumur`, and `make synth` and `make pnr`
 need the OpenROAD flow scripts in `$FLOW_HOME`.
 
@@ -144,6 +144,11 @@ Features not yet built:
   which the assertion `unsent_slots_disabled` checks in every LSU run, but no
   tool has proved it, and the two waivers the mutant rule allows are taken
   by M09 and M16. `make mutants` lists it as open and does not fail on it.
+- Mutant M37 (`spw_fdiv_prescale`, a negated scale term for divisor row 14)
+  survives `test-fdiv`. It is equivalent by the convergence argument in
+  `dv/mutants/README.rst`, but eqy cannot prove it, because the two versions
+  hold different residuals in every iteration. `make mutants` lists it as
+  open and does not fail on it.
 
 Failing tests:
 
