@@ -11,7 +11,8 @@ import subprocess
 import sys
 from pathlib import Path
 
-# Units, their RTL file lists, their kind and the test target that runs them
+# Units, their RTL file lists, their kind, the test target that runs them and, where a unit
+# shares its file list, the prefix of its own file names
 UNITS = {
     "dispatch": ("rtl/dispatch/dispatch.f", "control", "test-dispatch"),
     "sequencer": ("rtl/sequencer/sequencer.f", "control", "test-sequencer"),
@@ -57,10 +58,10 @@ def rtl_files(file_list):
 
 
 def candidates(unit):
-    file_list, _kind, _test = UNITS[unit]
+    file_list, _kind, _test, *prefix = UNITS[unit]
     rows = []
     for name in rtl_files(file_list):
-        if "/pkg/" in name:
+        if "/pkg/" in name or (prefix and not Path(name).name.startswith(prefix[0])):
             continue
         in_assertions = False
         for number, text in enumerate(Path(name).read_text().splitlines(), 1):
@@ -103,14 +104,15 @@ def main():
         header, *existing = table.read_text().splitlines()
     else:
         existing = []
-    taken = {tuple(row.split("\t")[1:4]) for row in existing}
+    # Never draw a line twice, even for another unit that shares its file
+    taken = {tuple(row.split("\t")[2:4]) for row in existing}
 
     pools = {"control": [], "datapath": []}
-    for unit, (_file_list, kind, _test) in UNITS.items():
+    for unit, (_file_list, kind, *_rest) in UNITS.items():
         if unit not in args.units:
             continue
         pools[kind] += [row for row in candidates(unit)
-                        if tuple(row.split("\t")) not in taken]
+                        if tuple(row.split("\t")[1:]) not in taken]
 
     drawn = []
     per_kind = args.count // len(args.kinds)
