@@ -174,6 +174,11 @@ def main():
         print("mutants: no mutant selected")
         return 1
 
+    # Stop before any run when a proof cannot be rerun
+    if any(row.get("proof", "").strip() for row in rows) and not shutil.which("eqy"):
+        print("mutants: eqy is missing, so the proved rows cannot be checked")
+        return 1
+
     # Run every test once on the unmutated tree with the same switches, so a kill means something
     tests = sorted({row["test"] for row in rows})
     baselines = [] if args.no_baseline else [
