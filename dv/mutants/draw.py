@@ -22,6 +22,7 @@ UNITS = {
     "fma": ("rtl/fpu/fma.f", "datapath", "test-fma"),
     "fcvt": ("rtl/fpu/fcvt.f", "datapath", "test-fcvt"),
     "fdiv": ("rtl/fpu/fdiv.f", "datapath", "test-fdiv"),
+    "permute": ("rtl/permute/permute.f", "control", "test-permute"),
 }
 
 # Fault operators in priority order: pattern, replacement

@@ -64,9 +64,15 @@ def apply(root, row):
 
 
 def classify(returncode, log):
-    if returncode == 0:
-        return "survived", ""
     started = RUN_STARTED.search(log)
+
+    # Some testbenches end with $finish and exit 0 even after a failed check, so trust their report
+    if returncode == 0:
+        kind, pattern = FAILURE_REPORTS[0]
+        match = pattern.search(log[started.end():]) if started else None
+        if match:
+            return f"killed ({kind})", match.group(0).strip()
+        return "survived", ""
     if not started:
         return "no kill (build error)", ""
     run_log = log[started.end():]
