@@ -317,6 +317,26 @@ module tb_spw_permute;
     end
   endfunction
 
+  // Finish the vmv.x.s that was issued with the reset release
+  task automatic check_first_cycle_move();
+    int start;
+    @(posedge clk);
+    while (!insn_ready) @(posedge clk);
+    @(negedge clk);
+    insn_valid = 1'b0;
+    start = cycle;
+    while (!done_valid && cycle - start <= Timeout) @(posedge clk);
+    @(negedge clk);
+    if (cycle - start > Timeout) begin
+      fail(-1, "vmv.x.s issued in the first cycle after reset timed out");
+    end else if (scalar_count != 1) begin
+      fail(-1, $sformatf("vmv.x.s in the first cycle after reset returned %0d scalars", scalar_count));
+    end else begin
+      passed++;
+      $display("permute: vmv.x.s in the first cycle after reset passed");
+    end
+  endtask
+
   // Generate, run and check one case
   task automatic run_case(input int index);
     case_e kind;
@@ -845,8 +865,23 @@ module tb_spw_permute;
 
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
+
+    // Present an e64 vmv.x.s of v3 with the reset release, so the unit accepts it in its first cycle
     @(negedge clk);
+    insn.unit = UNIT_XLANE;
+    insn.op = XLN_MV_X_S;
+    insn.sew = EW64;
+    insn.vl = vl_t'(1);
+    insn.evl = vl_t'(1);
+    insn.vlmax = vl_t'(8);
+    insn.vm = 1'b1;
+    insn.vs2 = '{1'b1, preg_t'(3), EW64, 1'b0, 2'd0};
+    insn_valid = 1'b1;
+    scalar_count = 0;
     rst_n = 1'b1;
+    $display("permute: running a vmv.x.s accepted in the first cycle after reset");
+    check_first_cycle_move();
+
     $display("permute: running %0d random cases", count);
     for (int index = 0; index < count; index++) begin
       run_case(index);

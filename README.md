@@ -76,7 +76,7 @@ make mutants
 | `make elab` | Yosys `read_slang` on the whole design, checking for latches, loops, undriven and multiply driven nets |
 | `make test` | The unit testbenches, the reference-model checks, the Spike flow and the top-level tests with the performance measurements |
 | `make formal` | SymbiYosys proofs of the scoreboard (two registers, two lanes) and the AXI ID tracker, whose properties the simulations also check as concurrent assertions (`dv/sva`) |
-| `make mutants` | The one-line RTL faults of `dv/mutants`, each applied to a copy and run against its unit test, for all eight tested units, with the eqy proofs of the equivalent survivors |
+| `make mutants` | The one-line RTL faults of `dv/mutants`, each applied to a copy and run against its unit test, for all nine tested units, with the eqy proofs of the equivalent survivors |
 | `make model` | The Murphi ordering model of the LSU (outside CI) |
 | `make synth` | ASAP7 synthesis and timing (outside CI) |
 | `make pnr` | Place and route of the layout units (outside CI) |
