@@ -17,7 +17,7 @@ module spw_lsu_load
     input lsu_entry_t [QUEUE_DEPTH-1:0] ent_i,
     input qmask_t alloc_i,
     input xlate_state_t [QUEUE_DEPTH-1:0] xstate_i,
-    input vmask_t [QUEUE_DEPTH-1:0] mask_i,
+    input vmask_t [MASK_SLOTS-1:0] mask_i,
     input qmask_t mask_ready_i,
     output qmask_t done_o,
     output qmask_t busy_o,
@@ -39,6 +39,9 @@ module spw_lsu_load
     input axi_r_t r_i,
 
     // Lane writes
+    input logic new_load_i,
+    input iid_t new_iid_i,
+    output ldw_count_t [WINDOW_DEPTH-1:0] ldw_count_o,
     input logic ldw_valid_i,
     output logic ldw_ready_o,
     input ldw_grant_t ldw_i,
@@ -190,11 +193,19 @@ module spw_lsu_load
   assign r_error = r_i.resp[1];
 
   // Slot release
+  // A slot is freed in the cycle its last grant is taken, one cycle before the buffer read. The
+  // buffer entry is safe because a new read of the slot returns at least 30 cycles later.
   logic  free_fire;
+  logic  free_granted;
   qidx_t free_qidx;
+  logic  grant_hit;
+  qidx_t grant_qidx;
+  logic  grant_fire;
   assign free_qidx = slot_qidx_q[slot_head_q];
+  assign free_granted = grant_fire && grant_hit && (grant_qidx == free_qidx)
+      && (slot_rblk_q[slot_head_q] <= rblk_t'(ldw_i.eg));
   assign free_fire = (slot_count_q != '0) && slot_back_q[slot_head_q]
-      && (ent_discarded_i[free_qidx] || done_o[free_qidx]
+      && (ent_discarded_i[free_qidx] || done_o[free_qidx] || free_granted
           || ((RBLK_W + 1)'(slot_rblk_q[slot_head_q]) < (RBLK_W + 1)'(eg_next_q[free_qidx])));
 
   // Record release
@@ -320,8 +331,8 @@ module spw_lsu_load
   assign rec_o = rec_q;
 
   // Load buffer
-  logic [1:0][SlotW-1:0] buf_read_idx;
-  logic [1:0][ EG_W-1:0] buf_read_data;
+  slot_t buf_read_idx;
+  logic [1:0][EG_W-1:0] buf_read_data;
 
   spw_lsu_rdbuf #(
       .Depth(Slots)
@@ -356,21 +367,216 @@ module spw_lsu_load
   // Lane writes
   // ---------------------------------------------------------------------------
 
-  logic grant_hit;
-  qidx_t grant_qidx;
   lsu_entry_t gent;
   xlate_state_t gxs;
   rel_byte_t grant_byte_end;
   rblk_t grant_rblk_end;
-  rblk_t grant_block[2];
   logic [1:0] grant_need;
   logic [1:0] grant_ready;
   slot_t [1:0] grant_slot;
   logic grant_empty;
-  logic grant_data_ready;
   logic credit_available;
   logic credit_idle;
-  logic grant_fire;
+
+  // Count the ready element groups of the loads being granted
+  // The sequencer grants loads in program order, so only the two oldest loads with grants left
+  // are evaluated. The second one covers the cycles in which the last grant of the first is
+  // still on its way. An element group is ready when it has no active bytes or when every block
+  // it reads is back and its mask is in. A beat that arrives in this cycle already counts,
+  // because the count is registered and the buffer is read after the grant.
+  localparam int unsigned Evaluators = 2;
+
+  typedef struct packed {
+    logic valid;
+    qidx_t qidx;
+    iid_t iid;
+    eg_idx_t eg_lo;
+    rel_byte_t byte_lo;
+    rel_byte_t byte_end;
+    rblk_t rblk_lo;
+    rblk_t block_end;
+    logic unaligned;
+    slot_t first_slot;
+    logic [RBLK_W-1:0] alloc_count;
+    logic mask_missing;
+  } eval_t;
+
+  logic [QUEUE_DEPTH-1:0][EG_IDX_W:0] ready_count_q;
+  logic [QUEUE_DEPTH-1:0][EG_IDX_W:0] ready_count_d;
+  qmask_t closed_q;
+  qmask_t candidate;
+  eval_t [Evaluators-1:0] eval_d;
+  eval_t [Evaluators-1:0] eval_q;
+  logic [Evaluators-1:0] eval_valid;
+  logic [Evaluators-1:0] eval_advance;
+  logic [Evaluators-1:0][EG_IDX_W:0] eval_count;
+
+  // Pick the two oldest loads with grants left, then register what their check needs
+  // The pick is two cycles old and the fields one cycle old when they are used. A pick that is
+  // no longer a candidate is ignored. Every field only moves towards readiness, except the end
+  // of the access after a fault, which merely delays a group past the fault by one cycle.
+  logic [Evaluators-1:0] picked;
+  qidx_t [Evaluators-1:0] pick;
+  logic [Evaluators-1:0] picked_q;
+  qidx_t [Evaluators-1:0] pick_q;
+
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      candidate[q] = ent_valid_i[q] && !ent_i[q].is_store && !ent_discarded_i[q] && !done_o[q]
+          && !ent_i[q].empty && !closed_q[q] && (eg_next_q[q] < ent_i[q].eg_end);
+    end
+    picked = '0;
+    pick   = '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      qidx_t q;
+      q = head_i + qidx_t'(k);
+      if (candidate[q] && !picked[0]) begin
+        picked[0] = 1'b1;
+        pick[0]   = q;
+      end else if (candidate[q] && !picked[1]) begin
+        picked[1] = 1'b1;
+        pick[1]   = q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      picked_q <= '0;
+      pick_q   <= '0;
+    end else begin
+      picked_q <= picked;
+      pick_q   <= pick;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < Evaluators; e++) begin
+      lsu_entry_t ent;
+      ent = ent_i[pick_q[e]];
+      eval_d[e].valid = picked_q[e];
+      eval_d[e].qidx = pick_q[e];
+      eval_d[e].iid = ent.iid;
+      eval_d[e].eg_lo = ent.eg_lo;
+      eval_d[e].byte_lo = ent.byte_lo;
+      eval_d[e].byte_end = end_byte(ent, xstate_i[pick_q[e]]);
+      eval_d[e].rblk_lo = ent.rblk_lo;
+      eval_d[e].block_end = end_rblk(ent, xstate_i[pick_q[e]]);
+      eval_d[e].unaligned = (ent.base[BLOCK_OFF_W-1:0] != '0);
+      eval_d[e].first_slot = first_slot_q[pick_q[e]];
+      eval_d[e].alloc_count = alloc_count_q[pick_q[e]];
+      eval_d[e].mask_missing = ent.masked && !mask_ready_i[pick_q[e]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eval_q <= '0;
+    end else begin
+      eval_q <= eval_d;
+    end
+  end
+
+  // Check the next element group of each
+  for (genvar e = 0; e < Evaluators; e++) begin : g_eval
+    // verilator lint_off UNUSEDSIGNAL
+    // The iid is published by the caller
+    eval_t ev;
+    // verilator lint_on UNUSEDSIGNAL
+    rblk_t eg;
+    logic [1:0] back;
+    logic empty;
+
+    assign ev = eval_q[e];
+    assign eval_valid[e] = ev.valid && candidate[ev.qidx];
+    assign eg = rblk_t'(ev.eg_lo) + rblk_t'(ready_count_q[ev.qidx]);
+    assign empty = (rel_byte_t'({eg, {BLOCK_OFF_W{1'b0}}}) + rel_byte_t'(EG_BYTES) <= ev.byte_lo)
+        || (rel_byte_t'({eg, {BLOCK_OFF_W{1'b0}}}) >= ev.byte_end);
+
+    always_comb begin
+      for (int b = 0; b < 2; b++) begin
+        rblk_t block;
+        rblk_t index;
+        slot_t slot;
+        logic  need;
+        block = eg + rblk_t'(b);
+        index = block - ev.rblk_lo;
+        slot = ev.first_slot + slot_t'(index);
+        need = (block >= ev.rblk_lo) && (block < ev.block_end) && ((b == 0) || ev.unaligned);
+        back[b] = !need || ((index < ev.alloc_count)
+            && (slot_back_q[slot] || (r_valid_i && (r_slot == slot))));
+      end
+    end
+
+    assign eval_advance[e] = eval_valid[e] && (32'(ready_count_q[ev.qidx]) < MAX_EGS)
+        && (empty || (&back && !ev.mask_missing));
+    assign eval_count[e] = ready_count_q[ev.qidx] + (EG_IDX_W + 1)'(eval_advance[e]);
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      ready_count_d[q] = ready_count_q[q];
+      for (int e = 0; e < Evaluators; e++) begin
+        if (eval_advance[e] && (eval_q[e].qidx == qidx_t'(q))) begin
+          ready_count_d[q] = ready_count_q[q] + 1'b1;
+        end
+      end
+      if (alloc_i[q]) begin
+        ready_count_d[q] = '0;
+      end
+    end
+  end
+
+  // Close every older load once a younger one takes a grant, whatever its own count says
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_count_q <= '0;
+      closed_q <= '0;
+    end else begin
+      ready_count_q <= ready_count_d;
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (alloc_i[q]) begin
+          closed_q[q] <= 1'b0;
+        end else if (grant_fire && grant_hit && older(qidx_t'(q), grant_qidx, head_i)) begin
+          closed_q[q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Publish the counts by iid from registers
+  // A load with grants left shows its count, or zero until it is evaluated. Every other iid
+  // shows the all-ones value, and any grant for it writes nothing.
+  ldw_count_t [WINDOW_DEPTH-1:0] ldw_count_d;
+  iid_mask_t waiting;
+
+  always_comb begin
+    waiting = '0;
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      if (candidate[q]) begin
+        waiting[ent_i[q].iid] = 1'b1;
+      end
+    end
+    for (int i = 0; i < WINDOW_DEPTH; i++) begin
+      ldw_count_d[i] = waiting[i] ? '0 : LDW_COUNT_ALL;
+      for (int e = Evaluators - 1; e >= 0; e--) begin
+        if (eval_valid[e] && (eval_q[e].iid == iid_t'(i))) begin
+          ldw_count_d[i] = ldw_count_t'(eval_count[e]);
+        end
+      end
+    end
+    if (new_load_i) begin
+      ldw_count_d[new_iid_i] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ldw_count_o <= '{default: '0};
+    end else begin
+      ldw_count_o <= ldw_count_d;
+    end
+  end
 
   // Find the live load of the granted iid
   always_comb begin
@@ -393,14 +599,14 @@ module spw_lsu_load
       || (rel_byte_t'({ldw_i.eg, {BLOCK_OFF_W{1'b0}}}) + rel_byte_t'(EG_BYTES) <= gent.byte_lo)
       || (rel_byte_t'({ldw_i.eg, {BLOCK_OFF_W{1'b0}}}) >= grant_byte_end);
 
-  // An element group reads its own block and, when the base is not aligned, the next one. A beat
-  // that arrives in this cycle already counts, because the buffer is read one cycle later.
+  // Locate the one or two blocks of the granted element group
   always_comb begin
     for (int b = 0; b < 2; b++) begin
+      rblk_t block;
       rblk_t index;
-      grant_block[b] = rblk_t'(ldw_i.eg) + rblk_t'(b);
-      index = grant_block[b] - gent.rblk_lo;
-      grant_need[b] = (grant_block[b] >= gent.rblk_lo) && (grant_block[b] < grant_rblk_end)
+      block = rblk_t'(ldw_i.eg) + rblk_t'(b);
+      index = block - gent.rblk_lo;
+      grant_need[b] = (block >= gent.rblk_lo) && (block < grant_rblk_end)
           && ((b == 0) || (gent.base[BLOCK_OFF_W-1:0] != '0));
       grant_slot[b] = first_slot_q[grant_qidx] + slot_t'(index);
       grant_ready[b] = !grant_need[b] || ((index < alloc_count_q[grant_qidx])
@@ -408,10 +614,9 @@ module spw_lsu_load
     end
   end
 
-  assign grant_data_ready = grant_empty
-      || (&grant_ready && (!gent.masked || mask_ready_i[grant_qidx]));
-  assign ldw_ready_o = grant_data_ready && credit_available;
-  assign grant_fire = ldw_valid_i && ldw_ready_o;
+  // Accept any grant while a lane write credit is free
+  assign ldw_ready_o = credit_available;
+  assign grant_fire  = ldw_valid_i && ldw_ready_o;
 
   spw_lsu_credit #(
       .Credits(RAW_CREDITS)
@@ -461,7 +666,7 @@ module spw_lsu_load
     end
   end
 
-  assign buf_read_idx = w1_slot_q;
+  assign buf_read_idx = w1_slot_q[0];
 
   // Rotate the two blocks into register byte order and form the byte enables
   lsu_entry_t w1_ent;
@@ -479,7 +684,7 @@ module spw_lsu_load
 
   always_comb begin
     logic upper;
-    w1_be = eg_enables(w1_ent, w1_byte_end_q, rblk_t'(w1_grant_q.eg), mask_i[w1_qidx_q]);
+    w1_be = eg_enables(w1_ent, w1_byte_end_q, rblk_t'(w1_grant_q.eg), mask_i[w1_ent.mask_slot]);
     for (int b = 0; b < EG_BYTES; b++) begin
       upper = ({1'b0, 5'(b)} + {1'b0, w1_off}) >= 6'(EG_BYTES);
       if (w1_empty_q || !w1_need_q[upper] || slot_bad_q[w1_slot_q[upper]]) begin
@@ -534,6 +739,20 @@ module spw_lsu_load
   // Entry status
   // ---------------------------------------------------------------------------
 
+  // Count the read slots of each entry instead of searching the ring for it
+  logic [QUEUE_DEPTH-1:0][SlotCountW-1:0] held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        held_q[q] <= held_q[q] + SlotCountW'(alloc_fire && (arec.qidx == qidx_t'(q)))
+            - SlotCountW'(free_fire && (free_qidx == qidx_t'(q)));
+      end
+    end
+  end
+
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       logic [REL_BYTE_W:0] last_eg;
@@ -542,12 +761,7 @@ module spw_lsu_load
       last_eg = ({1'b0, byte_end} + (REL_BYTE_W + 1)'(EG_BYTES - 1)) >> BLOCK_OFF_W;
       done_o[q] = ent_valid_i[q] && !ent_i[q].is_store && xstate_i[q].done
           && ((byte_end <= ent_i[q].byte_lo) || ((REL_BYTE_W + 1)'(eg_next_q[q]) >= last_eg));
-      busy_o[q] = w1_valid_q && (w1_qidx_q == qidx_t'(q));
-      for (int s = 0; s < Slots; s++) begin
-        if (slot_valid_q[s] && (slot_qidx_q[s] == qidx_t'(q))) begin
-          busy_o[q] = 1'b1;
-        end
-      end
+      busy_o[q] = (w1_valid_q && (w1_qidx_q == qidx_t'(q))) || (held_q[q] != '0);
       for (int r = 0; r < LOAD_RECS; r++) begin
         if (rec_valid_q[r] && (rec_q[r].qidx == qidx_t'(q))) begin
           busy_o[q] = 1'b1;
@@ -592,7 +806,7 @@ module spw_lsu_load
     rec_push_i |-> rec_i.first_rblk < rec_i.end_rblk);
   grant_waits_for_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    grant_fire && !grant_empty |-> &grant_ready);
+    grant_fire && !grant_empty |-> &grant_ready && (!gent.masked || mask_ready_i[grant_qidx]));
 
   // Check that bytes of a slot whose read was never sent are already disabled before the bad
   // mark applies. Skip slots hold only inactive elements and discarded loads get no grants.
@@ -601,13 +815,33 @@ module spw_lsu_load
   always_comb begin
     eg_be_t body;
     logic   upper;
-    body = eg_enables(w1_ent, w1_byte_end_q, rblk_t'(w1_grant_q.eg), mask_i[w1_qidx_q]);
+    body = eg_enables(w1_ent, w1_byte_end_q, rblk_t'(w1_grant_q.eg), mask_i[w1_ent.mask_slot]);
     for (int b = 0; b < EG_BYTES; b++) begin
       upper = ({1'b0, 5'(b)} + {1'b0, w1_off}) >= 6'(EG_BYTES);
       w1_unread_enabled[b] = body[b] && !w1_empty_q && w1_need_q[upper]
           && !slot_sent_q[w1_slot_q[upper]];
     end
   end
+
+  neighbour_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w1_valid_q |-> w1_slot_q[1] == w1_slot_q[0] + 1'b1);
+
+  qmask_t held_mismatch;
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      logic found;
+      found = 1'b0;
+      for (int s = 0; s < Slots; s++) begin
+        if (slot_valid_q[s] && (slot_qidx_q[s] == qidx_t'(q))) begin
+          found = 1'b1;
+        end
+      end
+      held_mismatch[q] = found != (held_q[q] != '0);
+    end
+  end
+  held_counts_match_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_mismatch == '0);
 
   unsent_slots_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w1_valid_q |-> w1_unread_enabled == '0);

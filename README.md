@@ -120,7 +120,7 @@ Timing, from `make synth` run unit by unit on ASAP7 at the slow (WC) and fast
 | `spw_lane` | 197,080 | +741 ps | +1540 ps |
 | `spw_fp_add_unit` | 20,676 | +338 ps | +1052 ps |
 | `spw_dispatch` | 42,105 | +300 ps | +824 ps |
-| `spw_permute_unit` | 15,273 | +1373 ps | +1544 ps |
+| `spw_permute_unit` | 117,231 | +620 ps | +1403 ps |
 | `spw_trap_ctrl` | 659 | +1459 ps | +1587 ps |
 | `spw_lsu` | 301,084 | -517 ps | +248 ps |
 
@@ -151,8 +151,10 @@ Features not yet built:
 
 Failing tests:
 
-- None of the top-level tests fails (`dv/tests/cases/known_failures.txt` is
-  empty).
+- The 27 top-level tests of the classes not yet built (random streams,
+  directed corner cases, access-rate measurements and four Spike programs)
+  fail because the block reports those classes illegal. They are listed in
+  `dv/tests/cases/known_failures.txt` and do not fail `make test-top`.
 
 Missed targets:
 
@@ -192,6 +194,7 @@ Other weaknesses:
 | doc/fp_add.rst, doc/fma.rst | The FP adder and the FMA |
 | doc/fcvt.rst | The conversion and estimate unit |
 | doc/lsu.rst | Load-store unit, trap control and the ordering model |
+| doc/permute.rst | Permute, mask and reduction units |
 | doc/reference_model.rst | The reference model |
 | doc/verification.rst | Top-level testbench and test plan |
 | doc/software_flow.rst | Spike programs, replay and the estimate sweep |
