@@ -972,6 +972,7 @@ module spw_lsu_tb;
         ar_block[axi_req.ar.id] = block;
         reads_out++;
         if (axi_req.ar.len != 0 || axi_req.ar.size != 5) fail("read is not a single 32-byte beat");
+        if (axi_req.ar.addr[4:0] != 0) fail($sformatf("read address %h is not 32-byte aligned", axi_req.ar.addr));
       end
       if (axi_req.aw_valid && axi_resp.aw_ready) begin
         aw_block[axi_req.aw.id] = longint'(axi_req.aw.addr) >> 5;
