@@ -1053,6 +1053,7 @@ module tb_spw_permute;
       end
     end
     run_insn(value, timed_out, words, flags);
+    if (timed_out) fail(-1, $sformatf("%s timed out", name));
     $display("permute: %s took %0d cycles for %0d %s", name, last_cycles, amount, unit_name);
   endtask
 
