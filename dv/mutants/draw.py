@@ -77,6 +77,10 @@ def candidates(unit):
     return rows
 
 
+def line_text(name, number):
+    return Path(name).read_text().splitlines()[int(number) - 1].strip()
+
+
 def mutate(text):
     code = text.split("//")[0]
     target = TARGET.match(code)
@@ -105,15 +109,15 @@ def main():
         header, *existing = table.read_text().splitlines()
     else:
         existing = []
-    # Never draw a line twice, even for another unit that shares its file
-    taken = {tuple(row.split("\t")[2:4]) for row in existing}
+    # Never draw a line twice, even after it moved or for another unit that shares its file
+    taken = {(row.split("\t")[2], row.split("\t")[4]) for row in existing}
 
     pools = {"control": [], "datapath": []}
     for unit, (_file_list, kind, *_rest) in UNITS.items():
         if unit not in args.units:
             continue
         pools[kind] += [row for row in candidates(unit)
-                        if tuple(row.split("\t")[1:]) not in taken]
+                        if (row.split("\t")[1], line_text(*row.split("\t")[1:])) not in taken]
 
     drawn = []
     per_kind = args.count // len(args.kinds)
