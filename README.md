@@ -148,6 +148,10 @@ Features not yet built:
   `dv/mutants/README.rst`, but eqy cannot prove it, because the two versions
   hold different residuals in every iteration. `make mutants` lists it as
   open and does not fail on it.
+- Mutant M53 (`spw_lane`, the FMA port's ready input tied low) survives
+  `test-lane`. The input feeds only the divide handshake assertion of the FU
+  port, which never sees a divide on the FMA port, but no eqy proof on the
+  whole lane has been run. `make mutants` lists it as open.
 
 Failing tests:
 
