@@ -23,6 +23,7 @@ UNITS = {
     "fcvt": ("rtl/fpu/fcvt.f", "datapath", "test-fcvt"),
     "fdiv": ("rtl/fpu/fdiv.f", "datapath", "test-fdiv"),
     "permute": ("rtl/permute/permute.f", "control", "test-permute"),
+    "int": ("rtl/lane/lane.f", "datapath", "test-int", "spw_int_"),
 }
 
 # Fault operators in priority order: pattern, replacement

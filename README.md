@@ -18,8 +18,10 @@ configuration (`spw_pkg::SpwDefaultCfg`).
      | FMA/FPU/INT micro-ops    | load grants,           | whole instructions
      v                          | register reads         v
   +--------+--------+--------+--------+           spw_permute_unit
-  | lane 0 | lane 1 | lane 2 | lane 3 | <-- XLN -->  (stripe network)
-  | VRF, collectors, INT, FP add, FMA |
+  | lane 0 | lane 1 | lane 2 | lane 3 | <-- XLN -->  (stripe network,
+  | VRF, collectors, INT (ALU, mul,   |              permute engine,
+  | div, fixed point), FP add, FMA,   |              spw_reduce_unit)
+  | FP convert, FP divide and sqrt    |
   +--------+--------+--------+--------+
         ^  LSU read and LSU write ports
         |
@@ -38,20 +40,39 @@ What the block executes today:
   encodings, illegal EEW and EMUL, group alignment, overlaps and `vstart`
   rules. Classes that are not yet executed pass the same checks and are then
   reported as illegal instructions.
-- Forwarded CSR instructions for the vector CSRs, `fflags`, `frm`, `fcsr` and
-  the error-record CSRs in `include/spw_csr.h`, with the ordering rules of
-  doc/interface.rst.
+- Forwarded CSR instructions for the vector CSRs (`vxrm`, `vxsat` and `vcsr`
+  included), `fflags`, `frm`, `fcsr` and the error-record CSRs in
+  `include/spw_csr.h`, with the ordering rules of doc/interface.rst.
 - The integer ALU set at SEW 8 to 64: add, subtract, carry forms, logic,
   shifts, compares to mask, min and max, merge and move, widening add and
   subtract, extensions, narrowing shifts, `vid` and the mask logicals.
+- Integer multiply, high multiply, multiply-add and the widening forms through
+  one packed 64x64 multiplier per lane (three cycles), and `vdiv`, `vdivu`,
+  `vrem` and `vremu` through a packed radix-4 divider at a fixed latency per
+  SEW (doc/int_unit.rst).
+- Fixed point: saturating add and subtract, averaging add and subtract,
+  `vsmul`, scaling shifts and `vnclip[u]` in all four `vxrm` modes, with
+  `vxsat` ORed from active elements.
 - FP add, subtract, min, max, compares, classify and sign injection in FP16,
   FP32 and FP64 with the widening forms, through a two-stage dual-path adder.
 - Every FP multiply-add form, `vfmul` and the widening forms through a
   five-stage packed Booth and CSA FMA, rounded once in all five modes.
+- `vfdiv`, `vfrdiv` and `vfsqrt` through a packed SRT divider with a
+  prescaled divisor, two radix-4 steps per cycle and a fixed latency of 9, 13
+  and 20 cycles at FP16, FP32 and FP64 (doc/fdiv.rst).
+- Every single-width, widening and narrowing conversion, round to odd,
+  `vfrec7` and `vfrsqrt7`, pipelined in three cycles (doc/fcvt.rst).
+- Slides, `vslide1*` and `vfslide1*`, `vrgather`, `vrgatherei16`,
+  `vcompress`, `viota`, `vcpop.m`, `vfirst.m`, `vmsbf`, `vmsif` and `vmsof`
+  in the permute unit (doc/permute.rst).
+- Every integer and FP reduction. The lanes fold integer and unordered FP
+  reductions into two hidden accumulator registers, and `spw_reduce_unit`
+  combines them in the fixed tree of doc/interface.rst. `vfredosum` and
+  `vfwredosum` run in element order in the reduction unit.
 - Unit-stride loads and stores at EEW 8 to 64, masked and unmasked,
-  whole-register loads and stores, and `vlm.v` and `vsm.v`, with precise
-  traps, decoupled reads, 32 read slots, 16 write slots and eight-beat write
-  bursts.
+  unit-stride fault-only-first loads, whole-register loads and stores, and
+  `vlm.v` and `vsm.v`, with precise traps, decoupled reads, 32 read slots, 16
+  write slots and eight-beat write bursts.
 - `vmv.x.s`, `vmv.s.x`, `vfmv.f.s`, `vfmv.s.f` and `vmv<nr>r.v`.
 - Chaining at per-word granularity, AXI error recording with `err_irq_o`,
   the drain handshake and the store count, which also cover memory
@@ -67,6 +88,7 @@ are:
 
 ```
 make lint elab test formal
+make coverage
 make mutants
 ```
 
@@ -76,9 +98,11 @@ make mutants
 | `make elab` | Yosys `read_slang` on the whole design, checking for latches, loops, undriven and multiply driven nets |
 | `make test` | The unit testbenches, the reference-model checks, the Spike flow and the top-level tests with the performance measurements |
 | `make formal` | SymbiYosys proofs of the scoreboard (two registers, two lanes) and the AXI ID tracker, whose properties the simulations also check as concurrent assertions (`dv/sva`) |
-| `make mutants` | The one-line RTL faults of `dv/mutants`, each applied to a copy and run against its unit test, for all nine tested units, with the eqy proofs of the equivalent survivors |
-| `make model` | The Murphi ordering model of the LSU (outside CI) |
+| `make coverage` | The top-level tests on a coverage build, reporting RTL line and branch coverage per unit and the test plan's cover points (doc/coverage.rst) |
+| `make mutants` | The one-line RTL faults of `dv/mutants`, each applied to a copy and run against its unit test, with the eqy proofs of the equivalent survivors |
+| `make model` | The Murphi ordering models of the LSU (outside CI) |
 | `make synth` | ASAP7 synthesis and timing (outside CI) |
+| `make size` | Generic Yosys synthesis with the cell count of every module instance (outside CI) |
 | `make pnr` | Place and route of the layout units (outside CI) |
 
 `.ci/run` installs what the tests use: Python `softfloatpy` in a virtual
@@ -96,96 +120,102 @@ in two cycles and the core model keeping up to 32 instructions unreported.
 
 | Figure | Measured | Target | Met |
 |---|---|---|---|
-| SGEMM `vle32` plus eight `vfmacc.vf`, FMA busy over 256 iterations | 93.2% | at least 90% | yes |
-| Same with `vfwmacc.vf`, FP16 to FP32 | 95.9% | at least 85% | yes |
-| Single-register SGEMM form, FMA busy | 58.6% | none | reported |
-| LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first bank write | 1 cycle | at most 2 | yes |
-| LMUL=8 `vle32`/`vse32` copy | 84.6% of 32 bytes per cycle | at least 80% | yes |
-| LMUL=8 `vle32`/`vse32` copy in the LSU testbench (`test-lsu`) | 94.3% of 32 bytes per cycle | at least 80% | yes |
-| LMUL=8 `vfmacc.vv` micro-ops per cycle | 54.7% | none | reported |
+| SGEMM `vle32` plus eight `vfmacc.vf`, FMA busy over 256 iterations | SGEMM_FIG | at least 90% | yes |
+| Same with `vfwmacc.vf`, FP16 to FP32 | WIDE_FIG | at least 85% | yes |
+| Single-register SGEMM form, FMA busy | SINGLE_FIG | none | reported |
+| LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first bank write | CHAIN_FIG | at most 2 | yes |
+| LMUL=8 `vle32`/`vse32` copy | COPY_FIG of 32 bytes per cycle | at least 80% | yes |
+| LMUL=8 `vle32`/`vse32` copy in the LSU testbench (`test-lsu`) | 91.7% of 32 bytes per cycle | at least 80% | yes |
+| LMUL=8 `vfmacc.vv` with two accumulators, FMA busy at e16, e32 and e64 (`perf_fmacc_vv`) | FMACC_FIG | at least 90% | yes |
+| Strided and indexed loads at e32, elements per cycle | not built | about 1 (test threshold 0.85) | no |
+| Strided and indexed stores at e32, elements per cycle | not built | about 0.5 (test threshold 0.45) | no |
 
-Test results of the last clean-clone CI run before this README was written:
-`test-dispatch` 419906 passed, `test-sequencer` 17 passed, `test-lsu` 24
-passed, `test-fp_add` 141027 passed, `test-fma` 132636 passed, `test-lane`
-23792 passed, `test-ref_fp` 253 passed, `test-sw` 6 passed and `test-top` 54
-passed, with no known failure. `make formal` proves both property sets
-(`abc pdr`, unbounded), and `make mutants` kills 27 of the 30 rows, with two
-waived and one listed open (`dv/mutants/README.rst`).
+TEST_COUNTS
 
 Timing, from `make synth` run unit by unit on ASAP7 at the slow (WC) and fast
 (BC) corners, before placement and without wire parasitics (doc/physical.rst):
 
 | Block | Cells | WC setup slack | BC setup slack |
 |---|---|---|---|
-| `spw_lane` | 197,080 | +741 ps | +1540 ps |
+| `spw_lane` (with every lane unit, timed after synthesis) | 326,698 | +387 ps | +1456 ps |
 | `spw_fp_add_unit` | 20,676 | +338 ps | +1052 ps |
+| `spw_fcvt_unit` | 26,730 | +917 ps | +1333 ps |
+| `spw_fdiv_unit` | 29,276 | +903 ps | +1539 ps |
+| `spw_int_unit` | 62,965 | +113 ps | +933 ps |
 | `spw_dispatch` | 42,105 | +300 ps | +824 ps |
-| `spw_permute_unit` | 117,231 | +620 ps | +1403 ps |
+| `spw_permute_unit` with `spw_reduce_unit` | 117,231 | +620 ps | +1403 ps |
+| `spw_reduce_unit` alone | 36,419 | +335 ps | +858 ps |
 | `spw_trap_ctrl` | 659 | +1459 ps | +1587 ps |
-| `spw_lsu` | 301,084 | -517 ps | +248 ps |
+| `spw_lsu` (timed after synthesis) | 241,814 | +143 ps | +572 ps |
 
-The lane and LSU figures predate the scratch registers and the larger store
-data buffer, and the sequencer has no figure yet.
+The dispatch and trap control figures predate their latest changes, and the
+sequencer has no figure.
 
 ## Known issues
 
 Features not yet built:
 
-- Strided, indexed, segment and fault-only-first loads and stores (reported
-  as illegal instructions, the LSU also traps them with an access fault).
-  Dispatch already holds younger instructions behind a fault-only-first load.
-- Integer multiply, multiply-add and divide, fixed point, FP conversions,
-  divide and square root, `vfrec7` and `vfrsqrt7` (all reported as illegal
-  instructions).
-- `make coverage` is not built.
-- Mutant M11 (`spw_lsu_load`, the bad mark of an unsent read slot) survives
-  `test-lsu`. It is equivalent by the argument in `dv/mutants/README.rst`,
-  which the assertion `unsent_slots_disabled` checks in every LSU run, but no
-  tool has proved it, and the two waivers the mutant rule allows are taken
-  by M09 and M16. `make mutants` lists it as open and does not fail on it.
-- Mutant M37 (`spw_fdiv_prescale`, a negated scale term for divisor row 14)
-  survives `test-fdiv`. It is equivalent by the convergence argument in
-  `dv/mutants/README.rst`, but eqy cannot prove it, because the two versions
-  hold different residuals in every iteration. `make mutants` lists it as
-  open and does not fail on it.
-- Mutant M53 (`spw_lane`, the FMA port's ready input tied low) survives
-  `test-lane`. The input feeds only the divide handshake assertion of the FU
-  port, which never sees a divide on the FMA port, but no eqy proof on the
-  whole lane has been run. `make mutants` lists it as open.
+- Strided, indexed and segment loads and stores and segment fault-only-first
+  loads (reported as illegal instructions, the LSU also traps them with an
+  access fault). The sequencer already covers every field of a segment
+  access in its hazards, but the memory streams grant and read field 0 only.
+- No unit is placed and routed, the full design was not synthesized in one
+  run, and the netlist test and the reset-from-X run in Icarus were not run.
 
 Failing tests:
 
-- The 27 top-level tests of the classes not yet built (random streams,
-  directed corner cases, access-rate measurements and four Spike programs)
-  fail because the block reports those classes illegal. They are listed in
+- KNOWN_FAIL_COUNT top-level tests of the memory classes not yet built (the
+  extended random memory stream, the resumed segment load, the indexed
+  cases of DR-06 and R2-2, the ordered indexed store, the four access-rate
+  measurements and the memory Spike program) fail because the block reports
+  those classes illegal. They are listed in
   `dv/tests/cases/known_failures.txt` and do not fail `make test-top`.
 
 Missed targets:
 
-- LMUL=8 `vfmacc.vv` issues 0.55 micro-ops per cycle where the design
-  review expected about one. No target is set on it.
-- The full design was not synthesized in one run (about 1,200,000 cells),
-  and `spw_sequencer` has no timing figure yet. `spw_lsu` misses 400 MHz at
-  the slow corner by 517 ps on its one input-to-output path, from the load
-  write grant `ldw_i` to `ldw_ready_o`, which carries both port budgets
-  (doc/physical.rst). No block is fully routed yet (see doc/physical.rst for
-  `spw_fp_add_unit`), and the netlist test and the reset-from-X run in
-  Icarus were not run.
+- The strided and indexed load and store rates (not built, see above).
+- `spw_lsu` has 241,814 ASAP7 cells against its budget of 150,000, before
+  the strided, indexed and segment logic is added. Its two 32-entry buffers
+  alone take about a quarter of it (doc/physical.rst, LSU size).
+- `spw_sequencer` has no synthesis figure, and a generic synthesis of the
+  earlier sequencer reached about 330,000 gates against its budget of
+  120,000 ASAP7 cells.
 - The block is far above the architecture's estimate of 400,000 to 500,000
-  cells, mostly through the operand collectors, the FMA's per-format element
-  paths and the LSU's load and store buffers (about 300,000 cells).
+  cells: one lane alone has 326,698.
+- The permute unit (117,231 cells with the reduction unit) is not "well
+  below a lane" as the architecture asks of central control. Most of it is
+  its 4,096-bit source group buffer and the selects around it.
+- Mutants M11, M37 and M53 survive and are listed open (`make mutants` does
+  not fail on them), because both waivers the mutant rule allows are taken by
+  M09 and M16. M11 (`spw_lsu_load`, the bad mark of an unsent read slot) is
+  equivalent by the argument in `dv/mutants/README.rst`, which the assertion
+  `unsent_slots_disabled` checks in every LSU run. M37 (`spw_fdiv_prescale`, a
+  negated scale term of divisor row 14) is equivalent by a convergence
+  argument, but eqy cannot prove it because the residuals differ in every
+  iteration. M53 (`spw_lane`, the FMA port's ready input tied low) feeds only
+  an assertion, and no eqy proof of the whole lane was run.
 
 Other weaknesses:
 
+- The published load counts of the registered load-write grant add two
+  cycles between a beat's arrival and its grant, so SGEMM `vfmacc.vf` keeps
+  only a small margin over its 90% target.
 - A source needed in a second layout is copied into hidden scratch
-  registers through the permute unit, one register per cycle, before the
-  instruction can leave dispatch. The sixteen scratch registers make each
-  lane's register file half as large again.
+  registers through the permute unit, and the cross-lane stream sends one
+  instruction at a time and waits for it to finish, so reshuffles run about
+  16 cycles apart. `dr12_lmul8_banks` reads 54.7% because its window contains
+  the reshuffles of its operands. Sixteen scratch registers (the most one
+  instruction can need, doc/lane.rst) and two accumulator registers make each
+  lane's register file 56% larger than the architectural one.
+- `vfredosum` and `vfwredosum` take three cycles per active element.
 - The top-level testbench switches assertions off for the first three clock
   edges, because a simulation that starts with random flop state and reset
   already low sees the async reset only at its first edge.
-- `test-sw` and `test-top` each build the whole design, so `make test` takes
-  well over ten minutes on a loaded machine.
+- `test-lane` takes about four CPU-minutes, which lengthens the lane's mutant
+  runs, and `test-sw`, `test-top` and `make coverage` each build the whole
+  design.
+- The cover points of `reset_mid_traffic` with an AXI write or a TLB request
+  outstanding at the reset are not hit (doc/coverage.rst).
 
 ## Documents
 
@@ -198,10 +228,12 @@ Other weaknesses:
 | doc/int_unit.rst | Integer multiplier, divider and fixed-point datapath |
 | doc/fp_add.rst, doc/fma.rst | The FP adder and the FMA |
 | doc/fcvt.rst | The conversion and estimate unit |
+| doc/fdiv.rst | The divide and square root unit |
 | doc/lsu.rst | Load-store unit, trap control and the ordering model |
 | doc/permute.rst | Permute, mask and reduction units |
 | doc/reference_model.rst | The reference model |
 | doc/verification.rst | Top-level testbench and test plan |
+| doc/coverage.rst | The coverage run, its exclusions and figures |
 | doc/software_flow.rst | Spike programs, replay and the estimate sweep |
 | doc/physical.rst | Synthesis and layout |
 | doc/design_review.rst | Review findings and the tests that cover them |
