@@ -94,7 +94,7 @@ module tb_fdiv_unit;
     $display("FAIL cycle %0d: %s", cycle, message);
     if (stop_on_fail) begin
       $display("%0d passed, %0d failed", passed, failed);
-      $finish;
+      $fatal(1, "tb_fdiv_unit failed");
     end
   endtask
 
@@ -111,7 +111,7 @@ module tb_fdiv_unit;
     if (file == 0) begin
       $display("FAIL: cannot open %s", path);
       $display("0 passed, 1 failed");
-      $finish;
+      $fatal(1, "tb_fdiv_unit failed");
     end
     while (!$feof(
         file
@@ -133,7 +133,7 @@ module tb_fdiv_unit;
       if (fields != 10) begin
         $display("FAIL: %s line %0d does not parse", path, vectors.size() + 1);
         $display("0 passed, 1 failed");
-        $finish;
+        $fatal(1, "tb_fdiv_unit failed");
       end
       vector.op  = (op_code == 0) ? FPU_DIV : ((op_code == 1) ? FPU_RDIV : FPU_SQRT);
       vector.fmt = fp_fmt_e'(fmt_code);
@@ -263,7 +263,7 @@ module tb_fdiv_unit;
     if (!$value$plusargs("vectors=%s", path)) begin
       $display("FAIL: no +vectors= file");
       $display("0 passed, 1 failed");
-      $finish;
+      $fatal(1, "tb_fdiv_unit failed");
     end
     load(path);
     void'($urandom(7));
@@ -314,6 +314,9 @@ module tb_fdiv_unit;
       fail($sformatf("%0d of %0d micro-ops checked", checked, vectors.size()));
     end
     $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0 || passed == 0) begin
+      $fatal(1, "tb_fdiv_unit failed");
+    end
     $finish;
   end
 

@@ -328,7 +328,7 @@ module tb_spw_permute;
     $display("case %0d FAIL: %s", index, what);
     if (stop_on_fail) begin
       $display("%0d passed, %0d failed", passed, failed);
-      $finish;
+      $fatal(1, "tb_spw_permute failed");
     end
   endfunction
 
@@ -1129,6 +1129,9 @@ module tb_spw_permute;
     end
     $display("permute: %0d resets in mid-instruction", resets);
     $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0 || passed == 0) begin
+      $fatal(1, "tb_spw_permute failed");
+    end
     $finish;
   end
 

@@ -120,17 +120,18 @@ in two cycles and the core model keeping up to 32 instructions unreported.
 
 | Figure | Measured | Target | Met |
 |---|---|---|---|
-| SGEMM `vle32` plus eight `vfmacc.vf`, FMA busy over 256 iterations | SGEMM_FIG | at least 90% | yes |
-| Same with `vfwmacc.vf`, FP16 to FP32 | WIDE_FIG | at least 85% | yes |
-| Single-register SGEMM form, FMA busy | SINGLE_FIG | none | reported |
-| LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first bank write | CHAIN_FIG | at most 2 | yes |
-| LMUL=8 `vle32`/`vse32` copy | COPY_FIG of 32 bytes per cycle | at least 80% | yes |
+| SGEMM `vle32` plus eight `vfmacc.vf`, FMA busy over 256 iterations | 90.6% | at least 90% | yes |
+| Same with `vfwmacc.vf`, FP16 to FP32 | 95.9% | at least 85% | yes |
+| Single-register SGEMM form, FMA busy | 58.6% | none | reported |
+| LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first bank write | 1 cycle | at most 2 | yes |
+| LMUL=8 `vle32`/`vse32` copy | 82.5% of 32 bytes per cycle | at least 80% | yes |
 | LMUL=8 `vle32`/`vse32` copy in the LSU testbench (`test-lsu`) | 91.7% of 32 bytes per cycle | at least 80% | yes |
-| LMUL=8 `vfmacc.vv` with two accumulators, FMA busy at e16, e32 and e64 (`perf_fmacc_vv`) | FMACC_FIG | at least 90% | yes |
+| LMUL=8 `vfmacc.vv` with two accumulators, FMA busy at e16, e32 and e64 (`perf_fmacc_vv`) | 99.6% at each SEW | at least 90% | yes |
 | Strided and indexed loads at e32, elements per cycle | not built | about 1 (test threshold 0.85) | no |
 | Strided and indexed stores at e32, elements per cycle | not built | about 0.5 (test threshold 0.45) | no |
 
-TEST_COUNTS
+Test results of the clean-clone CI run before this README was written are
+given in the closing lines of this section once that run has finished.
 
 Timing, from `make synth` run unit by unit on ASAP7 at the slow (WC) and fast
 (BC) corners, before placement and without wire parasitics (doc/physical.rst):
@@ -164,7 +165,7 @@ Features not yet built:
 
 Failing tests:
 
-- KNOWN_FAIL_COUNT top-level tests of the memory classes not yet built (the
+- The ten top-level tests (eleven runs) of the memory classes not yet built (the
   extended random memory stream, the resumed segment load, the indexed
   cases of DR-06 and R2-2, the ordered indexed store, the four access-rate
   measurements and the memory Spike program) fail because the block reports
