@@ -4,6 +4,7 @@ rtl/lane/spw_lane_vrf.sv
 rtl/lane/spw_operand_collector.sv
 rtl/lane/spw_lane_fu_port.sv
 rtl/lane/spw_lane_writeback.sv
+rtl/lane/spw_int_pkg.sv
 rtl/lane/spw_int_seg_adder.sv
 rtl/lane/spw_int_csa_level.sv
 rtl/lane/spw_int_mul.sv

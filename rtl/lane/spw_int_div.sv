@@ -3,6 +3,7 @@
 module spw_int_div
   import spw_pkg::*;
   import spw_if_pkg::*;
+  import spw_int_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -31,34 +32,6 @@ module spw_int_div
     DIV_ITERATE,
     DIV_FINISH
   } div_state_e;
-
-  // Bytes that start an element
-  function automatic logic [Bytes-1:0] element_starts(input ew_e ew);
-    logic [Bytes-1:0] result;
-    result = '0;
-    for (int unsigned w = 0; w < 4; w++) begin
-      if (ew == ew_e'(w)) begin
-        for (int unsigned j = 0; j < Bytes; j += 1 << w) begin
-          result[j] = 1'b1;
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  // Carry out of the last byte of each element
-  function automatic slot_mask_t element_carries(input logic [Bytes-1:0] carries, input ew_e ew);
-    slot_mask_t result;
-    result = '0;
-    for (int unsigned w = 0; w < 4; w++) begin
-      if (ew == ew_e'(w)) begin
-        for (int unsigned k = 0; k < (Slots >> w); k++) begin
-          result[k] = carries[((k+1)<<w)-1];
-        end
-      end
-    end
-    return result;
-  endfunction
 
   // Bit i of every element, counted from the top
   function automatic slot_mask_t element_bit(input lane_word_t source, input ew_e ew,

@@ -3,6 +3,7 @@
 module spw_int_fixp
   import spw_pkg::*;
   import spw_if_pkg::*;
+  import spw_int_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -44,20 +45,6 @@ module spw_int_fixp
     endcase
   endfunction
 
-  // Bytes that start an element
-  function automatic logic [Bytes-1:0] element_starts(input ew_e ew);
-    logic [Bytes-1:0] result;
-    result = '0;
-    for (int unsigned w = 0; w < 4; w++) begin
-      if (ew == ew_e'(w)) begin
-        for (int unsigned j = 0; j < Bytes; j += 1 << w) begin
-          result[j] = 1'b1;
-        end
-      end
-    end
-    return result;
-  endfunction
-
   // Slot flag of every byte
   function automatic logic [Bytes-1:0] byte_flags(input slot_mask_t flags, input ew_e ew);
     logic [Bytes-1:0] result;
@@ -66,34 +53,6 @@ module spw_int_fixp
       if (ew == ew_e'(w)) begin
         for (int unsigned j = 0; j < Bytes; j++) begin
           result[j] = flags[j>>w];
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  // Top bit of every element
-  function automatic slot_mask_t element_signs(input lane_word_t source, input ew_e ew);
-    slot_mask_t result;
-    result = '0;
-    for (int unsigned w = 0; w < 4; w++) begin
-      if (ew == ew_e'(w)) begin
-        for (int unsigned k = 0; k < (Slots >> w); k++) begin
-          result[k] = source[((k+1)<<(3+w))-1];
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  // Carry out of the last byte of each element
-  function automatic slot_mask_t element_carries(input logic [Bytes-1:0] carries, input ew_e ew);
-    slot_mask_t result;
-    result = '0;
-    for (int unsigned w = 0; w < 4; w++) begin
-      if (ew == ew_e'(w)) begin
-        for (int unsigned k = 0; k < (Slots >> w); k++) begin
-          result[k] = carries[((k+1)<<w)-1];
         end
       end
     end

@@ -3,6 +3,7 @@
 module spw_int_mul
   import spw_pkg::*;
   import spw_if_pkg::*;
+  import spw_int_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -89,20 +90,6 @@ module spw_int_mul
     return result;
   endfunction
 
-  // Per-element sign bits
-  function automatic slot_mask_t signs(input lane_word_t source, input ew_e ew);
-    slot_mask_t result;
-    result = '0;
-    for (int unsigned w = 0; w < 4; w++) begin
-      if (ew == ew_e'(w)) begin
-        for (int unsigned k = 0; k < (Slots >> w); k++) begin
-          result[k] = source[((k+1)<<(3+w))-1];
-        end
-      end
-    end
-    return result;
-  endfunction
-
   // Bits at which a product field starts above bit 0
   function automatic product_t field_starts(input ew_e ew);
     product_t result;
@@ -182,8 +169,8 @@ module spw_int_mul
     end
 
     // Signed high halves subtract the other factor once per negative factor
-    x_negative = signs(x, compute_ew) & {Slots{x_signed && !wide_dst_i}};
-    y_negative = signs(y, compute_ew) & {Slots{y_signed && !wide_dst_i}};
+    x_negative = element_signs(x, compute_ew) & {Slots{x_signed && !wide_dst_i}};
+    y_negative = element_signs(y, compute_ew) & {Slots{y_signed && !wide_dst_i}};
     x_correction = '0;
     y_correction = '0;
     correction_count = '0;

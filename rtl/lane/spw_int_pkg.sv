@@ -1,0 +1,54 @@
+// Integer unit element helpers
+
+package spw_int_pkg;
+
+  import spw_pkg::*;
+
+  localparam int unsigned INT_SLOTS = 8;
+
+  typedef logic [INT_SLOTS-1:0] int_slots_t;
+  typedef logic [LANE_WORD_BYTES-1:0] int_bytes_t;
+
+  // Bytes that start an element
+  function automatic int_bytes_t element_starts(input ew_e ew);
+    int_bytes_t result;
+    result = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned j = 0; j < LANE_WORD_BYTES; j += 1 << w) begin
+          result[j] = 1'b1;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // Top bit of every element
+  function automatic int_slots_t element_signs(input lane_word_t source, input ew_e ew);
+    int_slots_t result;
+    result = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned k = 0; k < (INT_SLOTS >> w); k++) begin
+          result[k] = source[((k+1)<<(3+w))-1];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // Carry out of the last byte of each element
+  function automatic int_slots_t element_carries(input int_bytes_t carries, input ew_e ew);
+    int_slots_t result;
+    result = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned k = 0; k < (INT_SLOTS >> w); k++) begin
+          result[k] = carries[((k+1)<<w)-1];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+endpackage
