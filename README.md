@@ -130,8 +130,19 @@ in two cycles and the core model keeping up to 32 instructions unreported.
 | Strided and indexed loads at e32, elements per cycle | not built | about 1 (test threshold 0.85) | no |
 | Strided and indexed stores at e32, elements per cycle | not built | about 0.5 (test threshold 0.45) | no |
 
-Test results of the clean-clone CI run before this README was written are
-given in the closing lines of this section once that run has finished.
+Test results of the last clean-clone `.ci/run` before this README was
+written: `test-dispatch` 413561 passed, `test-sequencer` 18, `test-lsu` 26,
+`test-fp_add` 141027, `test-fma` 132636, `test-fdiv` 36000, `test-fcvt`
+93765, `test-int` 28324, `test-lane` 23197, `test-permute` 2842,
+`test-ref_fp` 259, `test-sw` 6 and `test-top` 71, each with none failed, and
+the 11 known failures of `test-top` listed below. `make formal` proves both
+property sets (`abc pdr`, unbounded). `make coverage` measured 99.6% of the
+RTL's line points and 97.6% of its branch points (target 90%, met) and hit 67
+of the test plan's 74 cover points (doc/coverage.rst). `make mutants` ran the 50 rows of that
+table: 40 killed, 5 proved equivalent by eqy, 2 waived, 3 listed open, and
+two rows (M07, M31) whose lines are gone, which have since left the table as
+the mutant rule prescribes (`dv/mutants/README.rst`). The whole run took 26
+minutes on 8 cores.
 
 Timing, from `make synth` run unit by unit on ASAP7 at the slow (WC) and fast
 (BC) corners, before placement and without wire parasitics (doc/physical.rst):
@@ -215,8 +226,12 @@ Other weaknesses:
 - `test-lane` takes about four CPU-minutes, which lengthens the lane's mutant
   runs, and `test-sw`, `test-top` and `make coverage` each build the whole
   design.
-- The cover points of `reset_mid_traffic` with an AXI write or a TLB request
-  outstanding at the reset are not hit (doc/coverage.rst).
+- Seven of the test plan's 74 cover points are not hit (doc/coverage.rst):
+  the addressing modes and memory events of `random_mem_ext` and the resumed
+  nf=8 segment load of `segment_resume` (classes not built), a reset of
+  `reset_mid_traffic` with an AXI write or a TLB request outstanding,
+  `random_permute` at LMUL 1/8, and the single-width multiply cross of
+  `random_intmul` at every SEW.
 
 ## Documents
 
