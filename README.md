@@ -139,7 +139,7 @@ the 11 known failures of `test-top` listed below. `make formal` proves both
 property sets (`abc pdr`, unbounded). `make coverage` measured 99.6% of the
 RTL's line points and 97.6% of its branch points (target 90%, met) and hit 67
 of the test plan's 74 cover points (doc/coverage.rst). `make mutants` ran the 50 rows of that
-table: 40 killed, 5 proved equivalent by eqy, 2 waived, 3 listed open, and
+table: 39 killed, 4 proved equivalent by eqy, 2 waived, 3 listed open, and
 two rows (M07, M31) whose lines are gone, which have since left the table as
 the mutant rule prescribes (`dv/mutants/README.rst`). The whole run took 26
 minutes on 8 cores.
