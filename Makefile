@@ -92,7 +92,7 @@ $(FORMAL_JOBS): formal-%:
 	sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby
 
 # Mutants of the units whose own tests pass, failing on any row that is not killed or waived
-MUTANT_UNITS ?= dispatch sequencer lsu lane fp_add fma fcvt fdiv permute int
+MUTANT_UNITS ?= dispatch sequencer lsu lane fp_add fma fcvt fdiv permute int reduce
 MUTANT_JOBS ?= 4
 .PHONY: mutants
 mutants:

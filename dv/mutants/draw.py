@@ -24,6 +24,7 @@ UNITS = {
     "fdiv": ("rtl/fpu/fdiv.f", "datapath", "test-fdiv"),
     "permute": ("rtl/permute/permute.f", "control", "test-permute"),
     "int": ("rtl/lane/lane.f", "datapath", "test-int", "spw_int_"),
+    "reduce": ("rtl/permute/permute.f", "datapath", "test-permute", "spw_reduce_"),
 }
 
 # Fault operators in priority order: pattern, replacement

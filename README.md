@@ -142,7 +142,9 @@ of the test plan's 74 cover points (doc/coverage.rst). `make mutants` ran the 50
 table: 39 killed, 4 proved equivalent by eqy, 2 waived, 3 listed open, and
 two rows (M07, M31) whose lines are gone, which have since left the table as
 the mutant rule prescribes (`dv/mutants/README.rst`). The whole run took 26
-minutes on 8 cores.
+minutes on 8 cores. The reduction unit's four rows (M58, M59, M61, M62),
+drawn after that run, were run on their own and are killed by
+`test-permute`.
 
 Timing, from `make synth` run unit by unit on ASAP7 at the slow (WC) and fast
 (BC) corners, before placement and without wire parasitics (doc/physical.rst):
