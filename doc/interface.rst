@@ -131,7 +131,9 @@ a trap report's handshake has no effect either, so the core must wait one
 cycle.
 
 A memory instruction that traps at element ``k`` still completes its active
-elements below ``k``. Discarded instructions write no register and send no
+elements below ``k``. For a segment access ``k`` counts segments, and a trap
+in any field of segment ``k`` leaves every field of that segment unwritten, in
+the register file and in memory. Discarded instructions write no register and send no
 store. Their outstanding AXI reads are drained and their data dropped.
 
 Before it takes an interrupt, the core waits until every issued vector
@@ -209,7 +211,9 @@ AXI4 use
 --------
 
 Reads are single 32-byte beats (``ARLEN`` 0, ``ARSIZE`` 5), one per aligned
-32-byte block touched. The read slot number is the ``ARID``, so up to 32 reads
+32-byte block touched. Strided, indexed and segment loads read one such beat
+per active element, the block that holds the element, even when neighbouring
+elements share a block. The read slot number is the ``ARID``, so up to 32 reads
 are outstanding. Unit-stride and whole-register stores use INCR bursts of up
 to eight beats that never cross a 4 KiB page. Other stores are single beats
 with byte strobes. Up to 16 writes are outstanding, each with its own
@@ -223,6 +227,10 @@ Memory accesses that meet on one address are ordered as follows.
 * Two overlapping writes are never outstanding together.
 * Reads of different instructions that do not overlap a store are issued in
   any order, and returns are accepted in any order across IDs.
+* The ordered indexed forms (``vloxei``, ``vsoxei`` and their segment forms)
+  send each element's request only after the previous active element's
+  response has arrived, so their accesses reach memory in element order. The
+  unordered forms keep up to 32 reads or 16 writes outstanding in any order.
 
 An SLVERR or DECERR response sets the error record and ``err_irq_o``. An error
 read beat leaves its destination elements undisturbed, an error write is lost,
@@ -585,6 +593,12 @@ masked access never wait behind the data reads of a younger store.
 ``store_done`` comes after the store's report, while it holds permission.
 Every store that is not discarded gets exactly one, including a store with no
 active element, and a discarded store gets none.
+
+A segment access with ``nf + 1`` fields goes field by field within each EG
+index: EG ``j`` of field 0, EG ``j`` of field 1 and so on up to field ``nf``,
+then EG ``j + 1`` of field 0. Field ``f`` is the register group that starts
+``f`` times EMUL registers after ``vd`` (one register for a fractional EMUL).
+Load grants, ``ldw_count_o`` and store data reads all follow this order.
 
 The LSU read requests of one access come in the order v0 mask words, index
 words, data words. Every accepted request gives exactly one ``read_done`` on

@@ -110,13 +110,21 @@ module spw_lsu
     new_ent.tag = mem_i.tag;
     new_ent.is_store = mem_i.is_store;
     new_ent.fof = (mem_i.mode == MEM_FOF);
+    new_ent.mode = mem_i.mode;
+    new_ent.elem = (mem_i.mode == MEM_STRIDED) || (mem_i.mode == MEM_INDEXED)
+        || (mem_i.mode == MEM_INDEXED_ORD) || (mem_i.nf != '0);
+    new_ent.ordered = (mem_i.mode == MEM_INDEXED_ORD);
+    new_ent.nf = mem_i.nf;
+    new_ent.index_eew = mem_i.eew;
+    new_ent.stride = mem_i.stride;
     new_ent.masked = !mem_i.vm && (mem_i.mode != MEM_WHOLE) && (mem_i.mode != MEM_MASK);
     new_ent.mask_slot = mask_free_slot;
     new_ent.unsupported = !((mem_i.mode == MEM_UNIT) || (mem_i.mode == MEM_FOF)
                             || (mem_i.mode == MEM_WHOLE) || (mem_i.mode == MEM_MASK))
         || (((mem_i.mode == MEM_UNIT) || (mem_i.mode == MEM_FOF)) && (mem_i.nf != '0));
     new_ent.empty = (mem_i.vstart >= mem_i.evl);
-    new_ent.eew = (mem_i.mode == MEM_MASK) ? EW8 : mem_i.eew;
+    new_ent.eew = (mem_i.mode == MEM_MASK) ? EW8
+        : ((mem_i.mode == MEM_INDEXED) || (mem_i.mode == MEM_INDEXED_ORD)) ? mem_i.sew : mem_i.eew;
     new_ent.data_layout = mem_i.data_layout;
     new_ent.mask_layout = mem_i.mask_layout;
     new_ent.base = mem_i.base;

@@ -45,11 +45,18 @@ package spw_lsu_pkg;
   localparam int unsigned RAW_CREDITS = LANE_QUEUE_DEPTH;
 
   // Static description of one queued memory instruction
+  // eew is the data width, which is SEW for indexed accesses, and index_eew the index width.
   typedef struct packed {
     iid_t iid;
     tag_t tag;
     logic is_store;
     logic fof;
+    mem_mode_e mode;
+    logic elem;
+    logic ordered;
+    logic [2:0] nf;
+    ew_e index_eew;
+    xlen_t stride;
     logic masked;
     mslot_t mask_slot;
     logic unsupported;
@@ -79,12 +86,25 @@ package spw_lsu_pkg;
   } page_rec_t;
 
   // Translation outcome per queue entry
+  // fault_elem is the element (segment) at which an element-wise access ends after a fault.
   typedef struct packed {
     logic  reported;
     logic  done;
     logic  fault;
     rblk_t fault_rblk;
+    vl_t   fault_elem;
   } xlate_state_t;
+
+  // One element of a strided, indexed or segment access, from the walker to the load or store
+  // pipeline in access order (segment by segment, field by field within a segment). A skip
+  // record stands for a masked-off element and makes no AXI access.
+  typedef struct packed {
+    qidx_t qidx;
+    logic skip;
+    logic [PADDR_W-1:0] paddr;
+    logic [2:0] field;
+    vl_t elem;
+  } elem_rec_t;
 
   // Register data returned for the LSU
   typedef struct packed {
