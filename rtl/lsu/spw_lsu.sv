@@ -269,6 +269,16 @@ module spw_lsu
   logic [STORE_RECS-1:0] store_rec_valid;
   page_rec_t [STORE_RECS-1:0] store_recs;
 
+  // Element records and order holds of element-wise accesses
+  logic load_elem_valid;
+  logic store_elem_valid;
+  logic load_elem_ready;
+  logic store_elem_ready;
+  elem_rec_t elem_rec;
+  qmask_t order_hold;
+
+  assign order_hold = '0;
+
   spw_lsu_xlate #(
       .tlb_req_t (tlb_req_t),
       .tlb_resp_t(tlb_resp_t)
@@ -293,6 +303,11 @@ module spw_lsu
       .rec_o(rec),
       .load_rec_free_i(load_rec_free),
       .store_rec_free_i(store_rec_free),
+      .load_elem_valid_o(load_elem_valid),
+      .store_elem_valid_o(store_elem_valid),
+      .elem_o(elem_rec),
+      .load_elem_ready_i(load_elem_ready),
+      .store_elem_ready_i(store_elem_ready),
       .report_valid_o(report_valid_o),
       .report_o(report_o)
   );
@@ -330,6 +345,10 @@ module spw_lsu
       .done_o(load_done),
       .busy_o(load_busy),
       .rec_push_i(load_rec_push),
+      .elem_valid_i(load_elem_valid),
+      .elem_ready_o(load_elem_ready),
+      .elem_i(elem_rec),
+      .order_hold_i(order_hold),
       .rec_i(rec),
       .rec_free_o(load_rec_free),
       .rec_valid_o(load_rec_valid),
@@ -420,6 +439,10 @@ module spw_lsu
       .done_o(store_done),
       .busy_o(store_busy),
       .rec_push_i(store_rec_push),
+      .elem_valid_i(store_elem_valid),
+      .elem_ready_o(store_elem_ready),
+      .elem_i(elem_rec),
+      .order_hold_i(order_hold),
       .rec_i(rec),
       .rec_free_o(store_rec_free),
       .rec_valid_o(store_rec_valid),

@@ -24,6 +24,12 @@ module spw_lsu_load
 
     // Page records
     input logic rec_push_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic elem_valid_i,
+    input elem_rec_t elem_i,
+    input qmask_t order_hold_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic elem_ready_o,
     input page_rec_t rec_i,
     output logic rec_free_o,
     output logic [LOAD_RECS-1:0] rec_valid_o,
@@ -846,5 +852,8 @@ module spw_lsu_load
   unsent_slots_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w1_valid_q |-> w1_unread_enabled == '0);
 `endif
+
+  // Element-wise accesses still trap as unsupported
+  assign elem_ready_o = 1'b1;
 
 endmodule

@@ -25,6 +25,12 @@ module spw_lsu_store
 
     // Page records
     input logic rec_push_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic elem_valid_i,
+    input elem_rec_t elem_i,
+    input qmask_t order_hold_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic elem_ready_o,
     input page_rec_t rec_i,
     output logic rec_free_o,
     output logic [STORE_RECS-1:0] rec_valid_o,
@@ -667,5 +673,8 @@ module spw_lsu_store
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_push_i |-> rec_i.first_rblk < rec_i.end_rblk);
 `endif
+
+  // Element-wise accesses still trap as unsupported
+  assign elem_ready_o = 1'b1;
 
 endmodule

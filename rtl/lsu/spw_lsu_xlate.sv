@@ -35,6 +35,15 @@ module spw_lsu_xlate
     input logic load_rec_free_i,
     input logic store_rec_free_i,
 
+    // Element records
+    output logic load_elem_valid_o,
+    output logic store_elem_valid_o,
+    output elem_rec_t elem_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic load_elem_ready_i,
+    input logic store_elem_ready_i,
+    // verilator lint_on UNUSEDSIGNAL
+
     // Reports
     output logic report_valid_o,
     output mem_report_t report_o
@@ -513,6 +522,11 @@ module spw_lsu_xlate
   end
 
   assign state_o = state_q;
+
+  // Element-wise accesses still trap as unsupported
+  assign load_elem_valid_o = 1'b0;
+  assign store_elem_valid_o = 1'b0;
+  assign elem_o = '0;
 
   // ---------------------------------------------------------------------------
   // Report stage
