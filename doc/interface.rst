@@ -598,7 +598,9 @@ A segment access with ``nf + 1`` fields goes field by field within each EG
 index: EG ``j`` of field 0, EG ``j`` of field 1 and so on up to field ``nf``,
 then EG ``j + 1`` of field 0. Field ``f`` is the register group that starts
 ``f`` times EMUL registers after ``vd`` (one register for a fractional EMUL).
-Load grants, ``ldw_count_o`` and store data reads all follow this order.
+Load grants, ``ldw_count_o`` and store data reads all follow this order. Their
+``eg`` field counts words from the first word of ``vd`` across the whole
+segment group, so ``word`` is always the word of ``vd`` plus ``eg``.
 
 The LSU read requests of one access come in the order v0 mask words, index
 words, data words. Every accepted request gives exactly one ``read_done`` on
