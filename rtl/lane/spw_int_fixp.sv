@@ -45,20 +45,6 @@ module spw_int_fixp
     endcase
   endfunction
 
-  // Slot flag of every byte
-  function automatic logic [Bytes-1:0] byte_flags(input slot_mask_t flags, input ew_e ew);
-    logic [Bytes-1:0] result;
-    result = '0;
-    for (int unsigned w = 0; w < 4; w++) begin
-      if (ew == ew_e'(w)) begin
-        for (int unsigned j = 0; j < Bytes; j++) begin
-          result[j] = flags[j>>w];
-        end
-      end
-    end
-    return result;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Stage 1, operands, scaling shifts and rounding increments
   // ---------------------------------------------------------------------------
@@ -273,7 +259,7 @@ module spw_int_fixp
       .x_i       (s1_x_q),
       .y_i       (s1_y_q),
       .boundary_i(starts),
-      .carry_i   (byte_flags(s1_carry_q, s1_ew_q)),
+      .carry_i   (slot_bytes(s1_carry_q, s1_ew_q)),
       .sum_o     (sum),
       .carry_o   (sum_carry)
   );
@@ -285,7 +271,7 @@ module spw_int_fixp
       .x_i       (s1_x_hi_q),
       .y_i       ('0),
       .boundary_i(starts),
-      .carry_i   (byte_flags(s1_carry_hi_q, s1_ew_q)),
+      .carry_i   (slot_bytes(s1_carry_hi_q, s1_ew_q)),
       .sum_o     (sum_hi),
       .carry_o   ()
   );

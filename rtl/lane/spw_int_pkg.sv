@@ -23,6 +23,31 @@ package spw_int_pkg;
     return result;
   endfunction
 
+  // Slot of one byte
+  function automatic logic [2:0] byte_slot(input int unsigned byte_index, input ew_e ew);
+    return 3'(byte_index >> ew);
+  endfunction
+
+  // Byte mask of the given slots
+  function automatic int_bytes_t slot_bytes(input int_slots_t slots, input ew_e ew);
+    int_bytes_t result;
+    for (int unsigned j = 0; j < LANE_WORD_BYTES; j++) begin
+      result[j] = slots[byte_slot(j, ew)];
+    end
+    return result;
+  endfunction
+
+  // Bit mask of the given slots
+  function automatic lane_word_t slot_bits(input int_slots_t slots, input ew_e ew);
+    lane_word_t result;
+    int_bytes_t bytes;
+    bytes = slot_bytes(slots, ew);
+    for (int unsigned b = 0; b < LANE_WORD_W; b++) begin
+      result[b] = bytes[b>>3];
+    end
+    return result;
+  endfunction
+
   // Top bit of every element
   function automatic int_slots_t element_signs(input lane_word_t source, input ew_e ew);
     int_slots_t result;

@@ -3,6 +3,7 @@
 module spw_int_unit
   import spw_pkg::*;
   import spw_if_pkg::*;
+  import spw_int_pkg::*;
 #(
     parameter int unsigned LaneId = 0
 ) (
@@ -59,31 +60,6 @@ module spw_int_unit
       end else begin
         result[p] = is_signed && source[6'((element<<(3+source_ew))+(8<<source_ew)-1)];
       end
-    end
-    return result;
-  endfunction
-
-  // Slot k of each byte at a width code
-  function automatic logic [2:0] byte_slot(input int unsigned byte_index, input ew_e ew);
-    return 3'(byte_index >> ew);
-  endfunction
-
-  // Byte mask of the given slots
-  function automatic logic [Bytes-1:0] slot_bytes(input slot_mask_t slots, input ew_e ew);
-    logic [Bytes-1:0] result;
-    for (int unsigned j = 0; j < Bytes; j++) begin
-      result[j] = slots[byte_slot(j, ew)];
-    end
-    return result;
-  endfunction
-
-  // Bit mask of the given slots
-  function automatic lane_word_t slot_bits(input slot_mask_t slots, input ew_e ew);
-    lane_word_t result;
-    logic [Bytes-1:0] bytes;
-    bytes = slot_bytes(slots, ew);
-    for (int unsigned b = 0; b < LANE_WORD_W; b++) begin
-      result[b] = bytes[b>>3];
     end
     return result;
   endfunction
