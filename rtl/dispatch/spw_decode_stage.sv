@@ -204,6 +204,8 @@ module spw_decode_stage
     logic vs2_fixed;
     logic sources_differ;
     logic sources_same;
+    logic index_overlap;
+    layout_e index_shared_layout;
     layout = '0;
     copy_vs1 = 1'b0;
     copy_vs2 = 1'b0;
@@ -213,6 +215,9 @@ module spw_decode_stage
     reg_first = '0;
     reg_end = '0;
     masked_write = !vm && (shape.vm_rule != VM_ZERO);
+    index_overlap = vd.valid && vs2.valid &&
+        ((group_mask(vd.base, vd.regs) & group_mask(vs2.base, vs2.regs)) != '0);
+    index_shared_layout = shape.is_store ? opnd_layout(vd.mask, vd.eew) : vd_layout;
     shift = vd.mask ? 4'(VlenbLog2 + 3) : 4'(VlenbLog2) - 4'(vd.eew);
 
     // Registers of the destination that are only partly written
@@ -233,6 +238,15 @@ module spw_decode_stage
     // Loads always write their destination in its own layout
     if (shape.is_mem && !shape.is_store) begin
       layout = want_group(layout, vd.valid, vd.base, vd.regs, vd_layout);
+    end
+
+    // Read every index register in one layout
+    // The LSU unstripes the whole index group with the tag of its first register, so the group
+    // is made uniform. Where it overlaps the data group, it takes the data group's layout to
+    // avoid wanting two layouts of one register.
+    if (shape.is_mem && (shape.vs2_shape == SHAPE_INDEX)) begin
+      layout = want_group(layout, vs2.valid, vs2.base, vs2.regs,
+                          index_overlap ? index_shared_layout : vs2_layout);
     end
 
     // Lane uses that stay in place: v0 as a mask and the accumulator
@@ -381,8 +395,7 @@ module spw_decode_stage
   // Check that only legal, executed instructions reach the sequencer
   always_comb begin
     if (decoded_o.kind == KIND_SEQ) begin
-      seq_is_legal :
-      assert (shape_legal && shape.supported && !is_vset && !is_csr);
+      seq_is_legal : assert (shape_legal && shape.supported && !is_vset && !is_csr);
     end
   end
 `endif
