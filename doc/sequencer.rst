@@ -297,14 +297,19 @@ logicals both are set on every micro-op. ``masked`` is ``!vm``, and ``sew``,
 widening and narrowing flags are copied from the instruction.
 
 Loads and stores use the EG of element ``i`` at the data EEW,
-``i >> (5 - vd.eew)``, between ``vstart`` and ``evl - 1``. A segment access
-(``nf`` above zero) numbers its data EGs in ascending word order over all
-fields, so EG ``e`` of field ``f`` is ``f * (2 << vd.emul_log2) + e``. Its
-grants and data reads run from the EG of ``vstart`` in field 0 to
-``seg_last_eg``, the EG of ``evl - 1`` in the last field, and its pending
-words cover exactly that span. Index reads use
-the same range at the index EEW. The grants and reads of one memory
-instruction are listed below.
+``i >> (5 - vd.eew)``, between ``vstart`` and ``evl - 1``. Index reads use
+the same range at the index EEW. A segment access (``nf`` above zero) has
+``nf + 1`` fields, and field ``f`` starts ``f * EMUL`` registers after
+``vd`` (one register for a fractional EMUL), at word
+``2vd + f * (2 << vd.emul_log2)``. Its grants and data reads go through
+every field of one EG before the next EG: EG ``j`` of field 0, EG ``j`` of
+field 1 and so on to field ``nf``, then EG ``j + 1`` of field 0. ``eg``
+carries ``j`` in every field, and the LSU tells the fields apart by their
+place in this order. ``ldw_count_i`` counts grants in the same order. The
+pending words of a segment access span from EG ``first_eg`` of field 0 to
+``seg_last_eg``, the EG of ``evl - 1`` in field ``nf``. The grants and reads
+of one memory instruction are listed below, with ``F`` the first word of
+the field (``2vd`` when ``nf`` is zero).
 
 .. list-table::
    :header-rows: 1
@@ -324,11 +329,11 @@ instruction are listed below.
    * - Store data read
      - ``LSU_RD_DATA``
      - data EG
-     - ``2vd + eg``
+     - ``F + eg``
    * - Load write grant
      - not applicable
      - data EG
-     - ``2vd + eg``
+     - ``F + eg``
 
 A memory instruction with ``vstart >= evl`` issues no reads and no grants.
 
@@ -517,6 +522,12 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
    * - ``mixed_lmul``
      - Overlapping groups of LMUL 1, 2, 4 and 8, widening into the highest
        part of its own source and narrowing into the lowest part.
+   * - ``segment_order``
+     - A three-field segment load at EMUL=2 resumed at element 9, an add that
+       reads fields 1 and 2, a masked eight-field store at a fractional EMUL,
+       an indexed two-field load and a two-field store overwritten by a later
+       load. The grant and read words are also compared with hand-worked
+       values.
    * - ``reduction_fold``
      - Folds and combines of a single-width reduction chained on an LMUL=8
        producer, a masked widening reduction, a reduction at ``vl`` = 0 and a
@@ -533,14 +544,14 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
        ``random_discard_heavy``, ``random_fast``
      - 600 random instructions each over v0 to v15 with mixed SEW and LMUL,
        widening, narrowing, extension, compares, mask logicals, masked
-       operations, plain, indexed and whole-register loads and stores,
+       operations, plain, indexed, segment and whole-register loads and stores,
        slides, reshuffles, copies into scratch registers and lane reads of
        them, split reductions with single-width and widening folds, ordered
        sums, ``vstart`` and ``vl`` = 0, with
        different delays, backpressure, permission rates, discards and
        stores cut short.
 
-The last run passed all 18 tests. The chaining latency was 2 cycles and both
+The last run passed all 19 tests. The chaining latency was 2 cycles and both
 SGEMM loops kept the FMA port busy in 100% of the cycles. These figures come
 from the unit testbench with ideal lanes and LSU, and the top-level targets
 are measured separately.
@@ -573,9 +584,6 @@ from either path lets the loads run further ahead.
 Limitations
 -----------
 
-* The hazard span of a segment access covers every field, but the memory
-  streams still grant and read only the EGs of field 0 until the LSU
-  expands segments.
 * A cross-lane instruction holds all of its source and destination words
   until it completes, so nothing chains through the permute unit, and only
   one cross-lane instruction runs at a time.

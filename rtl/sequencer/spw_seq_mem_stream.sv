@@ -230,11 +230,14 @@ module spw_seq_mem_stream
   iid_t grant_iid_q;
   entry_t grant_entry_q;
   eg_idx_t grant_eg_q;
+  field_t grant_field_q;
   ldw_count_t grant_count_q;
   logic grant_valid_d;
   iid_t grant_iid_d;
   entry_t grant_entry_d;
   eg_idx_t grant_eg_d;
+  field_t grant_field_d;
+  logic grant_field_last;
   word_idx_t grant_word;
   logic grant_last;
   logic grant_issue;
@@ -264,8 +267,10 @@ module spw_seq_mem_stream
       .next_entry_o(next_entry)
   );
 
-  assign grant_word = base_word(grant_entry_q.insn.vd.base) + word_idx_t'(grant_eg_q);
-  assign grant_last = (grant_eg_q == grant_entry_q.last_eg);
+  // Grant every field of one EG before the next EG
+  assign grant_word = field_word(grant_entry_q.insn, grant_field_q) + word_idx_t'(grant_eg_q);
+  assign grant_field_last = (grant_field_q == grant_entry_q.insn.nf);
+  assign grant_last = grant_field_last && (grant_eg_q == grant_entry_q.last_eg);
   assign query_o[2] = grant_valid_q ? (iid_mask_t'(1) << grant_iid_q) : '0;
 
   // Grant once older readers and writers of the word are done and the LSU holds the data. A
@@ -281,15 +286,20 @@ module spw_seq_mem_stream
     grant_iid_d = grant_iid_q;
     grant_entry_d = grant_entry_q;
     grant_eg_d = grant_eg_q;
+    grant_field_d = grant_field_q;
     if (grant_valid_q && discard_i[grant_iid_q]) begin
       grant_valid_d = 1'b0;
+    end else if (grant_issue && !grant_field_last) begin
+      grant_field_d = grant_field_q + 1'b1;
     end else if (grant_issue && !grant_last) begin
       grant_eg_d = grant_eg_q + 1'b1;
+      grant_field_d = '0;
     end else if ((grant_issue || !grant_valid_q) && next_valid) begin
       grant_valid_d = 1'b1;
       grant_iid_d = next_iid;
       grant_entry_d = next_entry;
       grant_eg_d = next_entry.first_eg;
+      grant_field_d = '0;
     end else if (grant_issue) begin
       grant_valid_d = 1'b0;
     end
@@ -320,6 +330,7 @@ module spw_seq_mem_stream
   always_ff @(posedge clk_i) begin
     grant_entry_q <= grant_entry_d;
     grant_eg_q <= grant_eg_d;
+    grant_field_q <= grant_field_d;
     if (grant_issue) begin
       ldw_o.iid  <= grant_iid_q;
       ldw_o.eg   <= grant_eg_q;

@@ -326,11 +326,20 @@ package spw_seq_pkg;
     return entry;
   endfunction
 
+  // Segment field of a memory access
+  typedef logic [2:0] field_t;
+
+  // First word of field f, one register for a fractional EMUL
+  function automatic word_idx_t field_word(input vinsn_t insn, input field_t f);
+    return base_word(insn.vd.base) + ((word_idx_t'(f) << insn.vd.emul_log2) << WORD_SHIFT);
+  endfunction
+
   // Register read of a memory instruction
   typedef struct packed {
     logic valid;
     lsu_rd_kind_e kind;
     eg_idx_t eg;
+    field_t field;
   } mem_read_t;
 
   function automatic mem_read_t index_or_data(input entry_t entry);
@@ -338,6 +347,7 @@ package spw_seq_pkg;
     read.valid = 1'b0;
     read.kind = LSU_RD_DATA;
     read.eg = entry.first_eg;
+    read.field = '0;
     if (entry.insn.vs2.valid) begin
       read.valid = 1'b1;
       read.kind = LSU_RD_INDEX;
@@ -357,6 +367,7 @@ package spw_seq_pkg;
       read.valid = 1'b1;
       read.kind = LSU_RD_MASK;
       read.eg = '0;
+      read.field = '0;
     end else begin
       read = index_or_data(entry);
     end
@@ -378,11 +389,19 @@ package spw_seq_pkg;
           next.valid = (entry.insn.unit == UNIT_STORE);
           next.kind = LSU_RD_DATA;
           next.eg = entry.first_eg;
+          next.field = '0;
         end
       end
       default: begin
-        if (read.eg == entry.last_eg) begin
-          next.valid = 1'b0;
+        // Walk every field of one EG before the next EG
+        if (read.field != entry.insn.nf) begin
+          next.eg = read.eg;
+          next.field = read.field + 1'b1;
+        end else begin
+          next.field = '0;
+          if (read.eg == entry.last_eg) begin
+            next.valid = 1'b0;
+          end
         end
       end
     endcase
@@ -393,7 +412,7 @@ package spw_seq_pkg;
     unique case (read.kind)
       LSU_RD_MASK: return word_idx_t'(read.eg);
       LSU_RD_INDEX: return base_word(entry.insn.vs2.base) + word_idx_t'(read.eg);
-      default: return base_word(entry.insn.vd.base) + word_idx_t'(read.eg);
+      default: return field_word(entry.insn, read.field) + word_idx_t'(read.eg);
     endcase
   endfunction
 

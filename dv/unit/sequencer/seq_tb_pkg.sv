@@ -223,15 +223,19 @@ package seq_tb_pkg;
                 reads.push_back('{LSU_RD_INDEX, g, 2 * int'(v.vs2.base) + g});
               end
             end
-            // Segment fields follow each other in ascending word order
-            last += int'(v.nf) * (2 << v.vd.emul_log2);
+            // EG j of every field, then EG j + 1, with field f starting f * EMUL registers
+            // after vd
             for (int g = first; g <= last; g++) begin
-              if (v.unit == UNIT_LOAD) begin
-                grants.push_back(2 * int'(v.vd.base) + g);
-                grant_egs.push_back(g);
-                write_words[2*int'(v.vd.base)+g] = 1'b1;
-              end else begin
-                reads.push_back('{LSU_RD_DATA, g, 2 * int'(v.vd.base) + g});
+              for (int f = 0; f <= int'(v.nf); f++) begin
+                int word;
+                word = 2 * int'(v.vd.base) + f * (2 << v.vd.emul_log2) + g;
+                if (v.unit == UNIT_LOAD) begin
+                  grants.push_back(word);
+                  grant_egs.push_back(g);
+                  write_words[word] = 1'b1;
+                end else begin
+                  reads.push_back('{LSU_RD_DATA, g, word});
+                end
               end
             end
           end
@@ -253,7 +257,7 @@ package seq_tb_pkg;
           end
           writes_left = xlane_words.size() * TbLanes;
         end
-        default: writes_left = 0;
+        default:  writes_left = 0;
       endcase
     endfunction
   endclass
@@ -371,8 +375,14 @@ package seq_tb_pkg;
       if (prog[idx].discarded) return;
       want = expected_writer(idx, word);
       if (want != NoWriter && prog[want].v.fold && prog[want].writes_left != 0) begin
-        fail($sformatf("%s #%0d (%s) read word %0d before fold #%0d finished", what, idx,
-                       prog[idx].name, word, want));
+        fail($sformatf(
+             "%s #%0d (%s) read word %0d before fold #%0d finished",
+             what,
+             idx,
+             prog[idx].name,
+             word,
+             want
+             ));
       end
       if (version[lane][word] != want) begin
         fail($sformatf(
@@ -452,9 +462,14 @@ package seq_tb_pkg;
             check_read(l, item.insn, item.rd_words[r], "read");
             if (item.acc_writes > 0
                 && prog[item.insn].acc_count[l][item.acc_word%2] != item.acc_writes) begin
-              fail($sformatf("fold #%0d lane %0d read accumulator word %0d after %0d writes, expected %0d",
-                             item.insn, l, item.acc_word,
-                             prog[item.insn].acc_count[l][item.acc_word%2], item.acc_writes));
+              fail($sformatf(
+                   "fold #%0d lane %0d read accumulator word %0d after %0d writes, expected %0d",
+                   item.insn,
+                   l,
+                   item.acc_word,
+                   prog[item.insn].acc_count[l][item.acc_word%2],
+                   item.acc_writes
+                   ));
             end
             if (item.data_read) begin
               prog[item.insn].data_reads_left--;
@@ -566,14 +581,19 @@ package seq_tb_pkg;
           || uop.sew != prog[idx].v.vd.eew || uop.wide_dst || uop.vstart != '0
           || int'(uop.vl) != (64 >> int'(prog[idx].v.vd.eew))
           || uop.op != ((unit == UNIT_FPU) ? uop_code_t'(FPU_MV) : uop_code_t'(INT_MV)))) begin
-        fail($sformatf("#%0d (%s) start uop eg %0d is no full scalar move of %0h", idx,
-                       prog[idx].name, want.eg, prog[idx].v.scalar));
+        fail($sformatf(
+             "#%0d (%s) start uop eg %0d is no full scalar move of %0h",
+             idx,
+             prog[idx].name,
+             want.eg,
+             prog[idx].v.scalar
+             ));
       end
       if (prog[idx].v.fold && !want.init && (uop.scalar_op || uop.op != prog[idx].v.op
           || uop.sew != prog[idx].v.sew || uop.wide_dst != prog[idx].v.wide_dst
           || uop.wide_vs2 != prog[idx].v.wide_vs2 || uop.vl != prog[idx].v.vl)) begin
-        fail($sformatf("#%0d (%s) fold uop eg %0d has the wrong operation", idx, prog[idx].name,
-                       want.eg));
+        fail($sformatf(
+             "#%0d (%s) fold uop eg %0d has the wrong operation", idx, prog[idx].name, want.eg));
       end
       if (uop.mask_dst) begin
         if (mask_insn >= 0 && mask_insn != idx) begin
@@ -586,7 +606,7 @@ package seq_tb_pkg;
 
       // A fold step reads its own accumulator word, written by the micro-op two places before
       if (prog[idx].v.fold && !want.init) begin
-        item.acc_word = want.vd_word;
+        item.acc_word   = want.vd_word;
         item.acc_writes = want.acc_writes;
         if (prog[idx].v.wide_dst) item.rd_words[item.num_rd++] = int'(uop.vs1_word);
         else item.rd_words[item.num_rd++] = int'(uop.vs2_word);
@@ -900,7 +920,7 @@ package seq_tb_pkg;
         drv_xln_done_valid = 1'b1;
         drv_xln_done_fflags = chance(20) ? 5'($urandom) : 5'b0;
         prog[xln_active].fflags |= drv_xln_done_fflags;
-        drv_xln_done_iid = iid_t'(prog[xln_active].iid);
+        drv_xln_done_iid   = iid_t'(prog[xln_active].iid);
         drv_xln_done_words = (EG_IDX_W + 1)'(prog[xln_active].xlane_words.size());
       end
       drv_xln_ready = !xln_busy && !(xln_valid && drv_xln_ready) && chance(knobs.xln_ready_pct);

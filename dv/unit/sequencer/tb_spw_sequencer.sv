@@ -220,7 +220,7 @@ module tb_spw_sequencer;
     wide = 1'b0;
     fold_unit = UNIT_INT;
     kind = model.rand_range(0, 99);
-    sew  = model.rand_range(0, 3);
+    sew = model.rand_range(0, 3);
     lmul = model.rand_range(-3, 3);
     if (kind < 40) begin
       // Plain, widening, narrowing or extending lane operation
@@ -347,15 +347,31 @@ module tb_spw_sequencer;
         v.vstart = model.chance(70) ? '0 : vl_t'(model.rand_range(0, int'(v.evl)));
         name = "whole";
       end else begin
+        int fields;
+        int span_log2;
         v = mem_op(unit, sew, emul, aligned(emul, 0), 0);
+        name = "mem";
+        fields = 1;
+        span_log2 = emul;
+
+        // Segment access whose fields stay within v0 to v15
+        if (emul < 3 && model.chance(20)) begin
+          fields = model.rand_range(2, 8 >> emul);
+          span_log2 = $clog2(fields << emul);
+          v.vd.base = preg_t'(aligned(span_log2, 0));
+          v.nf = 3'(fields - 1);
+          name = "segment";
+        end
         if (model.chance(30)) v.vm = 1'b0;
         if (model.chance(25)) begin
-          do v.vs2 = opnd(aligned(emul, 0), sew, emul);
-              while (unit == UNIT_LOAD && overlap(int'(v.vs2.base), emul, int'(v.vd.base), emul));
+          do v.vs2 = opnd(aligned(emul, 0), sew, emul); while (
+              unit == UNIT_LOAD && overlap(int'(v.vs2.base), emul, int'(v.vd.base), span_log2));
         end
-        name = "mem";
+        if (unit == UNIT_LOAD && !v.vm && v.vd.base == 0)
+          v.vd.base = preg_t'(aligned(span_log2, 1));
       end
-      if (unit == UNIT_LOAD && !v.vm && v.vd.base == 0) v.vd.base = preg_t'(aligned(emul, 1));
+      if (unit == UNIT_LOAD && !v.vm && v.vd.base == 0 && v.nf == 0)
+        v.vd.base = preg_t'(aligned(emul, 1));
     end else if (kind < 88) begin
       // Cross-lane operation
       emul  = (lmul < 0) ? 0 : lmul;
@@ -393,13 +409,13 @@ module tb_spw_sequencer;
           split = model.chance(70);
           wide = (sew < 3) && model.chance(40);
           fold_unit = model.chance(50) ? UNIT_FPU : UNIT_INT;
-          v.op  = uop_code_t'(split ? XLN_RED_SUM : XLN_RED_FOSUM);
-          v.vd  = opnd(model.rand_range(0, 15), sew + int'(wide), 0);
+          v.op = uop_code_t'(split ? XLN_RED_SUM : XLN_RED_FOSUM);
+          v.vd = opnd(model.rand_range(0, 15), sew + int'(wide), 0);
           v.vs1 = opnd(model.rand_range(0, 15), sew + int'(wide), 0);
           v.vs2 = opnd(aligned(emul, 0), sew, emul);
           v.wide_dst = wide;
           v.vm = !model.chance(30);
-          name  = split ? "reduction" : "ordered sum";
+          name = split ? "reduction" : "ordered sum";
         end
         default: begin
           v.op  = uop_code_t'(XLN_MV_X_S);
@@ -435,7 +451,9 @@ module tb_spw_sequencer;
 
     // Read a scratch group now and then, as after a copy
     if (v.unit inside {UNIT_FMA, UNIT_FPU, UNIT_INT} && v.vs2.valid && !v.narrow
-        && v.vs2.emul_log2 == v.vd.emul_log2 && model.chance(15)) begin
+        && v.vs2.emul_log2 == v.vd.emul_log2 && model.chance(
+            15
+        )) begin
       v.vs2.base = preg_t'(NUM_VREGS + SCRATCH_SLOT_REGS * model.rand_range(0, 1));
     end
 
@@ -837,6 +855,80 @@ module tb_spw_sequencer;
            "(%0d grants for the resumed whole-register load)", model.prog[2].grants.size()));
   endtask
 
+  // Segment accesses walk every field of one EG before the next EG
+  task automatic test_segment_order();
+    bit ok;
+    vinsn_t v;
+    int want_grants[$];
+    int want_reads[$];
+    model.knobs = default_knobs();
+    model.prog.delete();
+
+    // Three fields of two registers from v8, resumed at element 9
+    v = mem_op(UNIT_LOAD, 2, 1, 8, 32);
+    v.nf = 3'd2;
+    v.vstart = vl_t'(9);
+    add(v, "vlseg3e32 m2 v8 vstart=9");
+    want_grants = '{17, 21, 25, 18, 22, 26, 19, 23, 27};
+
+    // Readers of field 1 and field 2 chain behind the load
+    add(lane_op(UNIT_INT, 2, 1, 4, 10, 12, 32), "vadd v4,v10,v12 m2");
+
+    // Eight fields of a fractional group, one register each, masked
+    v = mem_op(UNIT_STORE, 0, 0, 16, 10);
+    v.nf = 3'd7;
+    v.vm = 1'b0;
+    add(v, "vsseg8e8 mf2 v16 masked");
+    want_reads = '{0, 1, 32, 34, 36, 38, 40, 42, 44, 46};
+
+    // Indexed segment load, all index words before the fields
+    v = mem_op(UNIT_LOAD, 3, 0, 24, 8);
+    v.nf = 3'd1;
+    v.vs2 = opnd(30, 3, 1);
+    add(v, "vluxseg2ei64 v24 index v30 m2");
+
+    // Store of two fields that a later load overwrites
+    v = mem_op(UNIT_STORE, 1, 1, 8, 20);
+    v.nf = 3'd1;
+    add(v, "vsseg2e16 m2 v8");
+    add(mem_op(UNIT_LOAD, 1, 2, 8, 64), "vle16 m4 v8");
+    $display("RUN  segment_order");
+    run_program("segment_order", ok);
+
+    // Check the expected order against hand-worked word numbers
+    if (model.prog[0].grants.size() != want_grants.size()) begin
+      model.fail($sformatf(
+                 "segment load expects %0d grants, hand count %0d",
+                 model.prog[0].grants.size(),
+                 want_grants.size()
+                 ));
+    end else begin
+      foreach (want_grants[i]) begin
+        if (model.prog[0].grants[i] != want_grants[i]) begin
+          model.fail($sformatf(
+                     "segment grant %0d expects word %0d, hand value %0d",
+                     i,
+                     model.prog[0].grants[i],
+                     want_grants[i]
+                     ));
+        end
+      end
+    end
+    foreach (want_reads[i]) begin
+      if (i >= model.prog[2].reads.size() || model.prog[2].reads[i].word != want_reads[i]) begin
+        model.fail($sformatf("segment store read %0d differs from hand value %0d", i, want_reads[i]
+                   ));
+      end
+    end
+    if (model.prog[3].reads.size() != 2 || model.prog[3].reads[1].word != 61
+        || model.prog[3].grants.size() != 4 || model.prog[3].grants[1] != 50
+        || model.prog[3].grants[2] != 49) begin
+      model.fail("indexed segment load differs from the hand-worked order");
+    end
+    ok = (model.errors == 0);
+    report("segment_order", ok, $sformatf("(%0d cycles)", model.cyc));
+  endtask
+
   // Groups of different LMUL that overlap
   task automatic test_mixed_lmul();
     bit ok;
@@ -1022,6 +1114,7 @@ module tb_spw_sequencer;
     if (selected("dr08")) test_dr08();
     if (selected("mask_order")) test_mask_order();
     if (selected("mixed_lmul")) test_mixed_lmul();
+    if (selected("segment_order")) test_segment_order();
     if (selected("reduction_fold")) test_reduction_fold();
     if (selected("sgemm_vfmacc")) test_sgemm(1'b0);
     if (selected("sgemm_vfwmacc")) test_sgemm(1'b1);
