@@ -300,16 +300,15 @@ Loads and stores use the EG of element ``i`` at the data EEW,
 ``i >> (5 - vd.eew)``, between ``vstart`` and ``evl - 1``. Index reads use
 the same range at the index EEW. A segment access (``nf`` above zero) has
 ``nf + 1`` fields, and field ``f`` starts ``f * EMUL`` registers after
-``vd`` (one register for a fractional EMUL), at word
-``2vd + f * (2 << vd.emul_log2)``. Its grants and data reads go through
-every field of one EG before the next EG: EG ``j`` of field 0, EG ``j`` of
-field 1 and so on to field ``nf``, then EG ``j + 1`` of field 0. ``eg``
-carries ``j`` in every field, and the LSU tells the fields apart by their
-place in this order. ``ldw_count_i`` counts grants in the same order. The
-pending words of a segment access span from EG ``first_eg`` of field 0 to
-``seg_last_eg``, the EG of ``evl - 1`` in field ``nf``. The grants and reads
-of one memory instruction are listed below, with ``F`` the first word of
-the field (``2vd`` when ``nf`` is zero).
+``vd`` (one register for a fractional EMUL). Its grants and data reads go
+through every field of one EG before the next EG: EG ``j`` of field 0, EG
+``j`` of field 1 and so on to field ``nf``, then EG ``j + 1`` of field 0.
+Their ``eg`` counts words from ``vd`` across the whole segment group,
+``f * (2 << vd.emul_log2) + j``, so the word is ``2vd + eg`` as for any other
+access. ``ldw_count_i`` counts grants in the same order. The pending words
+of a segment access span from EG ``first_eg`` of field 0 to ``seg_last_eg``,
+the EG of ``evl - 1`` in field ``nf``. The grants and reads of one memory
+instruction are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -329,11 +328,11 @@ the field (``2vd`` when ``nf`` is zero).
    * - Store data read
      - ``LSU_RD_DATA``
      - data EG
-     - ``F + eg``
+     - ``2vd + eg``
    * - Load write grant
      - not applicable
      - data EG
-     - ``F + eg``
+     - ``2vd + eg``
 
 A memory instruction with ``vstart >= evl`` issues no reads and no grants.
 

@@ -69,7 +69,7 @@ module spw_seq_mem_read
   assign req_valid_o = gen_valid_q && !stop_i[gen_iid_q] && !pend_write_i[read_word];
   assign req_o.iid = gen_iid_q;
   assign req_o.kind = gen_read_q.kind;
-  assign req_o.eg = gen_read_q.eg;
+  assign req_o.eg = mem_read_eg(gen_entry_q, gen_read_q);
   assign req_o.word = read_word;
   assign req_last_o = !next_read.valid;
   assign query_o = gen_valid_q ? (iid_mask_t'(1) << gen_iid_q) : '0;

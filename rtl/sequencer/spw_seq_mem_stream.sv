@@ -238,6 +238,7 @@ module spw_seq_mem_stream
   eg_idx_t grant_eg_d;
   field_t grant_field_d;
   logic grant_field_last;
+  eg_idx_t grant_seg_eg;
   word_idx_t grant_word;
   logic grant_last;
   logic grant_issue;
@@ -268,7 +269,8 @@ module spw_seq_mem_stream
   );
 
   // Grant every field of one EG before the next EG
-  assign grant_word = field_word(grant_entry_q.insn, grant_field_q) + word_idx_t'(grant_eg_q);
+  assign grant_seg_eg = segment_eg(grant_entry_q.insn, grant_field_q, grant_eg_q);
+  assign grant_word = base_word(grant_entry_q.insn.vd.base) + word_idx_t'(grant_seg_eg);
   assign grant_field_last = (grant_field_q == grant_entry_q.insn.nf);
   assign grant_last = grant_field_last && (grant_eg_q == grant_entry_q.last_eg);
   assign query_o[2] = grant_valid_q ? (iid_mask_t'(1) << grant_iid_q) : '0;
@@ -333,7 +335,7 @@ module spw_seq_mem_stream
     grant_field_q <= grant_field_d;
     if (grant_issue) begin
       ldw_o.iid  <= grant_iid_q;
-      ldw_o.eg   <= grant_eg_q;
+      ldw_o.eg   <= grant_seg_eg;
       ldw_o.word <= grant_word;
     end
   end

@@ -329,9 +329,10 @@ package spw_seq_pkg;
   // Segment field of a memory access
   typedef logic [2:0] field_t;
 
-  // First word of field f, one register for a fractional EMUL
-  function automatic word_idx_t field_word(input vinsn_t insn, input field_t f);
-    return base_word(insn.vd.base) + ((word_idx_t'(f) << insn.vd.emul_log2) << WORD_SHIFT);
+  // EG j of field f, counted in words from vd across the segment group. A field is one register
+  // for a fractional EMUL.
+  function automatic eg_idx_t segment_eg(input vinsn_t insn, input field_t f, input eg_idx_t j);
+    return ((eg_idx_t'(f) << insn.vd.emul_log2) << WORD_SHIFT) + j;
   endfunction
 
   // Register read of a memory instruction
@@ -408,11 +409,19 @@ package spw_seq_pkg;
     return next;
   endfunction
 
+  // EG as sent to the LSU
+  function automatic eg_idx_t mem_read_eg(input entry_t entry, input mem_read_t read);
+    if (read.kind == LSU_RD_DATA) begin
+      return segment_eg(entry.insn, read.field, read.eg);
+    end
+    return read.eg;
+  endfunction
+
   function automatic word_idx_t mem_read_word(input entry_t entry, input mem_read_t read);
     unique case (read.kind)
       LSU_RD_MASK: return word_idx_t'(read.eg);
       LSU_RD_INDEX: return base_word(entry.insn.vs2.base) + word_idx_t'(read.eg);
-      default: return field_word(entry.insn, read.field) + word_idx_t'(read.eg);
+      default: return base_word(entry.insn.vd.base) + word_idx_t'(mem_read_eg(entry, read));
     endcase
   endfunction
 

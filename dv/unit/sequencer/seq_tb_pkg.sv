@@ -224,17 +224,19 @@ package seq_tb_pkg;
               end
             end
             // EG j of every field, then EG j + 1, with field f starting f * EMUL registers
-            // after vd
+            // after vd and eg counted in words from vd
             for (int g = first; g <= last; g++) begin
               for (int f = 0; f <= int'(v.nf); f++) begin
+                int eg;
                 int word;
-                word = 2 * int'(v.vd.base) + f * (2 << v.vd.emul_log2) + g;
+                eg   = f * (2 << v.vd.emul_log2) + g;
+                word = 2 * int'(v.vd.base) + eg;
                 if (v.unit == UNIT_LOAD) begin
                   grants.push_back(word);
-                  grant_egs.push_back(g);
+                  grant_egs.push_back(eg);
                   write_words[word] = 1'b1;
                 end else begin
-                  reads.push_back('{LSU_RD_DATA, g, word});
+                  reads.push_back('{LSU_RD_DATA, eg, word});
                 end
               end
             end

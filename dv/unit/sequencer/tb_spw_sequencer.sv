@@ -860,6 +860,7 @@ module tb_spw_sequencer;
     bit ok;
     vinsn_t v;
     int want_grants[$];
+    int want_egs[$];
     int want_reads[$];
     model.knobs = default_knobs();
     model.prog.delete();
@@ -870,6 +871,7 @@ module tb_spw_sequencer;
     v.vstart = vl_t'(9);
     add(v, "vlseg3e32 m2 v8 vstart=9");
     want_grants = '{17, 21, 25, 18, 22, 26, 19, 23, 27};
+    want_egs = '{1, 5, 9, 2, 6, 10, 3, 7, 11};
 
     // Readers of field 1 and field 2 chain behind the load
     add(lane_op(UNIT_INT, 2, 1, 4, 10, 12, 32), "vadd v4,v10,v12 m2");
@@ -904,25 +906,29 @@ module tb_spw_sequencer;
                  ));
     end else begin
       foreach (want_grants[i]) begin
-        if (model.prog[0].grants[i] != want_grants[i]) begin
+        if (model.prog[0].grants[i] != want_grants[i] || model.prog[0].grant_egs[i] != want_egs[i])
+        begin
           model.fail($sformatf(
-                     "segment grant %0d expects word %0d, hand value %0d",
+                     "segment grant %0d expects eg %0d word %0d, hand values %0d %0d",
                      i,
+                     model.prog[0].grant_egs[i],
                      model.prog[0].grants[i],
+                     want_egs[i],
                      want_grants[i]
                      ));
         end
       end
     end
     foreach (want_reads[i]) begin
-      if (i >= model.prog[2].reads.size() || model.prog[2].reads[i].word != want_reads[i]) begin
+      if (i >= model.prog[2].reads.size() || model.prog[2].reads[i].word != want_reads[i]
+          || model.prog[2].reads[i].eg != ((i < 2) ? i : want_reads[i] - 32)) begin
         model.fail($sformatf("segment store read %0d differs from hand value %0d", i, want_reads[i]
                    ));
       end
     end
     if (model.prog[3].reads.size() != 2 || model.prog[3].reads[1].word != 61
         || model.prog[3].grants.size() != 4 || model.prog[3].grants[1] != 50
-        || model.prog[3].grants[2] != 49) begin
+        || model.prog[3].grant_egs[1] != 2 || model.prog[3].grants[2] != 49) begin
       model.fail("indexed segment load differs from the hand-worked order");
     end
     ok = (model.errors == 0);
