@@ -200,22 +200,23 @@ masks.
        cross-lane destination clear only with the last write.
    * - Pending reads
      - Every source word it will read, including v0 words 0 and 1 for a
-       masked instruction and the data words of a store
+       masked instruction and the data words of a store. The masks are worked
+       out once, in the input stage.
      - For lane micro-ops, a source word once the lanes have reported the
        read of the last micro-op that reads it. For store data, word by word.
        Mask and index words, and everything else, with the last read.
 
-When an entry enters, it records two hazard bits against every other live
-entry: a write hazard if that entry has a pending write on any word the new
-entry reads or writes, and a read hazard if it has a pending read on any word
-the new entry writes. Since every entry that is already live is older, the
-bits form the hazard vector over the older window. A bit is cleared when its
-iid is taken again.
-
 Each stream head queries the scoreboard with its iid and gets back the union
-of the pending writes of its write-hazard entries and the union of the
-pending reads of its read-hazard entries. Reports that arrive in the same
-cycle are already applied to these unions. A micro-op then issues when:
+of the pending writes and the union of the pending reads of every entry older
+than it. The scoreboard finds the older entries by age, counted from the
+window's oldest position (``start``), because the iids are taken in circular
+order. A dropped or free entry holds no pending word, so it adds nothing to
+the unions. The stream only looks at the words its own micro-op reads and
+writes, and on those words the unions hold exactly the pending accesses of
+older instructions. Reports that arrive in the same cycle are already applied
+to the unions. The load and store read streams only wait for writes, so the
+scoreboard leaves out the read union of their two queries. A micro-op then
+issues when:
 
 * none of the words it reads has a pending older write,
 * the word it writes has neither a pending older write nor a pending older

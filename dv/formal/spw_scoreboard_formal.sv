@@ -7,7 +7,6 @@ module spw_scoreboard_formal
   input logic rst_ni,
   input logic alloc_valid_i,
   input logic [1:0] alloc_id_i,
-  input logic [3:0] alloc_access_i,
   input logic [3:0] alloc_write_i,
   input logic [3:0] alloc_read_i,
   input logic [1:0] write_clear_valid_i,
@@ -44,6 +43,21 @@ module spw_scoreboard_formal
 
   logic [3:0] query_write;
   logic [3:0] query_read;
+  logic [1:0] last_alloc_q;
+  logic [1:0] start;
+  logic [1:0] next_start;
+
+  // Allocate after the youngest entry, or after a rollback over dropped entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_alloc_q <= '1;
+    end else if (alloc_valid_i) begin
+      last_alloc_q <= alloc_id_i;
+    end
+  end
+
+  assign start = last_alloc_q + 2'd1;
+  assign next_start = alloc_id_i + 2'd1;
 
   spw_scoreboard #(
     .Cfg (SmallCfg),
@@ -52,9 +66,9 @@ module spw_scoreboard_formal
   ) u_scoreboard (
     .clk_i (clk_i),
     .rst_ni (rst_ni),
+    .start_i (start),
     .alloc_valid_i (alloc_valid_i),
     .alloc_id_i (alloc_id_i),
-    .alloc_access_i (alloc_access_i),
     .alloc_write_i (alloc_write_i),
     .alloc_read_i (alloc_read_i),
     .write_clear_valid_i (write_clear_valid_i),
@@ -99,7 +113,7 @@ module spw_scoreboard_formal
     .rst_ni (rst_ni),
     .alloc_valid_i (alloc_valid_i),
     .alloc_id_i (alloc_id_i),
-    .alloc_access_i (alloc_access_i),
+    .alloc_access_i (alloc_write_i | alloc_read_i),
     .alloc_write_i (alloc_write_i),
     .alloc_read_i (alloc_read_i),
     .write_clear_valid_i (write_clear_valid_i),
@@ -129,7 +143,16 @@ module spw_scoreboard_formal
     end
     if (rst_ni) begin
       assume (!alloc_valid_i || !live_q[alloc_id_i] || drop_i[alloc_id_i]);
-      assume ((alloc_write_i | alloc_read_i) == alloc_access_i);
+
+      // Keep the entries that stay live in the same circular order from the new start
+      for (int o = 0; o < Entries; o++) begin
+        for (int e = 0; e < Entries; e++) begin
+          if (alloc_valid_i && live_q[o] && !drop_i[o] && live_q[e] && !drop_i[e]) begin
+            assume (((2'(o) - start) < (2'(e) - start))
+                == ((2'(o) - next_start) < (2'(e) - next_start)));
+          end
+        end
+      end
       assume ((drop_i & ~live_q) == '0);
       assume ((query_i & (query_i - 4'd1)) == '0);
       assume ((query_i & ~live_q) == '0);

@@ -6,6 +6,7 @@ module spw_scoreboard_sva
     parameter spw_cfg_t Cfg = SpwDefaultCfg,
     parameter int unsigned NumClear = 4,
     parameter int unsigned NumQuery = 7,
+    parameter logic [NumQuery-1:0] ReadQueries = '1,
     parameter int unsigned Words = (Cfg.num_vregs + Cfg.num_scratch_vregs + Cfg.num_acc_vregs) * Cfg.vlen
         / (Cfg.num_lanes * Cfg.elen),
     localparam int unsigned Entries = Cfg.window_depth,
@@ -13,9 +14,9 @@ module spw_scoreboard_sva
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic [IdW-1:0] start_i,
     input logic alloc_valid_i,
     input logic [IdW-1:0] alloc_id_i,
-    input logic [Words-1:0] alloc_access_i,
     input logic [Words-1:0] alloc_write_i,
     input logic [Words-1:0] alloc_read_i,
     input logic [NumClear-1:0] write_clear_valid_i,
@@ -47,7 +48,7 @@ module spw_scoreboard_sva
       .rst_ni(rst_ni),
       .alloc_valid_i(alloc_valid_i),
       .alloc_id_i(alloc_id_i),
-      .alloc_access_i(alloc_access_i),
+      .alloc_access_i(alloc_write_i | alloc_read_i),
       .alloc_write_i(alloc_write_i),
       .alloc_read_i(alloc_read_i),
       .write_clear_valid_i(write_clear_valid_i),
@@ -95,15 +96,33 @@ module spw_scoreboard_sva
     end
   end
 
+  // Keep the entries that stay live in the same circular order from the new start, which is
+  // what the age comparison in the scoreboard relies on
+  logic order_kept;
+  logic [IdW-1:0] next_start;
+
+  always_comb begin
+    next_start = alloc_id_i + 1'b1;
+    order_kept = 1'b1;
+    for (int o = 0; o < Entries; o++) begin
+      for (int e = 0; e < Entries; e++) begin
+        if (live_q[o] && !drop_i[o] && live_q[e] && !drop_i[e]
+            && (((IdW'(o) - start_i) < (IdW'(e) - start_i))
+                != ((IdW'(o) - next_start) < (IdW'(e) - next_start)))) begin
+          order_kept = 1'b0;
+        end
+      end
+    end
+  end
+
   // Check the proof's assumptions. Drops and clears of a free entry are allowed, because the
   // sequencer drops every free entry and retires lane reads of a draining store. Neither
   // changes the scoreboard.
+  alloc_keeps_order :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> order_kept);
   alloc_into_free_entry :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_valid_i |-> !live_q[alloc_id_i] || drop_i[alloc_id_i]);
-  alloc_access_is_union :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_valid_i |-> (alloc_write_i | alloc_read_i) == alloc_access_i);
 
   // Report every pending older access
   for (genvar q = 0; q < NumQuery; q++) begin : g_query_check
@@ -114,7 +133,7 @@ module spw_scoreboard_sva
           (access_q[query_entry[q]] & write_pending[e] & ~query_write_o[q]) == '0);
       older_read_reported :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        query_checked[q] && older_q[e][query_entry[q]] && live_q[e] && !drop_i[e] |->
+        ReadQueries[q] && query_checked[q] && older_q[e][query_entry[q]] && live_q[e] && !drop_i[e] |->
           (write_q[query_entry[q]] & read_pending[e] & ~query_read_o[q]) == '0);
     end
 
@@ -133,13 +152,14 @@ bind spw_scoreboard spw_scoreboard_sva #(
     .Cfg(Cfg),
     .NumClear(NumClear),
     .NumQuery(NumQuery),
+    .ReadQueries(ReadQueries),
     .Words(Words)
 ) u_scoreboard_sva (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
+    .start_i(start_i),
     .alloc_valid_i(alloc_valid_i),
     .alloc_id_i(alloc_id_i),
-    .alloc_access_i(alloc_access_i),
     .alloc_write_i(alloc_write_i),
     .alloc_read_i(alloc_read_i),
     .write_clear_valid_i(write_clear_valid_i),

@@ -6,6 +6,7 @@ module spw_scoreboard
     parameter spw_cfg_t Cfg = SpwDefaultCfg,
     parameter int unsigned NumClear = 4,
     parameter int unsigned NumQuery = 7,
+    parameter logic [NumQuery-1:0] ReadQueries = '1,
     localparam int unsigned Entries = Cfg.window_depth,
     localparam int unsigned Words = (Cfg.num_vregs + Cfg.num_scratch_vregs + Cfg.num_acc_vregs) * Cfg.vlen / (Cfg.num_lanes * Cfg.elen),
     localparam int unsigned IdW = $clog2(Entries)
@@ -13,10 +14,12 @@ module spw_scoreboard
     input logic clk_i,
     input logic rst_ni,
 
+    // Oldest position of the window, from which the entries are allocated in order
+    input logic [IdW-1:0] start_i,
+
     // New entry and the words it touches
     input logic alloc_valid_i,
     input logic [IdW-1:0] alloc_id_i,
-    input logic [Words-1:0] alloc_access_i,
     input logic [Words-1:0] alloc_write_i,
     input logic [Words-1:0] alloc_read_i,
 
@@ -39,10 +42,9 @@ module spw_scoreboard
   logic [Entries-1:0][Words-1:0] read_pend_q;
   logic [Entries-1:0][Words-1:0] write_pend;
   logic [Entries-1:0][Words-1:0] read_pend;
-  logic [Entries-1:0][Entries-1:0] write_row_q;
-  logic [Entries-1:0][Entries-1:0] read_row_q;
-  logic [Entries-1:0] new_write_row;
-  logic [Entries-1:0] new_read_row;
+  logic [Entries-1:0][IdW-1:0] age;
+  logic [NumQuery-1:0][IdW-1:0] query_age;
+  logic [NumQuery-1:0][Entries-1:0] older;
 
   // Apply this cycle's progress. The queries below see it at once, which lets a dependent
   // micro-op issue in the cycle its producer's report arrives. This is the chaining path.
@@ -65,33 +67,36 @@ module spw_scoreboard
     end
   end
 
-  // Record hazards against every older entry. The registered masks may still hold a word
-  // retired in this cycle, which only adds a hazard bit that will never block.
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      new_write_row[e] = |(alloc_access_i & write_pend_q[e]) && !drop_i[e] && (alloc_id_i != IdW'(e));
-      new_read_row[e] = |(alloc_write_i & read_pend_q[e]) && !drop_i[e] && (alloc_id_i != IdW'(e));
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_pend_q <= '0;
       read_pend_q  <= '0;
-      write_row_q  <= '0;
-      read_row_q   <= '0;
     end else begin
       write_pend_q <= write_pend;
       read_pend_q  <= read_pend;
       if (alloc_valid_i) begin
         write_pend_q[alloc_id_i] <= alloc_write_i;
         read_pend_q[alloc_id_i]  <= alloc_read_i;
-        for (int e = 0; e < Entries; e++) begin
-          write_row_q[e][alloc_id_i] <= 1'b0;
-          read_row_q[e][alloc_id_i]  <= 1'b0;
+      end
+    end
+  end
+
+  // Find the entries older than each querying entry. Every older entry is either still live or
+  // holds no pending word, so its whole pending set can be merged. The words that the querying
+  // entry touches then see exactly the pending accesses of its older entries.
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      age[e] = IdW'(e) - start_i;
+    end
+    for (int q = 0; q < NumQuery; q++) begin
+      query_age[q] = '0;
+      for (int e = 0; e < Entries; e++) begin
+        if (query_i[q][e]) begin
+          query_age[q] |= age[e];
         end
-        write_row_q[alloc_id_i] <= new_write_row;
-        read_row_q[alloc_id_i]  <= new_read_row;
+      end
+      for (int e = 0; e < Entries; e++) begin
+        older[q][e] = (age[e] < query_age[q]);
       end
     end
   end
@@ -99,24 +104,12 @@ module spw_scoreboard
   // Answer the queries
   always_comb begin
     for (int q = 0; q < NumQuery; q++) begin
-      logic [Entries-1:0] write_row;
-      logic [Entries-1:0] read_row;
-      write_row = '0;
-      read_row  = '0;
-      for (int e = 0; e < Entries; e++) begin
-        if (query_i[q][e]) begin
-          write_row |= write_row_q[e];
-          read_row |= read_row_q[e];
-        end
-      end
       query_write_o[q] = '0;
       query_read_o[q]  = '0;
       for (int e = 0; e < Entries; e++) begin
-        if (write_row[e]) begin
-          query_write_o[q] |= write_pend[e];
-        end
-        if (read_row[e]) begin
-          query_read_o[q] |= read_pend[e];
+        query_write_o[q] |= write_pend[e] & {Words{older[q][e]}};
+        if (ReadQueries[q]) begin
+          query_read_o[q] |= read_pend[e] & {Words{older[q][e]}};
         end
       end
     end
@@ -133,9 +126,6 @@ module spw_scoreboard
   end
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry_check
-    no_self_hazard :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !write_row_q[e][e] && !read_row_q[e][e]);
     dropped_entry_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       drop_i[e] && !(alloc_valid_i && alloc_id_i == IdW'(e)) |=> write_pend_q[e] == '0

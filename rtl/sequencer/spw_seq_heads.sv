@@ -2,7 +2,6 @@
 
 module spw_seq_heads
   import spw_pkg::*;
-  import spw_seq_pkg::*;
 #(
     parameter int unsigned NumHeads = 2
 ) (
@@ -12,7 +11,6 @@ module spw_seq_heads
     // Window
     input iid_mask_t cand_i,
     input iid_t start_i,
-    input entry_t [WINDOW_DEPTH-1:0] entry_i,
     input iid_mask_t stop_i,
 
     // Instruction the stream is working on
@@ -22,15 +20,13 @@ module spw_seq_heads
     // Registered heads and the one to start next
     output logic [NumHeads-1:0] head_valid_o,
     output logic next_valid_o,
-    output iid_t next_iid_o,
-    output entry_t next_entry_o
+    output iid_t next_iid_o
 );
 
-  logic   [NumHeads-1:0] pick_valid;
-  iid_t   [NumHeads-1:0] pick_id;
-  logic   [NumHeads-1:0] head_valid_q;
-  iid_t   [NumHeads-1:0] head_id_q;
-  entry_t [NumHeads-1:0] head_entry_q;
+  logic [NumHeads-1:0] pick_valid;
+  iid_t [NumHeads-1:0] pick_id;
+  logic [NumHeads-1:0] head_valid_q;
+  iid_t [NumHeads-1:0] head_id_q;
 
   spw_seq_pick #(
       .Entries(WINDOW_DEPTH),
@@ -53,25 +49,17 @@ module spw_seq_heads
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int h = 0; h < NumHeads; h++) begin
-      head_entry_q[h] <= entry_i[pick_id[h]];
-    end
-  end
-
   assign head_valid_o = head_valid_q;
 
   // Pick the oldest waiting head other than the busy one
   always_comb begin
     next_valid_o = 1'b0;
     next_iid_o   = head_id_q[0];
-    next_entry_o = head_entry_q[0];
     for (int h = NumHeads - 1; h >= 0; h--) begin
       if (head_valid_q[h] && cand_i[head_id_q[h]] && !stop_i[head_id_q[h]]
           && !(busy_valid_i && (head_id_q[h] == busy_iid_i))) begin
         next_valid_o = 1'b1;
         next_iid_o   = head_id_q[h];
-        next_entry_o = head_entry_q[h];
       end
     end
   end

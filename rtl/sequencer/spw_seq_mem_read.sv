@@ -49,7 +49,6 @@ module spw_seq_mem_read
       .rst_ni      (rst_ni),
       .cand_i      (cand_i),
       .start_i     (start_i),
-      .entry_i     (entry_i),
       .stop_i      (stop_i),
       .busy_valid_i(gen_valid_q),
       .busy_iid_i  (gen_iid_q),
@@ -58,9 +57,11 @@ module spw_seq_mem_read
       .head_valid_o(),
       // verilator lint_on PINCONNECTEMPTY
       .next_valid_o(next_valid),
-      .next_iid_o  (next_iid),
-      .next_entry_o(next_entry)
+      .next_iid_o  (next_iid)
   );
+
+  // Read the window entry of the next instruction
+  assign next_entry = entry_i[next_iid];
 
   assign next_read = next_mem_read(gen_entry_q, gen_read_q);
   assign read_word = mem_read_word(gen_entry_q, gen_read_q);

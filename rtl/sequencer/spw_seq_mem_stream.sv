@@ -255,7 +255,6 @@ module spw_seq_mem_stream
       .rst_ni      (rst_ni),
       .cand_i      (load_write_cand_i),
       .start_i     (start_i),
-      .entry_i     (entry_i),
       .stop_i      (discard_i),
       .busy_valid_i(grant_valid_q),
       .busy_iid_i  (grant_iid_q),
@@ -264,9 +263,11 @@ module spw_seq_mem_stream
       .head_valid_o(),
       // verilator lint_on PINCONNECTEMPTY
       .next_valid_o(next_valid),
-      .next_iid_o  (next_iid),
-      .next_entry_o(next_entry)
+      .next_iid_o  (next_iid)
   );
+
+  // Read the window entry of the next instruction
+  assign next_entry = entry_i[next_iid];
 
   // Grant every field of one EG before the next EG
   assign grant_seg_eg = segment_eg(grant_entry_q.insn, grant_field_q, grant_eg_q);

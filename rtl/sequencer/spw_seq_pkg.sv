@@ -48,8 +48,7 @@ package spw_seq_pkg;
     logic rd_vs1;
     logic rd_vs2;
     logic rd_vd;
-    word_mask_t read_words;
-    word_mask_t write_words;
+    logic rd_v0;
   } uop_state_t;
 
   // Words of one register group
@@ -174,13 +173,7 @@ package spw_seq_pkg;
     end
     u.rd_vs1 = !init;
     u.rd_vs2 = !init;
-    if (!init) begin
-      u.read_words = word_bit(u.vs1_word) | word_bit(u.vs2_word);
-      if (!insn.vm) begin
-        u.read_words |= V0_WORDS;
-      end
-    end
-    u.write_words = word_bit(u.vd_word);
+    u.rd_v0  = !init && !insn.vm;
     return u;
   endfunction
 
@@ -205,31 +198,12 @@ package spw_seq_pkg;
     u.rd_vs1 = insn.vs1.valid && !insn.scalar_op;
     u.rd_vs2 = insn.vs2.valid;
     u.rd_vd = insn.vd_is_src || u.mask_first;
-
-    // Collect the words read and written
-    u.read_words = '0;
-    if (u.rd_vs1) begin
-      u.read_words |= word_bit(u.vs1_word);
-    end
-    if (u.rd_vs2) begin
-      u.read_words |= word_bit(u.vs2_word);
-    end
-    if (u.rd_vs2 && insn.narrow) begin
-      u.read_words |= word_bit(u.vs2_word + 1'b1);
-    end
-    if (u.rd_vd) begin
-      u.read_words |= word_bit(u.vd_word);
-    end
-    if (!insn.vm) begin
-      u.read_words |= V0_WORDS;
-    end
-    u.write_words = word_bit(u.vd_word);
+    u.rd_v0 = !insn.vm;
     return u;
   endfunction
 
   // Pending words of a new entry
   typedef struct packed {
-    word_mask_t access;
     word_mask_t write;
     word_mask_t read;
   } alloc_words_t;
@@ -302,7 +276,6 @@ package spw_seq_pkg;
       end
       default: ;
     endcase
-    words.access = words.write | words.read;
     return words;
   endfunction
 

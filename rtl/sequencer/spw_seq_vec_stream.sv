@@ -128,7 +128,6 @@ module spw_seq_vec_stream
       .rst_ni      (rst_ni),
       .cand_i      (cand_i),
       .start_i     (start_i),
-      .entry_i     (entry_i),
       .stop_i      (discard_i),
       .busy_valid_i(gen_valid_q),
       .busy_iid_i  (gen_iid_q),
@@ -137,9 +136,11 @@ module spw_seq_vec_stream
       .head_valid_o(),
       // verilator lint_on PINCONNECTEMPTY
       .next_valid_o(next_valid),
-      .next_iid_o  (next_iid),
-      .next_entry_o(next_entry)
+      .next_iid_o  (next_iid)
   );
+
+  // Read the window entry of the next instruction
+  assign next_entry = entry_i[next_iid];
 
   // Step through the two start micro-ops of a fold before its first fold step
   assign next_uop = lane_uop(
@@ -155,8 +156,12 @@ module spw_seq_vec_stream
   assign owned = mask_owner_valid_i && (mask_owner_i == gen_iid_q);
   assign mask_ok = !gen_entry_q.insn.mask_dst || owned || (!mask_owner_valid_i && mask_grant_i);
   assign mask_want_o = gen_valid_q && gen_entry_q.insn.mask_dst && !owned;
-  assign hazard_ok = !(|(pend_write_i & gen_uop_q.read_words))
-      && !(|((pend_write_i | pend_read_i) & gen_uop_q.write_words));
+  // Look up each word by index, which keeps word masks out of the micro-op state
+  assign hazard_ok = !(gen_uop_q.rd_vs1 && pend_write_i[gen_uop_q.vs1_word])
+      && !(gen_uop_q.rd_vs2 && pend_write_i[gen_uop_q.vs2_word])
+      && !(gen_uop_q.rd_vs2 && gen_entry_q.insn.narrow && pend_write_i[gen_uop_q.vs2_word+1'b1])
+      && !(gen_uop_q.rd_v0 && (|(pend_write_i & V0_WORDS)))
+      && !pend_write_i[gen_uop_q.vd_word] && !pend_read_i[gen_uop_q.vd_word];
   assign reads_in_flight = tail_q - read_ptr_q;
   assign uops_in_flight = tail_q - write_ptr_q;
   assign credit_ok = (reads_in_flight < RingPtrW'(Credits)) && (uops_in_flight < RingPtrW'(RingDepth));

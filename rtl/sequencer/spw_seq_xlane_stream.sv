@@ -44,7 +44,6 @@ module spw_seq_xlane_stream
   iid_t head_id;
   entry_t head_entry;
   alloc_words_t head_words;
-  word_mask_t unused_words;
   logic send;
 
   logic active_q;
@@ -64,22 +63,21 @@ module spw_seq_xlane_stream
       .rst_ni      (rst_ni),
       .cand_i      (cand_i),
       .start_i     (start_i),
-      .entry_i     (entry_i),
       .stop_i      (discard_i),
       .busy_valid_i(1'b0),
       .busy_iid_i  ('0),
       .head_valid_o(head_valid),
       .next_valid_o(head_ready),
-      .next_iid_o  (head_id),
-      .next_entry_o(head_entry)
+      .next_iid_o  (head_id)
   );
+
+  assign head_entry = entry_i[head_id];
 
   // Send once the whole instruction is free of hazards
   assign head_words = entry_words(head_entry);
-  assign unused_words = head_words.read;
   assign query_o = head_valid[0] ? (iid_mask_t'(1) << head_id) : '0;
   assign send = head_ready && permit_i[head_id]
-      && !active_q && !xln_valid_o && !(|(pend_write_i & head_words.access))
+      && !active_q && !xln_valid_o && !(|(pend_write_i & (head_words.write | head_words.read)))
       && !(|(pend_read_i & head_words.write));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -60,6 +60,7 @@ module spw_sequencer
   localparam int unsigned QueryLoadRead = 3;
   localparam int unsigned QueryLoadWrite = 5;
   localparam int unsigned QueryXlane = 6;
+  localparam logic [NumQuery-1:0] ReadQueries = 7'b110_0111;
   localparam int unsigned OutW = 5;
 
   // Input stage
@@ -434,15 +435,16 @@ module spw_sequencer
   end
 
   spw_scoreboard #(
-      .Cfg     (Cfg),
-      .NumClear(NumClear),
-      .NumQuery(NumQuery)
+      .Cfg        (Cfg),
+      .NumClear   (NumClear),
+      .NumQuery   (NumQuery),
+      .ReadQueries(ReadQueries)
   ) u_scoreboard (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .start_i            (start),
       .alloc_valid_i      (alloc),
       .alloc_id_i         (in_iid),
-      .alloc_access_i     (alloc_words.access),
       .alloc_write_i      (alloc_words.write),
       .alloc_read_i       (alloc_words.read),
       .write_clear_valid_i(write_clear_valid),
@@ -457,7 +459,7 @@ module spw_sequencer
       .query_read_o       (pend_read)
   );
 
-  // Register reads wait only for older writers
+  // Register reads wait only for older writers, so these queries leave out the reads
   assign unused_pend_read = pend_read[QueryLoadRead+:2];
 
   // Pick one finished entry per cycle
