@@ -529,3 +529,61 @@ which 8,192 are flops, and the rest of the load and store pipelines is mostly
 per-slot and per-entry bookkeeping. Reaching the budget needs the two buffers
 in the PDK's register-file macros behind a RAM wrapper, which the
 architecture does not plan yet.
+
+Sequencer size
+~~~~~~~~~~~~~~
+
+The architecture gives ``spw_sequencer`` a budget of 120,000 ASAP7 cells with
+reduction folds and segment expansion. You can see where its cells go with::
+
+   make size SIZE_TOP=spw_sequencer
+
+The generic counts below were measured on this repository before and after
+the changes listed after the table. Each row holds the module with its heads,
+pickers, FIFOs and report counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Generic cells before
+     - Generic cells after
+   * - ``spw_sequencer`` itself (window, input stage, mask turn)
+     - 26,565
+     - 26,465
+   * - ``spw_scoreboard``
+     - 219,805
+     - 164,357
+   * - ``spw_seq_vec_stream``, three instances
+     - 117,036
+     - 50,748
+   * - ``spw_seq_mem_stream`` with both read streams
+     - 51,081
+     - 10,522
+   * - ``spw_seq_xlane_stream``
+     - 15,883
+     - 15,538
+   * - Total
+     - 430,370
+     - 267,630
+
+These changes made the difference:
+
+* The heads of a stream keep only the iids of its oldest candidates. Before,
+  each of the 16 heads registered a whole window entry through its own 32-way
+  multiplexer. Each stream now reads the entry of the instruction it starts
+  through one multiplexer, and only the fields it uses are built.
+* The scoreboard no longer keeps two 32 by 32 hazard matrices. A query takes
+  the union over every entry older than the querying one, found by comparing
+  iids counted from the window's oldest position. The comparisons of a new
+  entry against the window at allocation are gone as well.
+* The load and store read streams only wait for older writes, so their two
+  queries leave out the union of pending reads.
+* A lane micro-op carries its word indices and looks them up in the query
+  result, instead of two 100-bit word masks built with variable shifts.
+
+The scoreboard is still the largest module. Most of it is the 12 unions of
+32 entries of 100 words (seven of pending writes, five of pending reads) and
+the clears of four report sources into every entry. ASAP7 counts of the old
+and new versions have been asked of the physical flow and are not in this
+table yet, so it is not known whether the sequencer meets its budget.

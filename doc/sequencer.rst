@@ -156,8 +156,9 @@ Loads and stores each have their own read stream, and the two share
 oldest candidates in registers and the memory streams their two oldest, so
 they move from the last micro-op of one instruction to the first micro-op of
 the next without a gap. Every stream takes its heads from ``spw_seq_heads``,
-which registers the oldest candidates and offers the oldest one that is still
-waiting and is not already being issued. Only one cross-lane instruction is in
+which registers the iids of the oldest candidates and offers the oldest one
+that is still waiting and is not already being issued. The stream then reads
+only the fields it needs from that window entry. Only one cross-lane instruction is in
 the permute unit at a time, and the next one is sent once the previous has
 completed.
 
@@ -467,9 +468,10 @@ sequencer in cycle W+1. In that cycle the report clears the word in the
 scoreboard's query result, the stream head sees its operands ready, and the
 micro-op is loaded into the output register, so it leaves in cycle W+2. This
 path, from ``lane_report_i`` through the query union and the issue decision,
-is the longest in the unit. The query rows, the candidate heads and the next
-micro-op are all prepared in earlier cycles, and the comparisons of a new
-entry against the window use the registered pending masks.
+is the longest in the unit. The age masks of the queries, the candidate heads
+and the next micro-op are all prepared in earlier cycles, so only the
+retirement of the report, the clear of the pending words, the union over the
+older entries and the look-up of the micro-op's own words lie on it.
 
 Verification
 ------------

@@ -156,7 +156,8 @@ module spw_seq_vec_stream
   assign owned = mask_owner_valid_i && (mask_owner_i == gen_iid_q);
   assign mask_ok = !gen_entry_q.insn.mask_dst || owned || (!mask_owner_valid_i && mask_grant_i);
   assign mask_want_o = gen_valid_q && gen_entry_q.insn.mask_dst && !owned;
-  // Look up each word by index, which keeps word masks out of the micro-op state
+
+  // Look up each word of the micro-op in the query result
   assign hazard_ok = !(gen_uop_q.rd_vs1 && pend_write_i[gen_uop_q.vs1_word])
       && !(gen_uop_q.rd_vs2 && pend_write_i[gen_uop_q.vs2_word])
       && !(gen_uop_q.rd_vs2 && gen_entry_q.insn.narrow && pend_write_i[gen_uop_q.vs2_word+1'b1])
