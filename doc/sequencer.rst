@@ -481,7 +481,9 @@ You run ``make test-sequencer`` to build the testbench in
 state. The testbench models four lanes with a register file of word versions,
 each port reading and writing in order at random delays and skews, an LSU
 and a permute unit with random backpressure, and dispatch with in-order
-permission and random discards. Every lane read checks that it sees the
+permission and random discards. In ``segment_order`` and ``random_skew`` the
+LSU model also publishes ``ldw_count_i`` for every load, raising it one grant
+at a time at random, and every grant must stay below the published count. Every lane read checks that it sees the
 version of the youngest older writer, every lane write checks that it
 replaces the version of the previous writer, and the final register file is
 compared with the program. Every micro-op, grant and LSU read is compared

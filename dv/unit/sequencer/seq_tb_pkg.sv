@@ -56,6 +56,7 @@ package seq_tb_pkg;
     int grants[$];
     int grant_egs[$];
     int grant_next;
+    int ldw_avail;
     exp_read_t reads[$];
     int read_next;
     logic [TbWords-1:0] read_words;
@@ -79,6 +80,7 @@ package seq_tb_pkg;
       {sent, permitted, discarded, completed, freed, store_done_sent, store_cut} = '0;
       uop_next = 0;
       grant_next = 0;
+      ldw_avail = 0;
       read_next = 0;
       writes_left = 0;
       data_reads_left = 0;
@@ -275,6 +277,7 @@ package seq_tb_pkg;
     int xln_ready_pct;
     int issue_pct;
     int store_cut_pct;
+    int ldw_count_pct;
     int timeout;
     int abandon_after;
   } knobs_t;
@@ -310,6 +313,7 @@ package seq_tb_pkg;
     iid_mask_t drv_permit;
     iid_mask_t drv_discard;
     logic drv_ldw_ready;
+    ldw_count_t [WINDOW_DEPTH-1:0] drv_ldw_count;
     logic drv_lsu_rd_ready;
     logic drv_store_done_valid;
     iid_t drv_store_done_iid;
@@ -696,6 +700,14 @@ package seq_tb_pkg;
         return;
       end
       if (!prog[idx].permitted) fail($sformatf("grant for #%0d without permission", idx));
+      if (knobs.ldw_count_pct > 0 && prog[idx].grant_next >= prog[idx].ldw_avail) begin
+        fail($sformatf(
+             "grant %0d of #%0d past the published count %0d",
+             prog[idx].grant_next,
+             idx,
+             prog[idx].ldw_avail
+             ));
+      end
       if (prog[idx].grant_next >= prog[idx].grants.size()) begin
         fail($sformatf("extra grant for #%0d", idx));
         return;
@@ -928,6 +940,20 @@ package seq_tb_pkg;
       drv_xln_ready = !xln_busy && !(xln_valid && drv_xln_ready) && chance(knobs.xln_ready_pct);
       drv_lsu_rd_ready = chance(knobs.lsu_ready_pct);
       drv_ldw_ready = chance(knobs.lsu_ready_pct);
+
+      // Publish how many grants of each load have their data, one more now and then
+      for (int i = 0; i < WINDOW_DEPTH; i++) begin
+        int idx;
+        idx = iid_owner[i];
+        drv_ldw_count[i] = LDW_COUNT_ALL;
+        if (knobs.ldw_count_pct > 0 && idx >= 0 && prog[idx].v.unit == UNIT_LOAD
+            && !prog[idx].discarded && prog[idx].grant_next < prog[idx].grants.size()) begin
+          if (prog[idx].ldw_avail < prog[idx].grants.size() && chance(knobs.ldw_count_pct)) begin
+            prog[idx].ldw_avail++;
+          end
+          drv_ldw_count[i] = ldw_count_t'(prog[idx].ldw_avail);
+        end
+      end
       dispatch_step(insn_ready);
     endtask
 
@@ -967,6 +993,7 @@ package seq_tb_pkg;
       drv_discard = '0;
       drv_lane_report = '0;
       drv_ldw_ready = 1'b0;
+      drv_ldw_count = '1;
       drv_lsu_rd_ready = 1'b0;
       drv_store_done_valid = 1'b0;
       drv_store_done_iid = '0;

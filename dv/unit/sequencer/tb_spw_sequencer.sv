@@ -26,6 +26,7 @@ module tb_spw_sequencer;
   lane_report_t [NUM_LANES-1:0] lane_report;
   logic ldw_valid;
   logic ldw_ready;
+  ldw_count_t [WINDOW_DEPTH-1:0] ldw_count;
   ldw_grant_t ldw;
   logic lsu_rd_valid;
   logic lsu_rd_ready;
@@ -57,7 +58,7 @@ module tb_spw_sequencer;
       .int_uop_valid_o   (int_uop_valid),
       .int_uop_o         (int_uop),
       .lane_report_i     (lane_report),
-      .ldw_count_i       ('{default: LDW_COUNT_ALL}),
+      .ldw_count_i       (ldw_count),
       .ldw_valid_o       (ldw_valid),
       .ldw_ready_i       (ldw_ready),
       .ldw_o             (ldw),
@@ -96,6 +97,7 @@ module tb_spw_sequencer;
       discard <= model.drv_discard;
       lane_report <= model.drv_lane_report;
       ldw_ready <= model.drv_ldw_ready;
+      ldw_count <= model.drv_ldw_count;
       lsu_rd_ready <= model.drv_lsu_rd_ready;
       store_done_valid <= model.drv_store_done_valid;
       store_done_iid <= model.drv_store_done_iid;
@@ -482,6 +484,7 @@ module tb_spw_sequencer;
     discard = '0;
     lane_report = '0;
     ldw_ready = 1'b0;
+    ldw_count = '1;
     lsu_rd_ready = 1'b0;
     store_done_valid = 1'b0;
     store_done_iid = '0;
@@ -588,6 +591,7 @@ module tb_spw_sequencer;
     k.xln_ready_pct = 60;
     k.issue_pct = 80;
     k.store_cut_pct = 0;
+    k.ldw_count_pct = 0;
     k.timeout = 20000;
     k.abandon_after = 0;
     return k;
@@ -863,6 +867,7 @@ module tb_spw_sequencer;
     int want_egs[$];
     int want_reads[$];
     model.knobs = default_knobs();
+    model.knobs.ldw_count_pct = 30;
     model.prog.delete();
 
     // Three fields of two registers from v8, resumed at element 9
@@ -1137,6 +1142,7 @@ module tb_spw_sequencer;
       k.write_jitter = 6;
       k.store_cut_pct = 10;
       k.permit_pct = 30;
+      k.ldw_count_pct = 40;
       if (selected("random_skew")) test_random("random_skew", 600, 103, k);
       k = default_knobs();
       k.discard_per_mille = 40;
