@@ -471,7 +471,23 @@ path, from ``lane_report_i`` through the query union and the issue decision,
 is the longest in the unit. The age masks of the queries, the candidate heads
 and the next micro-op are all prepared in earlier cycles, so only the
 retirement of the report, the clear of the pending words, the union over the
-older entries and the look-up of the micro-op's own words lie on it.
+older entries and the look-up of the micro-op's own words lie on it. In
+order, the path is:
+
+#. the lane's registered report and the counter check of each lane, ANDed
+   over the four lanes into the retirement of the oldest record,
+#. the retirement ANDed with the record's iid match (decoded from a
+   register) for each of the 32 entries, each driving 100 word clears,
+#. the pending word cleared by up to four report sources, then ANDed with the
+   query's age mask and ORed over the 32 entries,
+#. the 100-to-1 selection of each word the micro-op reads or writes, whose
+   select comes from a register,
+#. the AND of the hazard terms with permission, credit and the mask
+   accumulator, which enables about 250 flops of the output and the stream.
+
+The two wide fanouts (each retirement to 3,200 clear gates, and the issue
+decision to the output register) need buffer trees. This path has not been
+through a timed synthesis yet.
 
 Verification
 ------------
