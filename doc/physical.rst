@@ -584,6 +584,40 @@ These changes made the difference:
 
 The scoreboard is still the largest module. Most of it is the 12 unions of
 32 entries of 100 words (seven of pending writes, five of pending reads) and
-the clears of four report sources into every entry. ASAP7 counts of the old
-and new versions have been asked of the physical flow and are not in this
-table yet, so it is not known whether the sequencer meets its budget.
+the clears of four report sources into every entry.
+
+The version before these changes was synthesized for ASAP7 with the
+scoreboard, the memory stream, the cross-lane stream and the three lane
+streams kept as modules, because the flat run did not finish in ABC. It was
+timed on the synthesized netlist, without wire parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``spw_sequencer`` before
+     - ASAP7 cells
+   * - ``spw_scoreboard``
+     - 131,611
+   * - ``spw_seq_vec_stream``, three instances
+     - 141,154
+   * - ``spw_seq_mem_stream``
+     - 21,254
+   * - ``spw_seq_xlane_stream``
+     - 18,047
+   * - Rest of ``spw_sequencer``
+     - 37,670
+   * - Total (40,784 um\ :sup:`2`)
+     - 349,736
+
+That version is almost three times its budget of 120,000 cells. Its worst
+setup slack is -249 ps at WC and +754 ps at BC. Every one of the ten worst WC
+paths is the chaining path of the memory read stream. It starts at a lane
+report (``lane_report_i``), retires an FPU micro-op, clears the scoreboard,
+lets a load or store register read issue, and ends in that entry's count of
+reads in flight (``reads_out_q``), with a logic depth of 45. The new version
+has not been through ASAP7 synthesis, so its cell count and slack are not
+known. Its chaining path has the same shape, so it is expected to miss too.
+Counting the issued reads one cycle later would take the count's adder off
+the path. ``finished``, ``load_reads_done`` and the drain of a discarded entry
+would then also have to see the registered issue, so that a read issued in
+the cycle before never looks retired.
