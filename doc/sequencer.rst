@@ -594,6 +594,12 @@ last ``vfmacc`` micro-op.
    * - Total
      - 4,394
 
+A later top-level run, after the scoreboard restructure, measured 90.6%
+(4,096 FMA micro-ops in 4,519 cycles). A build of the LSU branches without
+that restructure measured the same figure, so the drop from 93.2% does not
+come from the sequencer. The same run measured a chaining latency of 1 cycle
+(``perf_chain``) and a copy rate of 82.5% (``perf_copy``).
+
 The waits come from the window, not from the FMA. A load can enter the window
 only once the instruction 32 places before it has completed, and a ``vfmacc``
 entry stays about 14 cycles after its last micro-op. From entry to the issue
