@@ -597,7 +597,7 @@ last ``vfmacc`` micro-op.
 A later top-level run, after the scoreboard restructure, measured 90.6%
 (4,096 FMA micro-ops in 4,519 cycles). A build of the LSU branches without
 that restructure measured the same figure, so the drop from 93.2% does not
-come from the sequencer. The same run measured a chaining latency of 1 cycle
+come from the restructure. The same run measured a chaining latency of 1 cycle
 (``perf_chain``) and a copy rate of 82.5% (``perf_copy``).
 
 The waits come from the window, not from the FMA. A load can enter the window
