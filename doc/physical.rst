@@ -529,3 +529,95 @@ which 8,192 are flops, and the rest of the load and store pipelines is mostly
 per-slot and per-entry bookkeeping. Reaching the budget needs the two buffers
 in the PDK's register-file macros behind a RAM wrapper, which the
 architecture does not plan yet.
+
+Sequencer size
+~~~~~~~~~~~~~~
+
+The architecture gives ``spw_sequencer`` a budget of 120,000 ASAP7 cells with
+reduction folds and segment expansion. You can see where its cells go with::
+
+   make size SIZE_TOP=spw_sequencer
+
+The generic counts below were measured on this repository before and after
+the changes listed after the table. Each row holds the module with its heads,
+pickers, FIFOs and report counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Generic cells before
+     - Generic cells after
+   * - ``spw_sequencer`` itself (window, input stage, mask turn)
+     - 26,565
+     - 26,465
+   * - ``spw_scoreboard``
+     - 219,805
+     - 164,357
+   * - ``spw_seq_vec_stream``, three instances
+     - 117,036
+     - 50,748
+   * - ``spw_seq_mem_stream`` with both read streams
+     - 51,081
+     - 10,522
+   * - ``spw_seq_xlane_stream``
+     - 15,883
+     - 15,538
+   * - Total
+     - 430,370
+     - 267,630
+
+These changes made the difference:
+
+* The heads of a stream keep only the iids of its oldest candidates. Before,
+  each of the 16 heads registered a whole window entry through its own 32-way
+  multiplexer. Each stream now reads the entry of the instruction it starts
+  through one multiplexer, and only the fields it uses are built.
+* The scoreboard no longer keeps two 32 by 32 hazard matrices. A query takes
+  the union over every entry older than the querying one, found by comparing
+  iids counted from the window's oldest position. The comparisons of a new
+  entry against the window at allocation are gone as well.
+* The load and store read streams only wait for older writes, so their two
+  queries leave out the union of pending reads.
+* A lane micro-op carries its word indices and looks them up in the query
+  result, instead of two 100-bit word masks built with variable shifts.
+
+The scoreboard is still the largest module. Most of it is the 12 unions of
+32 entries of 100 words (seven of pending writes, five of pending reads) and
+the clears of four report sources into every entry.
+
+The version before these changes was synthesized for ASAP7 with the
+scoreboard, the memory stream, the cross-lane stream and the three lane
+streams kept as modules, because the flat run did not finish in ABC. It was
+timed on the synthesized netlist, without wire parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``spw_sequencer`` before
+     - ASAP7 cells
+   * - ``spw_scoreboard``
+     - 131,611
+   * - ``spw_seq_vec_stream``, three instances
+     - 141,154
+   * - ``spw_seq_mem_stream``
+     - 21,254
+   * - ``spw_seq_xlane_stream``
+     - 18,047
+   * - Rest of ``spw_sequencer``
+     - 37,670
+   * - Total (40,784 um\ :sup:`2`)
+     - 349,736
+
+That version is almost three times its budget of 120,000 cells. Its worst
+setup slack is -249 ps at WC and +754 ps at BC. Every one of the ten worst WC
+paths is the chaining path of the memory read stream. It starts at a lane
+report (``lane_report_i``), retires an FPU micro-op, clears the scoreboard,
+lets a load or store register read issue, and ends in that entry's count of
+reads in flight (``reads_out_q``), with a logic depth of 45. The new version
+has not been through ASAP7 synthesis, so its cell count and slack are not
+known. Its chaining path has the same shape, so it is expected to miss too.
+Counting the issued reads one cycle later would take the count's adder off
+the path. ``finished``, ``load_reads_done`` and the drain of a discarded entry
+would then also have to see the registered issue, so that a read issued in
+the cycle before never looks retired.

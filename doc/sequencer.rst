@@ -156,8 +156,9 @@ Loads and stores each have their own read stream, and the two share
 oldest candidates in registers and the memory streams their two oldest, so
 they move from the last micro-op of one instruction to the first micro-op of
 the next without a gap. Every stream takes its heads from ``spw_seq_heads``,
-which registers the oldest candidates and offers the oldest one that is still
-waiting and is not already being issued. Only one cross-lane instruction is in
+which registers the iids of the oldest candidates and offers the oldest one
+that is still waiting and is not already being issued. The stream then reads
+only the fields it needs from that window entry. Only one cross-lane instruction is in
 the permute unit at a time, and the next one is sent once the previous has
 completed.
 
@@ -200,22 +201,23 @@ masks.
        cross-lane destination clear only with the last write.
    * - Pending reads
      - Every source word it will read, including v0 words 0 and 1 for a
-       masked instruction and the data words of a store
+       masked instruction and the data words of a store. The masks are worked
+       out once, in the input stage.
      - For lane micro-ops, a source word once the lanes have reported the
        read of the last micro-op that reads it. For store data, word by word.
        Mask and index words, and everything else, with the last read.
 
-When an entry enters, it records two hazard bits against every other live
-entry: a write hazard if that entry has a pending write on any word the new
-entry reads or writes, and a read hazard if it has a pending read on any word
-the new entry writes. Since every entry that is already live is older, the
-bits form the hazard vector over the older window. A bit is cleared when its
-iid is taken again.
-
 Each stream head queries the scoreboard with its iid and gets back the union
-of the pending writes of its write-hazard entries and the union of the
-pending reads of its read-hazard entries. Reports that arrive in the same
-cycle are already applied to these unions. A micro-op then issues when:
+of the pending writes and the union of the pending reads of every entry older
+than it. The scoreboard finds the older entries by age, counted from the
+window's oldest position (``start``), because the iids are taken in circular
+order. A dropped or free entry holds no pending word, so it adds nothing to
+the unions. The stream only looks at the words its own micro-op reads and
+writes, and on those words the unions hold exactly the pending accesses of
+older instructions. Reports that arrive in the same cycle are already applied
+to the unions. The load and store read streams only wait for writes, so the
+scoreboard leaves out the read union of their two queries. A micro-op then
+issues when:
 
 * none of the words it reads has a pending older write,
 * the word it writes has neither a pending older write nor a pending older
@@ -297,13 +299,17 @@ logicals both are set on every micro-op. ``masked`` is ``!vm``, and ``sew``,
 widening and narrowing flags are copied from the instruction.
 
 Loads and stores use the EG of element ``i`` at the data EEW,
-``i >> (5 - vd.eew)``, between ``vstart`` and ``evl - 1``. A segment access
-(``nf`` above zero) numbers its data EGs in ascending word order over all
-fields, so EG ``e`` of field ``f`` is ``f * (2 << vd.emul_log2) + e``. Its
-grants and data reads run from the EG of ``vstart`` in field 0 to
-``seg_last_eg``, the EG of ``evl - 1`` in the last field, and its pending
-words cover exactly that span. Index reads use
-the same range at the index EEW. The grants and reads of one memory
+``i >> (5 - vd.eew)``, between ``vstart`` and ``evl - 1``. Index reads use
+the same range at the index EEW. A segment access (``nf`` above zero) has
+``nf + 1`` fields, and field ``f`` starts ``f * EMUL`` registers after
+``vd`` (one register for a fractional EMUL). Its grants and data reads go
+through every field of one EG before the next EG: EG ``j`` of field 0, EG
+``j`` of field 1 and so on to field ``nf``, then EG ``j + 1`` of field 0.
+Their ``eg`` counts words from ``vd`` across the whole segment group,
+``f * (2 << vd.emul_log2) + j``, so the word is ``2vd + eg`` as for any other
+access. ``ldw_count_i`` counts grants in the same order. The pending words
+of a segment access span from EG ``first_eg`` of field 0 to ``seg_last_eg``,
+the EG of ``evl - 1`` in field ``nf``. The grants and reads of one memory
 instruction are listed below.
 
 .. list-table::
@@ -462,9 +468,26 @@ sequencer in cycle W+1. In that cycle the report clears the word in the
 scoreboard's query result, the stream head sees its operands ready, and the
 micro-op is loaded into the output register, so it leaves in cycle W+2. This
 path, from ``lane_report_i`` through the query union and the issue decision,
-is the longest in the unit. The query rows, the candidate heads and the next
-micro-op are all prepared in earlier cycles, and the comparisons of a new
-entry against the window use the registered pending masks.
+is the longest in the unit. The age masks of the queries, the candidate heads
+and the next micro-op are all prepared in earlier cycles, so only the
+retirement of the report, the clear of the pending words, the union over the
+older entries and the look-up of the micro-op's own words lie on it. In
+order, the path is:
+
+#. the lane's registered report and the counter check of each lane, ANDed
+   over the four lanes into the retirement of the oldest record,
+#. the retirement ANDed with the record's iid match (decoded from a
+   register) for each of the 32 entries, each driving 100 word clears,
+#. the pending word cleared by up to four report sources, then ANDed with the
+   query's age mask and ORed over the 32 entries,
+#. the 100-to-1 selection of each word the micro-op reads or writes, whose
+   select comes from a register,
+#. the AND of the hazard terms with permission, credit and the mask
+   accumulator, which enables about 250 flops of the output and the stream.
+
+The two wide fanouts (each retirement to 3,200 clear gates, and the issue
+decision to the output register) need buffer trees. This path has not been
+through a timed synthesis yet.
 
 Verification
 ------------
@@ -474,7 +497,9 @@ You run ``make test-sequencer`` to build the testbench in
 state. The testbench models four lanes with a register file of word versions,
 each port reading and writing in order at random delays and skews, an LSU
 and a permute unit with random backpressure, and dispatch with in-order
-permission and random discards. Every lane read checks that it sees the
+permission and random discards. In ``segment_order`` and ``random_skew`` the
+LSU model also publishes ``ldw_count_i`` for every load, raising it one grant
+at a time at random, and every grant must stay below the published count. Every lane read checks that it sees the
 version of the youngest older writer, every lane write checks that it
 replaces the version of the previous writer, and the final register file is
 compared with the program. Every micro-op, grant and LSU read is compared
@@ -517,6 +542,12 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
    * - ``mixed_lmul``
      - Overlapping groups of LMUL 1, 2, 4 and 8, widening into the highest
        part of its own source and narrowing into the lowest part.
+   * - ``segment_order``
+     - A three-field segment load at EMUL=2 resumed at element 9, an add that
+       reads fields 1 and 2, a masked eight-field store at a fractional EMUL,
+       an indexed two-field load and a two-field store overwritten by a later
+       load. The grant and read words are also compared with hand-worked
+       values.
    * - ``reduction_fold``
      - Folds and combines of a single-width reduction chained on an LMUL=8
        producer, a masked widening reduction, a reduction at ``vl`` = 0 and a
@@ -533,14 +564,14 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
        ``random_discard_heavy``, ``random_fast``
      - 600 random instructions each over v0 to v15 with mixed SEW and LMUL,
        widening, narrowing, extension, compares, mask logicals, masked
-       operations, plain, indexed and whole-register loads and stores,
+       operations, plain, indexed, segment and whole-register loads and stores,
        slides, reshuffles, copies into scratch registers and lane reads of
        them, split reductions with single-width and widening folds, ordered
        sums, ``vstart`` and ``vl`` = 0, with
        different delays, backpressure, permission rates, discards and
        stores cut short.
 
-The last run passed all 18 tests. The chaining latency was 2 cycles and both
+The last run passed all 19 tests. The chaining latency was 2 cycles and both
 SGEMM loops kept the FMA port busy in 100% of the cycles. These figures come
 from the unit testbench with ideal lanes and LSU, and the top-level targets
 are measured separately.
@@ -563,6 +594,12 @@ last ``vfmacc`` micro-op.
    * - Total
      - 4,394
 
+A later top-level run, after the scoreboard restructure, measured 90.6%
+(4,096 FMA micro-ops in 4,519 cycles). A build of the LSU branches without
+that restructure measured the same figure, so the drop from 93.2% does not
+come from the restructure. The same run measured a chaining latency of 1 cycle
+(``perf_chain``) and a copy rate of 82.5% (``perf_copy``).
+
 The waits come from the window, not from the FMA. A load can enter the window
 only once the instruction 32 places before it has completed, and a ``vfmacc``
 entry stays about 14 cycles after its last micro-op. From entry to the issue
@@ -573,9 +610,6 @@ from either path lets the loads run further ahead.
 Limitations
 -----------
 
-* The hazard span of a segment access covers every field, but the memory
-  streams still grant and read only the EGs of field 0 until the LSU
-  expands segments.
 * A cross-lane instruction holds all of its source and destination words
   until it completes, so nothing chains through the permute unit, and only
   one cross-lane instruction runs at a time.

@@ -48,8 +48,7 @@ package spw_seq_pkg;
     logic rd_vs1;
     logic rd_vs2;
     logic rd_vd;
-    word_mask_t read_words;
-    word_mask_t write_words;
+    logic rd_v0;
   } uop_state_t;
 
   // Words of one register group
@@ -174,13 +173,7 @@ package spw_seq_pkg;
     end
     u.rd_vs1 = !init;
     u.rd_vs2 = !init;
-    if (!init) begin
-      u.read_words = word_bit(u.vs1_word) | word_bit(u.vs2_word);
-      if (!insn.vm) begin
-        u.read_words |= V0_WORDS;
-      end
-    end
-    u.write_words = word_bit(u.vd_word);
+    u.rd_v0  = !init && !insn.vm;
     return u;
   endfunction
 
@@ -205,31 +198,12 @@ package spw_seq_pkg;
     u.rd_vs1 = insn.vs1.valid && !insn.scalar_op;
     u.rd_vs2 = insn.vs2.valid;
     u.rd_vd = insn.vd_is_src || u.mask_first;
-
-    // Collect the words read and written
-    u.read_words = '0;
-    if (u.rd_vs1) begin
-      u.read_words |= word_bit(u.vs1_word);
-    end
-    if (u.rd_vs2) begin
-      u.read_words |= word_bit(u.vs2_word);
-    end
-    if (u.rd_vs2 && insn.narrow) begin
-      u.read_words |= word_bit(u.vs2_word + 1'b1);
-    end
-    if (u.rd_vd) begin
-      u.read_words |= word_bit(u.vd_word);
-    end
-    if (!insn.vm) begin
-      u.read_words |= V0_WORDS;
-    end
-    u.write_words = word_bit(u.vd_word);
+    u.rd_v0 = !insn.vm;
     return u;
   endfunction
 
   // Pending words of a new entry
   typedef struct packed {
-    word_mask_t access;
     word_mask_t write;
     word_mask_t read;
   } alloc_words_t;
@@ -302,7 +276,6 @@ package spw_seq_pkg;
       end
       default: ;
     endcase
-    words.access = words.write | words.read;
     return words;
   endfunction
 
@@ -326,11 +299,21 @@ package spw_seq_pkg;
     return entry;
   endfunction
 
+  // Segment field of a memory access
+  typedef logic [2:0] field_t;
+
+  // EG j of field f, counted in words from vd across the segment group. A field is one register
+  // for a fractional EMUL.
+  function automatic eg_idx_t segment_eg(input vinsn_t insn, input field_t f, input eg_idx_t j);
+    return ((eg_idx_t'(f) << insn.vd.emul_log2) << WORD_SHIFT) + j;
+  endfunction
+
   // Register read of a memory instruction
   typedef struct packed {
     logic valid;
     lsu_rd_kind_e kind;
     eg_idx_t eg;
+    field_t field;
   } mem_read_t;
 
   function automatic mem_read_t index_or_data(input entry_t entry);
@@ -338,6 +321,7 @@ package spw_seq_pkg;
     read.valid = 1'b0;
     read.kind = LSU_RD_DATA;
     read.eg = entry.first_eg;
+    read.field = '0;
     if (entry.insn.vs2.valid) begin
       read.valid = 1'b1;
       read.kind = LSU_RD_INDEX;
@@ -357,6 +341,7 @@ package spw_seq_pkg;
       read.valid = 1'b1;
       read.kind = LSU_RD_MASK;
       read.eg = '0;
+      read.field = '0;
     end else begin
       read = index_or_data(entry);
     end
@@ -378,22 +363,38 @@ package spw_seq_pkg;
           next.valid = (entry.insn.unit == UNIT_STORE);
           next.kind = LSU_RD_DATA;
           next.eg = entry.first_eg;
+          next.field = '0;
         end
       end
       default: begin
-        if (read.eg == entry.last_eg) begin
-          next.valid = 1'b0;
+        // Walk every field of one EG before the next EG
+        if (read.field != entry.insn.nf) begin
+          next.eg = read.eg;
+          next.field = read.field + 1'b1;
+        end else begin
+          next.field = '0;
+          if (read.eg == entry.last_eg) begin
+            next.valid = 1'b0;
+          end
         end
       end
     endcase
     return next;
   endfunction
 
+  // EG as sent to the LSU
+  function automatic eg_idx_t mem_read_eg(input entry_t entry, input mem_read_t read);
+    if (read.kind == LSU_RD_DATA) begin
+      return segment_eg(entry.insn, read.field, read.eg);
+    end
+    return read.eg;
+  endfunction
+
   function automatic word_idx_t mem_read_word(input entry_t entry, input mem_read_t read);
     unique case (read.kind)
       LSU_RD_MASK: return word_idx_t'(read.eg);
       LSU_RD_INDEX: return base_word(entry.insn.vs2.base) + word_idx_t'(read.eg);
-      default: return base_word(entry.insn.vd.base) + word_idx_t'(read.eg);
+      default: return base_word(entry.insn.vd.base) + word_idx_t'(mem_read_eg(entry, read));
     endcase
   endfunction
 
