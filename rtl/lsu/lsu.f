@@ -3,6 +3,7 @@ rtl/lsu/spw_axi_id_tracker.sv
 rtl/lsu/spw_lsu_credit.sv
 rtl/lsu/spw_lsu_rdbuf.sv
 rtl/lsu/spw_lsu_xlate.sv
+rtl/lsu/spw_lsu_assembly.sv
 rtl/lsu/spw_lsu_load.sv
 rtl/lsu/spw_lsu_lane_rd.sv
 rtl/lsu/spw_lsu_store.sv
