@@ -22,13 +22,11 @@ module spw_lsu_load
     output qmask_t done_o,
     output qmask_t busy_o,
 
-    // Page records
+    // Page and element records
     input logic rec_push_i,
-    // verilator lint_off UNUSEDSIGNAL
     input logic elem_valid_i,
     input elem_rec_t elem_i,
     input qmask_t order_hold_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic elem_ready_o,
     input page_rec_t rec_i,
     output logic rec_free_o,
@@ -66,7 +64,10 @@ module spw_lsu_load
   localparam int unsigned SlotCountW = $clog2(Slots + 1);
   localparam logic [2:0] BeatSize = 3'($clog2(EG_BYTES));
 
+  localparam int unsigned Entries = 8;
+
   typedef logic [SlotW-1:0] slot_t;
+  typedef logic [$clog2(Entries)-1:0] entry_idx_t;
 
   // Age order inside the instruction queue
   function automatic logic older(input qidx_t a, input qidx_t b, input qidx_t head);
@@ -98,6 +99,11 @@ module spw_lsu_load
   rblk_t [Slots-1:0] slot_rblk_q;
   pblock_t [Slots-1:0] slot_block_q;
   rec_idx_t [Slots-1:0] slot_rec_q;
+  logic [Slots-1:0] slot_elem_q;
+  entry_idx_t [Slots-1:0] slot_entry_q;
+  ew_e [Slots-1:0] slot_eew_q;
+  logic [Slots-1:0][BLOCK_OFF_W-1:0] slot_pos_q;
+  logic [Slots-1:0][BLOCK_OFF_W-1:0] slot_rotate_q;
   slot_t slot_tail_q;
   slot_t slot_send_q;
   slot_t slot_head_q;
@@ -108,28 +114,96 @@ module spw_lsu_load
   slot_t [QUEUE_DEPTH-1:0] first_slot_q;
   logic [QUEUE_DEPTH-1:0][EG_IDX_W:0] eg_next_q;
 
+  // Element-wise entries
+  // Whole-register accesses carry their register count in nf, so they are excluded here.
+  qmask_t elem_mode;
+
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      elem_mode[q] = ent_i[q].elem && (ent_i[q].mode != MEM_WHOLE);
+    end
+  end
+
+  // Element record register
+  logic elem_valid_q;
+  elem_rec_t elem_q;
+
   // Allocation
   page_rec_t arec;
   logic alloc_active;
   logic alloc_stop;
   logic alloc_fire;
   logic alloc_last;
+  logic slot_free;
+  logic page_first;
   slot_t alloc_slot;
   pblk_t alloc_pblk;
 
   assign arec = rec_q[rec_alloc_q];
   assign alloc_active = rec_valid_q[rec_alloc_q] && !rec_alloc_done_q[rec_alloc_q];
+  assign page_first = !elem_valid_q || older(arec.qidx, elem_q.qidx, head_i);
   assign alloc_stop = alloc_active && ent_discarded_i[arec.qidx];
-  assign alloc_fire = alloc_active && !alloc_stop && (32'(slot_count_q) < Slots);
+  assign slot_free = 32'(slot_count_q) < Slots;
+  assign alloc_fire = alloc_active && !alloc_stop && page_first && slot_free;
   assign alloc_last = (alloc_rblk_q + 1'b1) >= arec.end_rblk;
   assign alloc_slot = slot_tail_q;
   assign alloc_pblk = arec.first_pblk + PBLK_W'(alloc_rblk_q - arec.first_rblk);
 
+  // Place element records in program order with the page blocks
+  // A record goes to its row of the assembly buffer, and a record that is not a skip also takes
+  // the next read slot.
+  ew_e elem_eew;
+  logic [2:0] elem_nf;
+  rel_byte_t elem_byte;
+  eg_idx_t elem_eg;
+  logic [BLOCK_OFF_W-1:0] elem_pos;
+  logic elem_drop;
+  logic elem_turn;
+  logic elem_room;
+  logic elem_take;
+  logic elem_read;
+  logic elem_fire;
+  entry_idx_t elem_entry;
+  logic slot_alloc;
+  qidx_t slot_alloc_qidx;
+
+  assign elem_eew = ent_i[elem_q.qidx].eew;
+  assign elem_nf = ent_i[elem_q.qidx].nf;
+  assign elem_byte = rel_byte_t'(elem_q.elem) << elem_eew;
+  assign elem_eg = eg_idx_t'(elem_byte >> BLOCK_OFF_W);
+  assign elem_pos = elem_byte[BLOCK_OFF_W-1:0];
+  assign elem_drop = elem_valid_q && ent_discarded_i[elem_q.qidx];
+  assign elem_turn = elem_valid_q && !(alloc_active && older(arec.qidx, elem_q.qidx, head_i));
+  assign elem_take = elem_turn && !elem_drop && elem_room && (elem_q.skip || slot_free);
+  assign elem_read = elem_take && !elem_q.skip;
+  assign elem_fire = elem_drop || elem_take;
+  assign elem_ready_o = !elem_valid_q || elem_fire;
+
+  assign slot_alloc = alloc_fire || elem_read;
+  assign slot_alloc_qidx = alloc_fire ? arec.qidx : elem_q.qidx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elem_valid_q <= 1'b0;
+    end else if (elem_ready_o) begin
+      elem_valid_q <= elem_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (elem_ready_o && elem_valid_i) begin
+      elem_q <= elem_i;
+    end
+  end
+
   // Read issue
+  logic [SlotCountW-1:0] outstanding_q;
   logic send_pending;
   logic send_drop;
   logic send_store_wait;
   logic send_read_wait;
+  logic send_hold;
+  logic send_order_wait;
   logic send_fire;
   logic ar_free;
   pblock_t send_block;
@@ -159,18 +233,25 @@ module spw_lsu_load
     end
   end
 
-  // Keep same-block reads in order, as AXI may reorder across IDs
+  // Keep same-block reads of different loads in order, as AXI may reorder across IDs
+  // Elements of one load may share a block and need no order among themselves.
   always_comb begin
     send_read_wait = 1'b0;
     for (int s = 0; s < Slots; s++) begin
-      if (slot_valid_q[s] && slot_sent_q[s] && !slot_back_q[s] && (slot_block_q[s] == send_block))
-      begin
+      if (slot_valid_q[s] && slot_sent_q[s] && !slot_back_q[s] && (slot_qidx_q[s] != send_qidx)
+          && (slot_block_q[s] == send_block)) begin
         send_read_wait = 1'b1;
       end
     end
   end
 
-  assign send_fire = send_pending && !send_drop && !send_store_wait && !send_read_wait && ar_free;
+  // Send an ordered element only when no read is in flight
+  assign send_order_wait = slot_elem_q[slot_send_q] && ent_i[send_qidx].ordered
+      && (ar_valid_o || (outstanding_q != '0));
+  assign send_hold = order_hold_i[send_qidx];
+
+  assign send_fire = send_pending && !send_drop && !send_store_wait && !send_read_wait
+      && !send_hold && !send_order_wait && ar_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,7 +292,7 @@ module spw_lsu_load
   assign free_granted = grant_fire && grant_hit && (grant_qidx == free_qidx)
       && (slot_rblk_q[slot_head_q] <= rblk_t'(ldw_i.eg));
   assign free_fire = (slot_count_q != '0) && slot_back_q[slot_head_q]
-      && (ent_discarded_i[free_qidx] || done_o[free_qidx] || free_granted
+      && (slot_elem_q[slot_head_q] || ent_discarded_i[free_qidx] || done_o[free_qidx] || free_granted
           || ((RBLK_W + 1)'(slot_rblk_q[slot_head_q]) < (RBLK_W + 1)'(eg_next_q[free_qidx])));
 
   // Record release
@@ -233,6 +314,7 @@ module spw_lsu_load
       slot_sent_q <= '0;
       slot_back_q <= '0;
       slot_bad_q <= '0;
+      slot_elem_q <= '0;
       slot_tail_q <= '0;
       slot_send_q <= '0;
       slot_head_q <= '0;
@@ -262,12 +344,15 @@ module spw_lsu_load
       end else if (alloc_fire) begin
         alloc_rblk_q <= alloc_rblk_q + 1'b1;
       end
-      if (alloc_fire) begin
+      if (slot_alloc) begin
         slot_valid_q[alloc_slot] <= 1'b1;
         slot_sent_q[alloc_slot] <= 1'b0;
-        slot_back_q[alloc_slot] <= arec.skip;
-        slot_bad_q[alloc_slot] <= arec.skip;
+        slot_back_q[alloc_slot] <= alloc_fire && arec.skip;
+        slot_bad_q[alloc_slot] <= alloc_fire && arec.skip;
+        slot_elem_q[alloc_slot] <= !alloc_fire;
         slot_tail_q <= slot_tail_q + 1'b1;
+      end
+      if (alloc_fire) begin
         if (alloc_count_q[arec.qidx] == '0) begin
           first_slot_q[arec.qidx] <= alloc_slot;
         end
@@ -295,7 +380,7 @@ module spw_lsu_load
         slot_valid_q[slot_head_q] <= 1'b0;
         slot_head_q <= slot_head_q + 1'b1;
       end
-      slot_count_q <= slot_count_q + SlotCountW'(alloc_fire) - SlotCountW'(free_fire);
+      slot_count_q <= slot_count_q + SlotCountW'(slot_alloc) - SlotCountW'(free_fire);
 
       // Count reads each record still waits for
       for (int r = 0; r < LOAD_RECS; r++) begin
@@ -303,8 +388,9 @@ module spw_lsu_load
         logic sub_send;
         logic sub_back;
         add = alloc_fire && !arec.skip && (rec_alloc_q == rec_idx_t'(r));
-        sub_send = send_drop && !slot_back_q[slot_send_q] && (slot_rec_q[slot_send_q] == rec_idx_t'(r));
-        sub_back = r_valid_i && (slot_rec_q[r_slot] == rec_idx_t'(r));
+        sub_send = send_drop && !slot_back_q[slot_send_q] && !slot_elem_q[slot_send_q]
+            && (slot_rec_q[slot_send_q] == rec_idx_t'(r));
+        sub_back = r_valid_i && !slot_elem_q[r_slot] && (slot_rec_q[r_slot] == rec_idx_t'(r));
         rec_pending_q[r] <= rec_pending_q[r] + SlotCountW'(add) - SlotCountW'(sub_send)
             - SlotCountW'(sub_back);
       end
@@ -325,11 +411,16 @@ module spw_lsu_load
     if (rec_push_i) begin
       rec_q[rec_tail_q] <= rec_i;
     end
-    if (alloc_fire) begin
-      slot_qidx_q[alloc_slot]  <= arec.qidx;
-      slot_rblk_q[alloc_slot]  <= alloc_rblk_q;
-      slot_block_q[alloc_slot] <= {arec.ppn, alloc_pblk};
-      slot_rec_q[alloc_slot]   <= rec_alloc_q;
+    if (slot_alloc) begin
+      slot_qidx_q[alloc_slot] <= slot_alloc_qidx;
+      slot_rblk_q[alloc_slot] <= alloc_rblk_q;
+      slot_rec_q[alloc_slot] <= rec_alloc_q;
+      slot_entry_q[alloc_slot] <= elem_entry;
+      slot_eew_q[alloc_slot] <= elem_eew;
+      slot_pos_q[alloc_slot] <= elem_pos;
+      slot_rotate_q[alloc_slot] <= elem_q.paddr[BLOCK_OFF_W-1:0] - elem_pos;
+      slot_block_q[alloc_slot] <= alloc_fire ? {arec.ppn, alloc_pblk}
+                                             : elem_q.paddr[PADDR_W-1:BLOCK_OFF_W];
     end
   end
 
@@ -349,6 +440,79 @@ module spw_lsu_load
       .write_data_i(r_i.data),
       .read_idx_i(buf_read_idx),
       .read_data_o(buf_read_data)
+  );
+
+  // Element assembly
+  // Each returning element is rotated from its block position to its position in the field's
+  // element group. An error beat merges no bytes, so the element stays undisturbed.
+  logic r_elem;
+  eg_be_t r_elem_be;
+  logic [EG_W-1:0] r_elem_data;
+  logic elem_cancel;
+  qmask_t xlate_done;
+  logic asm_count_valid;
+  qidx_t asm_count_qidx;
+  logic asm_head_valid;
+  qidx_t asm_head_qidx;
+  entry_idx_t asm_head_entry;
+  logic asm_pop;
+  entry_idx_t w1_entry_q;
+  logic [EG_W-1:0] asm_read_data;
+  eg_be_t asm_read_be;
+  qmask_t asm_held;
+  logic asm_idle;
+
+  assign r_elem = r_valid_i && slot_elem_q[r_slot];
+  assign r_elem_data = EG_W'({r_i.data, r_i.data} >> {slot_rotate_q[r_slot], 3'b000});
+  assign elem_cancel = send_drop && !slot_back_q[slot_send_q] && slot_elem_q[slot_send_q];
+
+  always_comb begin
+    eg_be_t bytes;
+    unique case (slot_eew_q[r_slot])
+      EW8: bytes = eg_be_t'(8'h01);
+      EW16: bytes = eg_be_t'(8'h03);
+      EW32: bytes = eg_be_t'(8'h0f);
+      default: bytes = eg_be_t'(8'hff);
+    endcase
+    r_elem_be = r_error ? '0 : (bytes << slot_pos_q[r_slot]);
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      xlate_done[q] = xstate_i[q].done;
+    end
+  end
+
+  spw_lsu_assembly #(
+      .Depth(Entries)
+  ) u_assembly (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .done_i(xlate_done),
+      .discarded_i(ent_discarded_i),
+      .record_valid_i(elem_valid_q),
+      .record_qidx_i(elem_q.qidx),
+      .record_eg_i(elem_eg),
+      .record_field_i(elem_q.field),
+      .record_nf_i(elem_nf),
+      .record_take_i(elem_take),
+      .record_read_i(!elem_q.skip),
+      .record_room_o(elem_room),
+      .record_entry_o(elem_entry),
+      .fill_i(r_elem),
+      .fill_entry_i(slot_entry_q[r_slot]),
+      .fill_be_i(r_elem_be),
+      .fill_data_i(r_elem_data),
+      .cancel_i(elem_cancel),
+      .cancel_entry_i(slot_entry_q[slot_send_q]),
+      .count_valid_o(asm_count_valid),
+      .count_qidx_o(asm_count_qidx),
+      .head_valid_o(asm_head_valid),
+      .head_qidx_o(asm_head_qidx),
+      .head_entry_o(asm_head_entry),
+      .pop_i(asm_pop),
+      .read_entry_i(w1_entry_q),
+      .read_data_o(asm_read_data),
+      .read_be_o(asm_read_be),
+      .held_o(asm_held),
+      .idle_o(asm_idle)
   );
 
   // Error events
@@ -394,6 +558,7 @@ module spw_lsu_load
 
   typedef struct packed {
     logic valid;
+    logic elem;
     qidx_t qidx;
     iid_t iid;
     eg_idx_t eg_lo;
@@ -429,7 +594,7 @@ module spw_lsu_load
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       candidate[q] = ent_valid_i[q] && !ent_i[q].is_store && !ent_discarded_i[q] && !done_o[q]
-          && !ent_i[q].empty && !closed_q[q] && (eg_next_q[q] < ent_i[q].eg_end);
+          && !ent_i[q].empty && !closed_q[q] && (elem_mode[q] || (eg_next_q[q] < ent_i[q].eg_end));
     end
     picked = '0;
     pick   = '0;
@@ -461,6 +626,7 @@ module spw_lsu_load
       lsu_entry_t ent;
       ent = ent_i[pick_q[e]];
       eval_d[e].valid = picked_q[e];
+      eval_d[e].elem = elem_mode[pick_q[e]];
       eval_d[e].qidx = pick_q[e];
       eval_d[e].iid = ent.iid;
       eval_d[e].eg_lo = ent.eg_lo;
@@ -514,7 +680,8 @@ module spw_lsu_load
       end
     end
 
-    assign eval_advance[e] = eval_valid[e] && (32'(ready_count_q[ev.qidx]) < MAX_EGS)
+    // Element-wise loads are counted by the assembly buffer instead
+    assign eval_advance[e] = eval_valid[e] && !ev.elem && (32'(ready_count_q[ev.qidx]) < MAX_EGS)
         && (empty || (&back && !ev.mask_missing));
     assign eval_count[e] = ready_count_q[ev.qidx] + (EG_IDX_W + 1)'(eval_advance[e]);
   end
@@ -526,6 +693,9 @@ module spw_lsu_load
         if (eval_advance[e] && (eval_q[e].qidx == qidx_t'(q))) begin
           ready_count_d[q] = ready_count_q[q] + 1'b1;
         end
+      end
+      if (asm_count_valid && (asm_count_qidx == qidx_t'(q))) begin
+        ready_count_d[q] = ready_count_d[q] + 1'b1;
       end
       if (alloc_i[q]) begin
         ready_count_d[q] = '0;
@@ -620,9 +790,18 @@ module spw_lsu_load
     end
   end
 
+  // Take the oldest complete assembly entry for a grant of an element-wise load
+  // Grants of such a load arrive in the order its entries were opened, so the entry at the head
+  // is the granted one. Grants past its last entry find none and are written with no bytes.
+  logic grant_elem;
+  logic grant_match;
+  assign grant_elem = grant_hit && elem_mode[grant_qidx];
+  assign grant_match = grant_elem && asm_head_valid && (asm_head_qidx == grant_qidx);
+  assign asm_pop = grant_fire && grant_match;
+
   // Accept any grant while a lane write credit is free
   assign ldw_ready_o = credit_available;
-  assign grant_fire  = ldw_valid_i && ldw_ready_o;
+  assign grant_fire = ldw_valid_i && ldw_ready_o;
 
   spw_lsu_credit #(
       .Credits(RAW_CREDITS)
@@ -638,6 +817,7 @@ module spw_lsu_load
   // Write stage one: read the buffer
   logic w1_valid_q;
   logic w1_empty_q;
+  logic w1_elem_q;
   qidx_t w1_qidx_q;
   ldw_grant_t w1_grant_q;
   logic [1:0] w1_need_q;
@@ -663,7 +843,9 @@ module spw_lsu_load
 
   always_ff @(posedge clk_i) begin
     if (grant_fire) begin
-      w1_empty_q <= grant_empty;
+      w1_empty_q <= grant_elem ? !grant_match : grant_empty;
+      w1_elem_q <= grant_elem;
+      w1_entry_q <= asm_head_entry;
       w1_qidx_q <= grant_qidx;
       w1_grant_q <= ldw_i;
       w1_need_q <= grant_need;
@@ -686,7 +868,7 @@ module spw_lsu_load
   assign w1_ent  = ent_i[w1_qidx_q];
   assign w1_off  = w1_ent.base[BLOCK_OFF_W-1:0];
   assign w1_pair = {buf_read_data[1], buf_read_data[0]};
-  assign w1_data = EG_W'(w1_pair >> {w1_off, 3'b000});
+  assign w1_data = w1_elem_q ? asm_read_data : EG_W'(w1_pair >> {w1_off, 3'b000});
 
   always_comb begin
     logic upper;
@@ -696,6 +878,9 @@ module spw_lsu_load
       if (w1_empty_q || !w1_need_q[upper] || slot_bad_q[w1_slot_q[upper]]) begin
         w1_be[b] = 1'b0;
       end
+    end
+    if (w1_elem_q) begin
+      w1_be = w1_empty_q ? '0 : asm_read_be;
     end
     for (int b = 0; b < EG_BYTES; b++) begin
       w1_be_bits[b*8+:8] = {8{w1_be[b]}};
@@ -753,7 +938,7 @@ module spw_lsu_load
       held_q <= '0;
     end else begin
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
-        held_q[q] <= held_q[q] + SlotCountW'(alloc_fire && (arec.qidx == qidx_t'(q)))
+        held_q[q] <= held_q[q] + SlotCountW'(slot_alloc && (slot_alloc_qidx == qidx_t'(q)))
             - SlotCountW'(free_fire && (free_qidx == qidx_t'(q)));
       end
     end
@@ -763,11 +948,19 @@ module spw_lsu_load
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       logic [REL_BYTE_W:0] last_eg;
       rel_byte_t byte_end;
-      byte_end = end_byte(ent_i[q], xstate_i[q]);
-      last_eg = ({1'b0, byte_end} + (REL_BYTE_W + 1)'(EG_BYTES - 1)) >> BLOCK_OFF_W;
-      done_o[q] = ent_valid_i[q] && !ent_i[q].is_store && xstate_i[q].done
-          && ((byte_end <= ent_i[q].byte_lo) || ((REL_BYTE_W + 1)'(eg_next_q[q]) >= last_eg));
-      busy_o[q] = (w1_valid_q && (w1_qidx_q == qidx_t'(q))) || (held_q[q] != '0);
+      logic elem_held;
+      byte_end  = end_byte(ent_i[q], xstate_i[q]);
+      last_eg   = ({1'b0, byte_end} + (REL_BYTE_W + 1)'(EG_BYTES - 1)) >> BLOCK_OFF_W;
+      elem_held = elem_valid_q && (elem_q.qidx == qidx_t'(q));
+      if (elem_mode[q]) begin
+        done_o[q] = ent_valid_i[q] && !ent_i[q].is_store && xstate_i[q].done && !elem_held
+            && !asm_held[q];
+      end else begin
+        done_o[q] = ent_valid_i[q] && !ent_i[q].is_store && xstate_i[q].done
+            && ((byte_end <= ent_i[q].byte_lo) || ((REL_BYTE_W + 1)'(eg_next_q[q]) >= last_eg));
+      end
+      busy_o[q] = (w1_valid_q && (w1_qidx_q == qidx_t'(q))) || (held_q[q] != '0) || elem_held
+          || asm_held[q];
       for (int r = 0; r < LOAD_RECS; r++) begin
         if (rec_valid_q[r] && (rec_q[r].qidx == qidx_t'(q))) begin
           busy_o[q] = 1'b1;
@@ -777,7 +970,6 @@ module spw_lsu_load
   end
 
   // Outstanding reads
-  logic [SlotCountW-1:0] outstanding_q;
   logic ar_fire;
   assign ar_fire = ar_valid_o && ar_ready_i;
 
@@ -790,7 +982,8 @@ module spw_lsu_load
   end
 
   assign idle_o = (slot_count_q == '0) && (rec_valid_q == '0) && !ar_valid_o
-      && (outstanding_q == '0) && !w1_valid_q && !lane_wr_valid_o && credit_idle;
+      && (outstanding_q == '0) && !w1_valid_q && !lane_wr_valid_o && credit_idle && !elem_valid_q
+      && asm_idle;
 
 `ifndef SYNTHESIS
   ar_stable :
@@ -806,13 +999,24 @@ module spw_lsu_load
   single_beat_reads :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> r_i.last);
   no_slot_overrun :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_fire |-> !slot_valid_q[alloc_slot]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_alloc |-> !slot_valid_q[alloc_slot]);
+  elem_valid_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_i && !elem_ready_o |=> elem_valid_i && $stable(
+      elem_i
+  ));
+  elem_grant_finds_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_fire && grant_elem |-> grant_match);
+  ordered_single_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    send_fire && slot_elem_q[slot_send_q] && ent_i[send_qidx].ordered |-> outstanding_q == '0);
   records_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_push_i |-> rec_i.first_rblk < rec_i.end_rblk);
   grant_waits_for_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    grant_fire && !grant_empty |-> &grant_ready && (!gent.masked || mask_ready_i[grant_qidx]));
+    grant_fire && !grant_empty && !grant_elem
+        |-> &grant_ready && (!gent.masked || mask_ready_i[grant_qidx]));
 
   // Check that bytes of a slot whose read was never sent are already disabled before the bad
   // mark applies. Skip slots hold only inactive elements and discarded loads get no grants.
@@ -850,10 +1054,8 @@ module spw_lsu_load
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_mismatch == '0);
 
   unsent_slots_disabled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w1_valid_q |-> w1_unread_enabled == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w1_valid_q && !w1_elem_q |-> w1_unread_enabled == '0);
 `endif
-
-  // Element-wise accesses still trap as unsupported
-  assign elem_ready_o = 1'b1;
 
 endmodule
