@@ -575,7 +575,7 @@ module spw_decode
           unique case (umop)
             UMOP_UNIT: begin
               shape.known = 1'b1;
-              shape.supported = (shape.nf == '0);
+              shape.supported = 1'b1;
               shape.mem_mode = MEM_UNIT;
             end
             UMOP_WHOLE: begin
@@ -598,7 +598,7 @@ module spw_decode
             end
             UMOP_FOF: begin
               shape.known = !is_store;
-              shape.supported = (shape.nf == '0);
+              shape.supported = 1'b1;
               shape.mem_mode = MEM_FOF;
             end
             default: shape.known = 1'b0;
@@ -606,10 +606,12 @@ module spw_decode
         end
         MOP_STRIDED: begin
           shape.known = 1'b1;
+          shape.supported = 1'b1;
           shape.mem_mode = MEM_STRIDED;
         end
         default: begin
           shape.known = 1'b1;
+          shape.supported = 1'b1;
           shape.mem_mode = (mop == MOP_INDEXED_ORD) ? MEM_INDEXED_ORD : MEM_INDEXED;
           shape.vd_shape = SHAPE_SEW;
           shape.vs2_shape = SHAPE_INDEX;

@@ -17,7 +17,7 @@ module spw_lsu
     input logic mem_valid_i,
     output logic mem_ready_o,
     // verilator lint_off UNUSEDSIGNAL
-    // Stride, index and segment fields belong to access modes that trap as unsupported
+    // Register numbers and EMUL are the sequencer's
     input mem_insn_t mem_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic report_valid_o,
@@ -111,21 +111,25 @@ module spw_lsu
     new_ent.is_store = mem_i.is_store;
     new_ent.fof = (mem_i.mode == MEM_FOF);
     new_ent.mode = mem_i.mode;
+    // Whole-register accesses carry their register count in nf and stay page-wise
     new_ent.elem = (mem_i.mode == MEM_STRIDED) || (mem_i.mode == MEM_INDEXED)
-        || (mem_i.mode == MEM_INDEXED_ORD) || (mem_i.nf != '0);
+        || (mem_i.mode == MEM_INDEXED_ORD)
+        || (((mem_i.mode == MEM_UNIT) || (mem_i.mode == MEM_FOF)) && (mem_i.nf != '0));
     new_ent.ordered = (mem_i.mode == MEM_INDEXED_ORD);
-    new_ent.nf = mem_i.nf;
+    new_ent.nf = new_ent.elem ? mem_i.nf : '0;
     new_ent.index_eew = mem_i.eew;
     new_ent.stride = mem_i.stride;
     new_ent.masked = !mem_i.vm && (mem_i.mode != MEM_WHOLE) && (mem_i.mode != MEM_MASK);
     new_ent.mask_slot = mask_free_slot;
     new_ent.unsupported = !((mem_i.mode == MEM_UNIT) || (mem_i.mode == MEM_FOF)
-                            || (mem_i.mode == MEM_WHOLE) || (mem_i.mode == MEM_MASK))
-        || (((mem_i.mode == MEM_UNIT) || (mem_i.mode == MEM_FOF)) && (mem_i.nf != '0));
+                            || (mem_i.mode == MEM_WHOLE) || (mem_i.mode == MEM_MASK)
+                            || (mem_i.mode == MEM_STRIDED) || (mem_i.mode == MEM_INDEXED)
+                            || (mem_i.mode == MEM_INDEXED_ORD));
     new_ent.empty = (mem_i.vstart >= mem_i.evl);
     new_ent.eew = (mem_i.mode == MEM_MASK) ? EW8
         : ((mem_i.mode == MEM_INDEXED) || (mem_i.mode == MEM_INDEXED_ORD)) ? mem_i.sew : mem_i.eew;
     new_ent.data_layout = mem_i.data_layout;
+    new_ent.index_layout = mem_i.index_layout;
     new_ent.mask_layout = mem_i.mask_layout;
     new_ent.base = mem_i.base;
     new_ent.vstart = mem_i.vstart;
@@ -176,6 +180,61 @@ module spw_lsu
       ent_q[tail_q] <= new_ent;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Order holds of element-wise accesses
+  // ---------------------------------------------------------------------------
+
+  // Element requests carry no block check of their own, so they wait for every older access
+  // of the other direction, and page requests wait for older element-wise accesses.
+  qmask_t load_open;
+  qmask_t store_open;
+  qmask_t elem_load_open;
+  qmask_t elem_store_open;
+  qmask_t order_hold_q;
+
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      load_open[q] = live[q] && !ent_q[q].is_store;
+      store_open[q] = live[q] && ent_q[q].is_store;
+      elem_load_open[q] = load_open[q] && ent_q[q].elem;
+      elem_store_open[q] = store_open[q] && ent_q[q].elem;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_hold_q <= '0;
+    end else begin
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        logic [QIDX_W-1:0] age;
+        logic older_load;
+        logic older_store;
+        logic older_elem_load;
+        logic older_elem_store;
+        age = qidx_t'(q) - head_q;
+        older_load = 1'b0;
+        older_store = 1'b0;
+        older_elem_load = 1'b0;
+        older_elem_store = 1'b0;
+        for (int p = 0; p < QUEUE_DEPTH; p++) begin
+          if (qidx_t'(qidx_t'(p) - head_q) < age) begin
+            older_load = older_load || load_open[p];
+            older_store = older_store || store_open[p];
+            older_elem_load = older_elem_load || elem_load_open[p];
+            older_elem_store = older_elem_store || elem_store_open[p];
+          end
+        end
+        if (ent_q[q].elem) begin
+          order_hold_q[q] <= older_store || (ent_q[q].is_store && older_load);
+        end else begin
+          order_hold_q[q] <= older_elem_store || (ent_q[q].is_store && older_elem_load);
+        end
+      end
+    end
+  end
+
+  assign order_hold = order_hold_q;
 
   // ---------------------------------------------------------------------------
   // Mask words of masked accesses
@@ -276,8 +335,12 @@ module spw_lsu
   logic store_elem_ready;
   elem_rec_t elem_rec;
   qmask_t order_hold;
-
-  assign order_hold = '0;
+  qidx_t walk_qidx;
+  qmask_t walk_left;
+  logic index_valid;
+  lane_word_t index_word;
+  logic [1:0] index_word_sel;
+  logic index_pop;
 
   spw_lsu_xlate #(
       .tlb_req_t (tlb_req_t),
@@ -308,6 +371,12 @@ module spw_lsu
       .elem_o(elem_rec),
       .load_elem_ready_i(load_elem_ready),
       .store_elem_ready_i(store_elem_ready),
+      .walk_qidx_o(walk_qidx),
+      .walk_left_o(walk_left),
+      .index_valid_i(index_valid),
+      .index_word_i(index_word),
+      .index_word_sel_o(index_word_sel),
+      .index_pop_o(index_pop),
       .report_valid_o(report_valid_o),
       .report_o(report_o)
   );
@@ -383,6 +452,32 @@ module spw_lsu
   seg_idx_t seg_fill_idx;
   logic [EG_W-1:0] seg_fill_data;
   logic lane_rd_idle;
+  logic index_room;
+  logic index_alloc;
+  qidx_t index_alloc_qidx;
+  logic index_fill;
+  logic [EG_W-1:0] index_fill_data;
+  qmask_t lane_read_busy;
+  qmask_t index_busy;
+
+  assign lane_rd_busy = lane_read_busy | index_busy;
+
+  spw_lsu_index_buf u_index_buf (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .room_o(index_room),
+      .alloc_i(index_alloc),
+      .alloc_qidx_i(index_alloc_qidx),
+      .fill_i(index_fill),
+      .fill_data_i(index_fill_data),
+      .walk_qidx_i(walk_qidx),
+      .word_sel_i(index_word_sel),
+      .head_valid_o(index_valid),
+      .head_word_o(index_word),
+      .pop_i(index_pop),
+      .drop_i(walk_left | discarded_q),
+      .busy_o(index_busy)
+  );
 
   spw_lsu_lane_rd u_lane_rd (
       .clk_i(clk_i),
@@ -390,7 +485,7 @@ module spw_lsu
       .enable_i(started_q),
       .ent_live_i(live),
       .ent_i(ent_q),
-      .busy_o(lane_rd_busy),
+      .busy_o(lane_read_busy),
       .rd_valid_i(rd_valid_i),
       .rd_ready_o(rd_ready_o),
       .rd_i(rd_i),
@@ -407,6 +502,11 @@ module spw_lsu
       .seg_fill_o(seg_fill),
       .seg_fill_idx_o(seg_fill_idx),
       .seg_fill_data_o(seg_fill_data),
+      .index_room_i(index_room),
+      .index_alloc_o(index_alloc),
+      .index_alloc_qidx_o(index_alloc_qidx),
+      .index_fill_o(index_fill),
+      .index_fill_data_o(index_fill_data),
       .mask_fill_o(mask_fill),
       .mask_fill_qidx_o(mask_fill_qidx),
       .mask_fill_word_o(mask_fill_word),

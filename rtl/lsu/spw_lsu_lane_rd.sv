@@ -36,6 +36,13 @@ module spw_lsu_lane_rd
     output seg_idx_t seg_fill_idx_o,
     output logic [EG_W-1:0] seg_fill_data_o,
 
+    // Index buffer
+    input logic index_room_i,
+    output logic index_alloc_o,
+    output qidx_t index_alloc_qidx_o,
+    output logic index_fill_o,
+    output logic [EG_W-1:0] index_fill_data_o,
+
     // Mask words
     output logic mask_fill_o,
     output qidx_t mask_fill_qidx_o,
@@ -51,6 +58,7 @@ module spw_lsu_lane_rd
   logic hit;
   qidx_t hit_qidx;
   logic wants_seg;
+  logic wants_index;
   logic credit_available;
   logic credit_idle;
   logic track_full;
@@ -65,7 +73,8 @@ module spw_lsu_lane_rd
     hit_qidx = '0;
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       if (ent_live_i[q] && (ent_i[q].iid == rd_i.iid)
-          && ((rd_i.kind == LSU_RD_MASK) || ((rd_i.kind == LSU_RD_DATA) && ent_i[q].is_store)))
+          && ((rd_i.kind == LSU_RD_MASK) || ((rd_i.kind == LSU_RD_DATA) && ent_i[q].is_store)
+              || ((rd_i.kind == LSU_RD_INDEX) && ent_i[q].elem)))
       begin
         hit = 1'b1;
         hit_qidx = qidx_t'(q);
@@ -74,11 +83,14 @@ module spw_lsu_lane_rd
   end
 
   // Take a request only when its data has a place to go
-  assign wants_seg = hit && (rd_i.kind == LSU_RD_DATA);
-  assign rd_ready_o = enable_i && credit_available && !track_full && (!wants_seg || seg_room_i);
+  // The room check goes by the kind alone, so the ready never waits on the search above.
+  assign wants_seg = (rd_i.kind == LSU_RD_DATA);
+  assign wants_index = (rd_i.kind == LSU_RD_INDEX);
+  assign rd_ready_o = enable_i && credit_available && !track_full && (!wants_seg || seg_room_i)
+      && (!wants_index || index_room_i);
   assign accept = rd_valid_i && rd_ready_o;
 
-  assign seg_alloc_o = accept && wants_seg;
+  assign seg_alloc_o = accept && hit && wants_seg;
   assign seg_alloc_qidx_o = hit_qidx;
   assign seg_alloc_eg_o = rd_i.eg;
 
@@ -164,8 +176,13 @@ module spw_lsu_lane_rd
   layout_e track_layout;
   logic [EG_W-1:0] memory_order;
 
-  assign track_layout = (track_head.kind == LSU_RD_MASK) ? ent_i[track_head.qidx].mask_layout
-                                                        : ent_i[track_head.qidx].data_layout;
+  always_comb begin
+    unique case (track_head.kind)
+      LSU_RD_MASK: track_layout = ent_i[track_head.qidx].mask_layout;
+      LSU_RD_INDEX: track_layout = ent_i[track_head.qidx].index_layout;
+      default: track_layout = ent_i[track_head.qidx].data_layout;
+    endcase
+  end
 
   spw_stripe u_stripe (
       .layout_i(track_layout),
@@ -176,6 +193,10 @@ module spw_lsu_lane_rd
   assign seg_fill_o = track_pop && track_head.hit && (track_head.kind == LSU_RD_DATA);
   assign seg_fill_idx_o = track_head.seg;
   assign seg_fill_data_o = memory_order;
+  assign index_alloc_o = accept && hit && wants_index;
+  assign index_alloc_qidx_o = hit_qidx;
+  assign index_fill_o = track_pop && track_head.hit && (track_head.kind == LSU_RD_INDEX);
+  assign index_fill_data_o = memory_order;
   assign mask_fill_o = track_pop && track_head.hit && (track_head.kind == LSU_RD_MASK);
   assign mask_fill_qidx_o = track_head.qidx;
   assign mask_fill_word_o = track_head.eg[0];

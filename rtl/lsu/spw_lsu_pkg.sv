@@ -63,6 +63,7 @@ package spw_lsu_pkg;
     logic empty;
     ew_e eew;
     layout_e data_layout;
+    layout_e index_layout;
     layout_e mask_layout;
     xlen_t base;
     vl_t vstart;
@@ -105,6 +106,28 @@ package spw_lsu_pkg;
     logic [2:0] field;
     vl_t elem;
   } elem_rec_t;
+
+  // Index buffer, one element group per slot
+  // A store reads all of its index groups before any data group, so the buffer holds every index
+  // group of one access to avoid a deadlock with the store data buffer.
+  localparam int unsigned INDEX_SLOTS = MAX_EGS;
+  localparam int unsigned INDEX_SLOT_W = $clog2(INDEX_SLOTS);
+  typedef logic [INDEX_SLOT_W-1:0] index_slot_t;
+
+  // Element records held per segment until every field is translated
+  localparam int unsigned HOLD_DEPTH = 8;
+
+  // One element or field from the element walker to translation
+  typedef struct packed {
+    vl_t elem;
+    logic [2:0] field;
+    xlen_t vaddr;
+    logic skip;
+    logic misaligned;
+    logic lookup;
+    logic seg_last;
+    logic last;
+  } walk_item_t;
 
   // Register data returned for the LSU
   typedef struct packed {

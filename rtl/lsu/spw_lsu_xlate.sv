@@ -39,10 +39,16 @@ module spw_lsu_xlate
     output logic load_elem_valid_o,
     output logic store_elem_valid_o,
     output elem_rec_t elem_o,
-    // verilator lint_off UNUSEDSIGNAL
     input logic load_elem_ready_i,
     input logic store_elem_ready_i,
-    // verilator lint_on UNUSEDSIGNAL
+
+    // Index buffer head
+    output qidx_t walk_qidx_o,
+    output qmask_t walk_left_o,
+    input logic index_valid_i,
+    input lane_word_t index_word_i,
+    output logic [1:0] index_word_sel_o,
+    output logic index_pop_o,
 
     // Reports
     output logic report_valid_o,
@@ -55,14 +61,15 @@ module spw_lsu_xlate
   localparam int unsigned RecCountW = $clog2(LOAD_RECS + STORE_RECS + 1);
   localparam int unsigned InflightW = $clog2(ItemDepth + 2);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ITEM_PAGE,
     ITEM_EMPTY,
     ITEM_MISALIGNED,
-    ITEM_UNSUPPORTED
+    ITEM_UNSUPPORTED,
+    ITEM_ELEM
   } item_kind_e;
 
-  // One lookup, or one instruction that needs none
+  // One lookup, one element, or one instruction that needs no lookup
   typedef struct packed {
     qidx_t qidx;
     item_kind_e kind;
@@ -72,6 +79,7 @@ module spw_lsu_xlate
     pblk_t first_pblk;
     logic [ElemW-1:0] first_elem;
     logic [ElemW-1:0] end_elem;
+    walk_item_t elem;
   } item_t;
 
   typedef enum logic [1:0] {
@@ -91,6 +99,7 @@ module spw_lsu_xlate
 
   qidx_t walk_qidx_q;
   logic walk_active_q;
+  logic walk_elem_q;
   logic [VPN_W-1:0] walk_vpn_q;
   logic [VPN_W-1:0] walk_last_vpn_q;
   logic [1:0] walk_delta_q;
@@ -126,6 +135,14 @@ module spw_lsu_xlate
   logic lookup_issue;
   logic tlb_slot_free;
   logic special_issue;
+  logic elem_start;
+  logic elem_abort;
+  logic elem_busy;
+  logic elem_end;
+  logic elem_item_valid;
+  logic elem_item_ready;
+  logic elem_issue;
+  walk_item_t elem_item;
 
   logic signed [RBLK_W+1:0] page_rblk;
   logic signed [RBLK_W+1:0] page_end_rblk;
@@ -148,6 +165,8 @@ module spw_lsu_xlate
     start_kind = ITEM_PAGE;
     if (start_ent.empty) begin
       start_kind = ITEM_EMPTY;
+    end else if (start_ent.elem) begin
+      start_special = 1'b0;
     end else if (misaligned) begin
       start_kind = ITEM_MISALIGNED;
     end else if (start_ent.unsupported) begin
@@ -186,15 +205,50 @@ module spw_lsu_xlate
   assign tlb_slot_free = !tlb_req_valid_o || tlb_req_ready_i;
   assign rec_room = walk_ent.is_store ? (32'(store_reserved_q) < STORE_RECS)
                                       : (32'(load_reserved_q) < LOAD_RECS);
-  assign lookup_issue = walk_active_q && !ent_discarded_i[walk_qidx_q] && tlb_slot_free
-      && !item_full && rec_room;
+  assign lookup_issue = walk_active_q && !walk_elem_q && !ent_discarded_i[walk_qidx_q]
+      && tlb_slot_free && !item_full && rec_room;
   assign special_issue = start_valid && start_special && !item_full;
-  assign item_push = lookup_issue || special_issue;
+  assign item_push = lookup_issue || special_issue || elem_issue;
+
+  // Element-wise accesses go through the element walker, one field per item
+  assign elem_start = start_valid && !start_special && start_ent.elem;
+  assign elem_abort = ent_discarded_i[walk_qidx_q] || state_q[walk_qidx_q].fault;
+  assign elem_item_ready = !item_full && (tlb_slot_free || !elem_item.lookup);
+  assign elem_issue = elem_item_valid && elem_item_ready;
+
+  spw_lsu_walk u_walk (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(elem_start),
+      .ent_i(walk_ent),
+      .abort_i(elem_abort),
+      .mask_i(mask_i[walk_ent.mask_slot]),
+      .mask_ready_i(mask_ready_i[walk_qidx_q]),
+      .busy_o(elem_busy),
+      .end_o(elem_end),
+      .index_valid_i(index_valid_i),
+      .index_word_i(index_word_i),
+      .index_word_sel_o(index_word_sel_o),
+      .index_pop_o(index_pop_o),
+      .item_valid_o(elem_item_valid),
+      .item_ready_i(elem_item_ready),
+      .item_o(elem_item)
+  );
+
+  assign walk_qidx_o = walk_qidx_q;
 
   always_comb begin
     item_in = '0;
     item_in.qidx = walk_qidx_q;
-    if (special_issue) begin
+    if (elem_issue) begin
+      item_in.kind = ITEM_ELEM;
+      item_in.last = elem_item.last;
+      item_in.first_rblk = walk_ent.rblk_lo;
+      item_in.end_rblk = walk_ent.rblk_lo;
+      item_in.first_elem = ElemW'(elem_item.elem);
+      item_in.end_elem = ElemW'(elem_item.elem) + ElemW'(1);
+      item_in.elem = elem_item;
+    end else if (special_issue) begin
       item_in.kind = start_kind;
       item_in.last = 1'b1;
       item_in.first_rblk = start_ent.rblk_lo;
@@ -222,6 +276,7 @@ module spw_lsu_xlate
     if (!rst_ni) begin
       walk_qidx_q <= '0;
       walk_active_q <= 1'b0;
+      walk_elem_q <= 1'b0;
       walk_vpn_q <= '0;
       walk_last_vpn_q <= '0;
       walk_delta_q <= '0;
@@ -240,6 +295,7 @@ module spw_lsu_xlate
           walk_qidx_q <= walk_qidx_q + 1'b1;
         end else if (!start_special) begin
           walk_active_q <= 1'b1;
+          walk_elem_q <= start_ent.elem;
           walk_vpn_q <= lo_vaddr[VADDR_W-1:PAGE_BITS];
           walk_last_vpn_q <= hi_vaddr[VADDR_W-1:PAGE_BITS];
           walk_delta_q <= {1'b0, lo_vaddr[PAGE_BITS] ^ start_ent.base[PAGE_BITS]};
@@ -247,7 +303,19 @@ module spw_lsu_xlate
       end
 
       // Drop the rest of a discarded instruction's pages
-      if (walk_active_q && ent_discarded_i[walk_qidx_q]) begin
+      if (walk_active_q && walk_elem_q) begin
+        if (elem_end) begin
+          walk_active_q <= 1'b0;
+          walk_elem_q   <= 1'b0;
+          walk_qidx_q   <= walk_qidx_q + 1'b1;
+        end
+        if (elem_issue && elem_item.lookup) begin
+          tlb_req_valid_o <= 1'b1;
+          tlb_req_o <= '0;
+          tlb_req_o.vpn <= elem_item.vaddr[VADDR_W-1:PAGE_BITS];
+          tlb_req_o.is_store <= walk_ent.is_store;
+        end
+      end else if (walk_active_q && ent_discarded_i[walk_qidx_q]) begin
         walk_active_q <= 1'b0;
         walk_qidx_q   <= walk_qidx_q + 1'b1;
       end else if (lookup_issue) begin
@@ -328,13 +396,24 @@ module spw_lsu_xlate
   logic r2_report;
   logic r2_push;
 
+  logic head_needs_resp;
+  logic hold_room;
+  logic hold_empty;
+  logic r2_elem_pending;
+  tlb_resp_t last_resp_q;
+
+  assign head_needs_resp = (item_head.kind == ITEM_PAGE)
+      || ((item_head.kind == ITEM_ELEM) && item_head.elem.lookup);
   assign head_faulty = (item_head.kind == ITEM_MISALIGNED)
       || ((item_head.kind == ITEM_PAGE) && resp_avail && (resp_head.fault != TLB_OK));
   assign head_needs_mask = ent_i[item_head.qidx].masked && head_faulty
       && !mask_ready_i[item_head.qidx] && !ent_discarded_i[item_head.qidx];
-  assign item_pop = !item_empty && ((item_head.kind != ITEM_PAGE) || resp_avail)
-      && !head_needs_mask;
-  assign resp_pop = item_pop && (item_head.kind == ITEM_PAGE);
+  // A page record waits until every older element record has left, so that each pipeline sees
+  // its records in program order.
+  assign item_pop = !item_empty && (!head_needs_resp || resp_avail) && !head_needs_mask
+      && ((item_head.kind != ITEM_ELEM) || hold_room)
+      && ((item_head.kind != ITEM_PAGE) || (hold_empty && !r2_elem_pending));
+  assign resp_pop = item_pop && head_needs_resp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -344,10 +423,14 @@ module spw_lsu_xlate
     end
   end
 
+  // Elements on the page of the previous lookup reuse its response
   always_ff @(posedge clk_i) begin
     if (item_pop) begin
       r2_item_q <= item_head;
-      r2_resp_q <= resp_head;
+      r2_resp_q <= head_needs_resp ? resp_head : last_resp_q;
+    end
+    if (resp_pop) begin
+      last_resp_q <= resp_head;
     end
   end
 
@@ -358,6 +441,17 @@ module spw_lsu_xlate
     unique case (r2_item_q.kind)
       ITEM_MISALIGNED: r2_fault = FAULT_MISALIGNED;
       ITEM_UNSUPPORTED: r2_fault = FAULT_ACCESS;
+      ITEM_ELEM: begin
+        if (r2_item_q.elem.misaligned) begin
+          r2_fault = FAULT_MISALIGNED;
+        end else if (r2_item_q.elem.skip) begin
+          r2_fault = FAULT_NONE;
+        end else if (r2_resp_q.fault == TLB_PAGE_FAULT) begin
+          r2_fault = FAULT_PAGE;
+        end else if (r2_resp_q.fault != TLB_OK) begin
+          r2_fault = FAULT_ACCESS;
+        end
+      end
       ITEM_PAGE: begin
         if (r2_resp_q.fault == TLB_PAGE_FAULT) begin
           r2_fault = FAULT_PAGE;
@@ -426,7 +520,10 @@ module spw_lsu_xlate
       end
     end
 
-    if (r2_ent.masked) begin
+    if (r2_item_q.kind == ITEM_ELEM) begin
+      r2_any_active = !r2_item_q.elem.skip;
+      r2_elem = ElemW'(r2_item_q.elem.elem);
+    end else if (r2_ent.masked) begin
       r2_any_active = found && (found_elem < r2_item_q.end_elem);
       r2_elem = found_elem;
     end else begin
@@ -440,6 +537,58 @@ module spw_lsu_xlate
   assign r2_trap   = r2_valid_q && !r2_drop && (r2_fault != FAULT_NONE) && r2_any_active;
   assign r2_report = r2_valid_q && !r2_drop && (r2_trap || r2_item_q.last);
   assign r2_push   = r2_valid_q && !r2_drop && (r2_item_q.kind == ITEM_PAGE) && !r2_trap;
+
+  // Element records wait in the hold until every field of their segment is clean
+  logic hold_push;
+  logic hold_commit;
+  logic hold_rollback;
+  logic hold_valid;
+  logic hold_is_store;
+  logic hold_pop;
+  logic hold_drop;
+  elem_rec_t hold_rec;
+  elem_rec_t hold_head;
+  qmask_t hold_busy;
+
+  assign r2_elem_pending = r2_valid_q && (r2_item_q.kind == ITEM_ELEM);
+  assign hold_push = r2_valid_q && !r2_drop && (r2_item_q.kind == ITEM_ELEM) && !r2_trap;
+  assign hold_commit = hold_push && r2_item_q.elem.seg_last;
+  assign hold_rollback = r2_valid_q && !r2_drop && (r2_item_q.kind == ITEM_ELEM) && r2_trap;
+
+  always_comb begin
+    hold_rec.qidx  = r2_item_q.qidx;
+    hold_rec.skip  = r2_item_q.elem.skip;
+    hold_rec.paddr = {r2_resp_q.ppn, r2_item_q.elem.vaddr[PAGE_BITS-1:0]};
+    hold_rec.field = r2_item_q.elem.field;
+    hold_rec.elem  = r2_item_q.elem.elem;
+  end
+
+  spw_lsu_elem_hold u_hold (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(hold_push),
+      .rec_i(hold_rec),
+      .is_store_i(r2_ent.is_store),
+      .commit_i(hold_commit),
+      .rollback_i(hold_rollback),
+      .discarded_i(ent_discarded_i),
+      .pending_i(r2_elem_pending),
+      .room_o(hold_room),
+      .head_valid_o(hold_valid),
+      .head_o(hold_head),
+      .head_is_store_o(hold_is_store),
+      .pop_i(hold_pop),
+      .empty_o(hold_empty),
+      .busy_o(hold_busy)
+  );
+
+  // Records of a discarded instruction leave without a handshake
+  assign hold_drop = hold_valid && ent_discarded_i[hold_head.qidx];
+  assign load_elem_valid_o = hold_valid && !hold_drop && !hold_is_store;
+  assign store_elem_valid_o = hold_valid && !hold_drop && hold_is_store;
+  assign elem_o = hold_head;
+  assign hold_pop = hold_drop || (load_elem_valid_o && load_elem_ready_i)
+      || (store_elem_valid_o && store_elem_ready_i);
 
   always_comb begin
     rec_o.qidx = r2_item_q.qidx;
@@ -476,11 +625,15 @@ module spw_lsu_xlate
   qidx_t  r3_qidx_q;
 
   // Per-entry state
+  // An element-wise access is done once its last record has left the hold.
+  qmask_t elem_end_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '0;
       walked_q <= '0;
       inflight_q <= '0;
+      elem_end_q <= '0;
     end else begin
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
         logic push_here;
@@ -489,14 +642,20 @@ module spw_lsu_xlate
         pop_here  = r2_valid_q && (r2_item_q.qidx == qidx_t'(q));
         inflight_q[q] <= inflight_q[q] + InflightW'(push_here) - InflightW'(pop_here);
         if (alloc_i[q]) begin
-          state_q[q]  <= '0;
+          state_q[q] <= '0;
           walked_q[q] <= 1'b0;
+          elem_end_q[q] <= 1'b0;
         end else begin
           if (!walk_active_q && (walk_qidx_q == qidx_t'(q)) && ent_valid_i[q] && !walked_q[q]
               && (ent_discarded_i[q] || special_issue || !start_special)) begin
             walked_q[q] <= 1'b1;
           end
-          if (pop_here && r2_report) begin
+          if (pop_here && r2_report && (r2_item_q.kind == ITEM_ELEM)) begin
+            elem_end_q[q] <= 1'b1;
+          end else if (pop_here && r2_report) begin
+            state_q[q].done <= 1'b1;
+          end
+          if (elem_end_q[q] && !hold_busy[q]) begin
             state_q[q].done <= 1'b1;
           end
           if (r3_valid_q && (r3_qidx_q == qidx_t'(q))) begin
@@ -508,6 +667,7 @@ module spw_lsu_xlate
                   || (r2_item_q.kind == ITEM_UNSUPPORTED))) begin
             state_q[q].fault <= 1'b1;
             state_q[q].fault_rblk <= r2_item_q.first_rblk;
+            state_q[q].fault_elem <= vl_t'(r2_elem);
           end
         end
       end
@@ -517,22 +677,21 @@ module spw_lsu_xlate
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       busy_o[q] = (inflight_q[q] != '0) || (walk_active_q && (walk_qidx_q == qidx_t'(q)))
-          || (ent_valid_i[q] && !walked_q[q]);
+          || (ent_valid_i[q] && !walked_q[q]) || hold_busy[q]
+          || (elem_end_q[q] && !state_q[q].done);
+      walk_left_o[q] = walked_q[q] && !(walk_active_q && (walk_qidx_q == qidx_t'(q)));
     end
   end
 
   assign state_o = state_q;
-
-  // Element-wise accesses still trap as unsupported
-  assign load_elem_valid_o = 1'b0;
-  assign store_elem_valid_o = 1'b0;
-  assign elem_o = '0;
 
   // ---------------------------------------------------------------------------
   // Report stage
   // ---------------------------------------------------------------------------
 
   logic [ElemW-1:0] r3_elem_q;
+  logic r3_elem_kind_q;
+  xlen_t r3_vaddr_q;
   // verilator lint_off UNUSEDSIGNAL
   // Only some fields of the queue entry are used here
   lsu_entry_t r3_ent;
@@ -541,17 +700,21 @@ module spw_lsu_xlate
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r3_valid_q <= 1'b0;
-      r3_trap_q  <= 1'b0;
+      r3_trap_q <= 1'b0;
       r3_fault_q <= FAULT_NONE;
-      r3_qidx_q  <= '0;
-      r3_elem_q  <= '0;
+      r3_qidx_q <= '0;
+      r3_elem_q <= '0;
+      r3_elem_kind_q <= 1'b0;
+      r3_vaddr_q <= '0;
     end else begin
       r3_valid_q <= r2_report;
       if (r2_report) begin
-        r3_trap_q  <= r2_trap;
+        r3_trap_q <= r2_trap;
         r3_fault_q <= r2_fault;
-        r3_qidx_q  <= r2_item_q.qidx;
-        r3_elem_q  <= r2_elem;
+        r3_qidx_q <= r2_item_q.qidx;
+        r3_elem_q <= r2_elem;
+        r3_elem_kind_q <= (r2_item_q.kind == ITEM_ELEM);
+        r3_vaddr_q <= r2_item_q.elem.vaddr;
       end
     end
   end
@@ -573,7 +736,8 @@ module spw_lsu_xlate
         report_o.trim <= r3_ent.fof;
         report_o.new_vl <= '0;
         if (r3_trap_q) begin
-          report_o.tval   <= r3_ent.base + (XLEN'(r3_elem_q) << r3_ent.eew);
+          report_o.tval   <= r3_elem_kind_q ? r3_vaddr_q
+                                            : r3_ent.base + (XLEN'(r3_elem_q) << r3_ent.eew);
           report_o.vstart <= vl_t'(r3_elem_q);
           unique case (r3_fault_q)
             FAULT_MISALIGNED:
@@ -598,6 +762,8 @@ module spw_lsu_xlate
     resp_push |-> !resp_full || (resp_pop && !resp_empty));
   response_has_lookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resp_pop |-> resp_avail);
+  element_walk_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) elem_busy |-> walk_active_q && walk_elem_q);
   records_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(load_reserved_q) <= LOAD_RECS && 32'(store_reserved_q) <= STORE_RECS);
