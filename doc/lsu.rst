@@ -22,10 +22,16 @@ The LSU is built from these modules.
      - Instruction queue, mask slots, error merge, status outputs
    * - ``spw_lsu_xlate``
      - Page walker, translation port, misalignment check, reports
+   * - ``spw_lsu_walk``
+     - Element walker, element and field addresses, mask bits, page reuse
+   * - ``spw_lsu_elem_hold``
+     - Element records held until every field of their segment is translated
+   * - ``spw_lsu_index_buf``
+     - Index words of indexed accesses, one element group per slot
    * - ``spw_lsu_load``
      - Load page records, read slots, ``AR`` and ``R``, load buffer, ready counts, lane writes
    * - ``spw_lsu_lane_rd``
-     - Register reads for store data and masks, lane read credits
+     - Register reads for store data, indices and masks, lane read credits
    * - ``spw_lsu_store``
      - Store page records, store data buffer, bursts, ``AW``, ``W`` and ``B``, store completion
    * - ``spw_axi_id_tracker``
@@ -59,6 +65,14 @@ Sizes
      - 4 pairs of v0 words
      - On the ``mem_valid_i`` handshake of a masked access
      - With the queue entry
+   * - Index buffer slots
+     - 16 element groups
+     - On the ``rd_valid_i`` handshake of an index read
+     - In order, once the walker has taken the last index of the group, or has left the access
+   * - Element record hold
+     - 8 records
+     - When a field translates cleanly
+     - On the record handshake with the load or store pipeline
    * - Load page records
      - 8
      - One per translated page of a load
@@ -93,15 +107,17 @@ one leave.
 Translation and reports
 -----------------------
 
-The walker takes queued instructions strictly in program order. For each one
-it first checks the special cases in this priority: nothing to do
-(``vstart >= evl``), a misaligned element address, an access mode that is not
-built yet. Otherwise it sends one lookup per page from the page of the first
-active byte to the page of the last byte, one per cycle, and records each
-lookup in an item queue. Responses are buffered because the TLB cannot be
-stalled, and every item is resolved in order once its response is there. When
-no response is buffered, the oldest item is resolved in the cycle its response
-arrives.
+The walker takes queued instructions strictly in program order. Unit-stride,
+whole-register, mask and unit-stride fault-only-first accesses are page-wise.
+Strided, indexed and every segment access (``nf`` above 0) are element-wise
+and go to the element walker described in the next section. For a page-wise
+access the walker first checks the special cases in this priority: nothing to
+do (``vstart >= evl``), a misaligned element address, the one unused mode
+code. Otherwise it sends one lookup per page from the page of the first active
+byte to the page of the last byte, one per cycle, and records each lookup in
+an item queue. Responses are buffered because the TLB cannot be stalled, and
+every item is resolved in order once its response is there. When no response
+is buffered, the oldest item is resolved in the cycle its response arrives.
 
 A clean page becomes a page record for the load or store pipeline. A faulting
 page ends the instruction with a trap at its first active element. The report
@@ -109,8 +125,7 @@ carries the cause (4 or 6 misaligned, 5 or 7 access, 13 or 15 page fault), the
 faulting element as ``vstart`` and its virtual address as ``tval``. The pages
 below the fault are kept, so the elements below the fault complete. Misaligned
 accesses trap at their first active element, ahead of any translation fault.
-Modes that are not built yet (strided, indexed and segment accesses) trap with
-an access fault at ``vstart`` so that they can never corrupt state silently.
+The unused mode code traps with an access fault at ``vstart``.
 
 Masked-off elements never fault. When a masked instruction meets a faulting
 page or a misaligned base, the walker waits for its two v0 words and searches
@@ -131,6 +146,123 @@ Reports leave in program order, one per instruction, about four cycles after
 the last TLB response. The walker stalls when the item queue is full or when
 no page record is free for the lookup, which bounds how far translation runs
 ahead of data.
+
+Element walker
+--------------
+
+``spw_lsu_walk`` turns an element-wise access into one item per field, in
+access order: segment by segment from ``vstart`` to ``evl``, and fields 0 to
+``nf`` within a segment. It produces one item per cycle. For a segment access
+``vstart``, ``evl`` and every element index in this section count segments.
+Field ``f`` of segment ``i`` is at the address below, where ``eb`` is the
+element size in bytes (SEW for indexed accesses).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Address of segment ``i``, field ``f``
+   * - Strided (any stride, including zero and negative)
+     - ``base + i * stride + f * eb``
+   * - Unit-stride segment, fault-only-first included
+     - ``base + i * (nf + 1) * eb + f * eb``
+   * - Indexed, ordered or not
+     - ``base + zext(index[i]) + f * eb``
+
+All addresses come from one 64-bit adder, one per cycle. Field 0 of a segment
+adds the stride to the previous segment's address, or the index to the base,
+and every further field adds ``eb`` to the field before. A strided access
+resumed with ``vstart`` above 0 needs ``base + vstart * stride``, which the
+walker builds on the same adder over 11 cycles, one ``vstart`` bit per cycle
+from the top, before its first item. Index EEW and data width are independent,
+so every pairing from 8 to 64 bits is supported.
+
+An item needs no lookup when its page equals the page of the last lookup of
+the same instruction, and then reuses that lookup's response when it is
+resolved. Elements that share a page therefore cost one cycle each, and
+elements on different pages cost one lookup each, at one lookup per cycle.
+The item queue holds four items, which covers the two-cycle TLB latency at
+full rate.
+
+A masked access waits for its two v0 words before its first item. A masked-off
+segment gives one skip record per field, without a lookup, and never faults.
+Each active field is checked for alignment before translation. A misaligned
+field ends the walk and traps with cause 4 (load) or 6 (store), so it takes
+priority over a fault of any later field. A field whose lookup faults traps
+with cause 13 or 15 (page fault) or 5 or 7 (access fault). In both cases the
+report carries the segment index as ``vstart`` and the field's virtual address
+as ``tval``, and ``fault_elem`` in the translation state holds the same
+segment index. Fault-only-first segment loads carry ``trim`` like the
+unit-stride ones.
+
+Translated fields become element records (``elem_rec_t``) in
+``spw_lsu_elem_hold``, a queue of eight records. A record may leave only once
+the last field of its segment has translated cleanly. A trap drops the held
+fields of the faulting segment, so no record of that segment ever reaches a
+pipeline, and the segments below it complete. Records leave in order through
+the valid and ready pair of the load or the store pipeline, one per cycle. A
+record of a discarded instruction leaves without a handshake, so its valid
+can drop while the record is offered. The translation state of an
+element-wise access shows ``done`` only after its last record has left.
+
+Page records of a younger access are held back until every element record of
+an older access has left, so each pipeline receives its records in program
+order. An element-wise access never produces a page record.
+
+Index buffer
+------------
+
+Index words reach the LSU through ``LSU_RD_INDEX`` reads, which the sequencer
+sends for the element groups from the one holding ``vstart`` to the one
+holding the last element, in ascending order, after the mask reads and before
+any data read of the same access. ``spw_lsu_lane_rd`` converts them to memory
+order with the layout tag of the index register (``index_layout``) and writes
+them into ``spw_lsu_index_buf``. The buffer is a ring of 16 slots, each one
+element group. A slot is allocated on the read handshake, and ``rd_ready_o``
+stays low for index reads while the ring is full. Slots are filled in the same
+order as they were allocated, because the lane words come back in request
+order.
+
+The walker reads the oldest slot, picks the 64-bit word and the bytes of the
+next index, and zero-extends it. It frees the slot once it has taken the last
+index of the group, or the last index of the access. Slots of an instruction
+that the walker has left, after a trap or a discard, are freed in order as
+they reach the head. While the walker finishes one access, the index reads of
+the next one fill the freed slots.
+
+The ring holds 16 groups, the most one access can have, because a store reads
+all of its index groups before its first data group. A smaller ring could fill
+with the first indices of a store whose records then wait for data that the
+sequencer sends only after the last index read.
+
+Order holds
+-----------
+
+Element requests are not checked against the page records of other
+instructions. Instead, ``spw_lsu`` holds back every AXI request of an entry
+while an older access of the other kind is unfinished, as listed below. An
+access is unfinished while it is in the queue, not discarded and not done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Sends no request while
+   * - Element-wise load
+     - An older store is unfinished
+   * - Element-wise store
+     - An older load or an older store is unfinished
+   * - Page-wise load
+     - An older element-wise store is unfinished
+   * - Page-wise store
+     - An older element-wise load or store is unfinished
+
+The holds are registered, so a release reaches the pipelines one cycle after
+the older access finishes. A new entry cannot send in its first cycle, because
+it needs at least one lookup response first. The rule is conservative: an
+element-wise store waits for all older loads to be written back, not only for
+their read data. The page-wise pipelines keep their own block checks among
+page-wise accesses.
 
 Load pipeline
 -------------
@@ -210,8 +342,9 @@ and the store data buffer has room. The LSU forwards each read to the lanes,
 collects the four lane words in per-lane queues, converts them to memory order
 with ``spw_stripe`` from the register's layout tag, and fills the buffer. Mask
 reads (``LSU_RD_MASK``) for v0 words 0 and 1 need no buffer space and fill the
-instruction's mask. Index reads are accepted and dropped until indexed
-accesses are built.
+instruction's mask. Index reads (``LSU_RD_INDEX``) fill the index buffer.
+The room checks go by the kind of the read alone, so ``rd_ready_o`` never
+waits for the search for the read's instruction.
 
 A masked access takes one of the four mask slots when it is accepted and
 frees it with its queue entry. While all four are taken, ``mem_ready_o`` is
@@ -556,11 +689,9 @@ segment's index.
 Known limitations
 -----------------
 
-* Strided, indexed and segment accesses are not built. Dispatch reports them
-  as illegal instructions, and the LSU would trap them with an access fault at
-  ``vstart``. Unit-stride fault-only-first loads are built in the LSU, but
-  dispatch reports them as illegal until it holds younger instructions until
-  their report.
+* The order holds make an element-wise store wait until every older load has
+  written its registers, which is later than the rule for reads and writes of
+  one address requires.
 * A masked access that meets a faulting page waits for its v0 words. If the
   sequencer's register read port is then held by a younger store's data read
   while the store data buffer is full of younger stores' data, the LSU cannot

@@ -192,6 +192,7 @@ module spw_lsu
   qmask_t elem_load_open;
   qmask_t elem_store_open;
   qmask_t order_hold_q;
+  qmask_t order_hold;
 
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
@@ -334,7 +335,6 @@ module spw_lsu
   logic load_elem_ready;
   logic store_elem_ready;
   elem_rec_t elem_rec;
-  qmask_t order_hold;
   qidx_t walk_qidx;
   qmask_t walk_left;
   logic index_valid;
