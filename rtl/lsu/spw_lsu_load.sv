@@ -114,16 +114,6 @@ module spw_lsu_load
   slot_t [QUEUE_DEPTH-1:0] first_slot_q;
   logic [QUEUE_DEPTH-1:0][EG_IDX_W:0] eg_next_q;
 
-  // Element-wise entries
-  // Whole-register accesses carry their register count in nf, so they are excluded here.
-  qmask_t elem_mode;
-
-  always_comb begin
-    for (int q = 0; q < QUEUE_DEPTH; q++) begin
-      elem_mode[q] = ent_i[q].elem && (ent_i[q].mode != MEM_WHOLE);
-    end
-  end
-
   // Element record register
   logic elem_valid_q;
   elem_rec_t elem_q;
@@ -594,7 +584,7 @@ module spw_lsu_load
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       candidate[q] = ent_valid_i[q] && !ent_i[q].is_store && !ent_discarded_i[q] && !done_o[q]
-          && !ent_i[q].empty && !closed_q[q] && (elem_mode[q] || (eg_next_q[q] < ent_i[q].eg_end));
+          && !ent_i[q].empty && !closed_q[q] && (ent_i[q].elem || (eg_next_q[q] < ent_i[q].eg_end));
     end
     picked = '0;
     pick   = '0;
@@ -626,7 +616,7 @@ module spw_lsu_load
       lsu_entry_t ent;
       ent = ent_i[pick_q[e]];
       eval_d[e].valid = picked_q[e];
-      eval_d[e].elem = elem_mode[pick_q[e]];
+      eval_d[e].elem = ent.elem;
       eval_d[e].qidx = pick_q[e];
       eval_d[e].iid = ent.iid;
       eval_d[e].eg_lo = ent.eg_lo;
@@ -795,7 +785,7 @@ module spw_lsu_load
   // is the granted one. Grants past its last entry find none and are written with no bytes.
   logic grant_elem;
   logic grant_match;
-  assign grant_elem = grant_hit && elem_mode[grant_qidx];
+  assign grant_elem = grant_hit && gent.elem;
   assign grant_match = grant_elem && asm_head_valid && (asm_head_qidx == grant_qidx);
   assign asm_pop = grant_fire && grant_match;
 
@@ -952,7 +942,7 @@ module spw_lsu_load
       byte_end  = end_byte(ent_i[q], xstate_i[q]);
       last_eg   = ({1'b0, byte_end} + (REL_BYTE_W + 1)'(EG_BYTES - 1)) >> BLOCK_OFF_W;
       elem_held = elem_valid_q && (elem_q.qidx == qidx_t'(q));
-      if (elem_mode[q]) begin
+      if (ent_i[q].elem) begin
         done_o[q] = ent_valid_i[q] && !ent_i[q].is_store && xstate_i[q].done && !elem_held
             && !asm_held[q];
       end else begin
