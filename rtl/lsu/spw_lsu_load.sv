@@ -206,6 +206,10 @@ module spw_lsu_load
   assign ar_free = !ar_valid_o || ar_ready_i;
 
   // Wait for older overlapping stores until their write responses are in
+  // Only the low page bits are compared, so a store in a page that differs above them may also
+  // hold the read, which costs time but never order.
+  localparam int unsigned OrderPageBits = 12;
+
   always_comb begin
     send_store_wait = 1'b0;
     for (int r = 0; r < STORE_RECS; r++) begin
@@ -215,7 +219,7 @@ module spw_lsu_load
       last  = first + (PBLK_W + 1)'(store_rec_i[r].end_rblk - store_rec_i[r].first_rblk);
       if (store_rec_valid_i[r] && !store_rec_i[r].skip && older(
               store_rec_i[r].qidx, send_qidx, head_i
-          ) && (store_rec_i[r].ppn == send_block[PBLOCK_W-1:PBLK_W]) &&
+          ) && (store_rec_i[r].ppn[OrderPageBits-1:0] == send_block[PBLK_W+:OrderPageBits]) &&
               ({1'b0, send_block[PBLK_W-1:0]} >= first) &&
               ({1'b0, send_block[PBLK_W-1:0]} < last)) begin
         send_store_wait = 1'b1;
@@ -224,12 +228,16 @@ module spw_lsu_load
   end
 
   // Keep same-block reads of different loads in order, as AXI may reorder across IDs
-  // Elements of one load may share a block and need no order among themselves.
+  // Elements of one load may share a block and need no order among themselves. Only the low
+  // block bits are compared to keep the 32-slot check small, so reads of blocks that differ
+  // only above them also wait, which costs time but never order.
+  localparam int unsigned OrderBits = 12;
+
   always_comb begin
     send_read_wait = 1'b0;
     for (int s = 0; s < Slots; s++) begin
       if (slot_valid_q[s] && slot_sent_q[s] && !slot_back_q[s] && (slot_qidx_q[s] != send_qidx)
-          && (slot_block_q[s] == send_block)) begin
+          && (slot_block_q[s][OrderBits-1:0] == send_block[OrderBits-1:0])) begin
         send_read_wait = 1'b1;
       end
     end
@@ -453,7 +461,15 @@ module spw_lsu_load
   logic asm_idle;
 
   assign r_elem = r_valid_i && slot_elem_q[r_slot];
-  assign r_elem_data = EG_W'({r_i.data, r_i.data} >> {slot_rotate_q[r_slot], 3'b000});
+  // Rotate in one stage per bit of the amount, which is half the size of a wide shift
+  always_comb begin
+    r_elem_data = r_i.data;
+    for (int k = 0; k < BLOCK_OFF_W; k++) begin
+      if (slot_rotate_q[r_slot][k]) begin
+        r_elem_data = EG_W'({r_elem_data, r_elem_data} >> (8 << k));
+      end
+    end
+  end
   assign elem_cancel = send_drop && !slot_back_q[slot_send_q] && slot_elem_q[slot_send_q];
 
   always_comb begin
@@ -808,6 +824,7 @@ module spw_lsu_load
   logic w1_valid_q;
   logic w1_empty_q;
   logic w1_elem_q;
+  lsu_entry_t w1_ent;
   qidx_t w1_qidx_q;
   ldw_grant_t w1_grant_q;
   logic [1:0] w1_need_q;
@@ -841,31 +858,76 @@ module spw_lsu_load
       w1_need_q <= grant_need;
       w1_slot_q <= grant_slot;
       w1_byte_end_q <= grant_byte_end;
+      w1_ent <= gent;
     end
   end
 
   assign buf_read_idx = w1_slot_q[0];
 
-  // Rotate the two blocks into register byte order and form the byte enables
-  lsu_entry_t w1_ent;
+  // Shift the two blocks into register byte order, largest step first to keep the stages narrow
+  logic [BLOCK_OFF_W-1:0] w1_off;
   logic [2*EG_W-1:0] w1_pair;
   logic [EG_W-1:0] w1_data;
-  eg_be_t w1_be;
-  logic [EG_W-1:0] w1_be_bits;
-  logic [EG_W-1:0] w1_fill;
-  logic [4:0] w1_off;
 
-  assign w1_ent  = ent_i[w1_qidx_q];
-  assign w1_off  = w1_ent.base[BLOCK_OFF_W-1:0];
-  assign w1_pair = {buf_read_data[1], buf_read_data[0]};
-  assign w1_data = w1_elem_q ? asm_read_data : EG_W'(w1_pair >> {w1_off, 3'b000});
+  assign w1_off = w1_ent.base[BLOCK_OFF_W-1:0];
 
   always_comb begin
-    logic upper;
-    w1_be = eg_enables(w1_ent, w1_byte_end_q, rblk_t'(w1_grant_q.eg), mask_i[w1_ent.mask_slot]);
+    w1_pair = {buf_read_data[1], buf_read_data[0]};
+    for (int k = BLOCK_OFF_W - 1; k >= 0; k--) begin
+      if (w1_off[k]) begin
+        w1_pair = w1_pair >> (8 << k);
+      end
+    end
+  end
+
+  assign w1_data = w1_elem_q ? asm_read_data : w1_pair[EG_W-1:0];
+
+  // Pick the v0 bits of the group, one bit per element
+  vmask_t w1_mask;
+  eg_be_t w1_active;
+
+  always_comb begin
+    eg_idx_t eg;
+    logic [EG_BYTES-1:0] bits8;
+    logic [EG_BYTES/2-1:0] bits16;
+    logic [EG_BYTES/4-1:0] bits32;
+    logic [EG_BYTES/8-1:0] bits64;
+    eg = w1_grant_q.eg;
+    w1_mask = mask_i[w1_ent.mask_slot];
+    bits8 = w1_mask[eg*EG_BYTES+:EG_BYTES];
+    bits16 = w1_mask[eg*(EG_BYTES/2)+:EG_BYTES/2];
+    bits32 = w1_mask[eg*(EG_BYTES/4)+:EG_BYTES/4];
+    bits64 = w1_mask[eg*(EG_BYTES/8)+:EG_BYTES/8];
     for (int b = 0; b < EG_BYTES; b++) begin
-      upper = ({1'b0, 5'(b)} + {1'b0, w1_off}) >= 6'(EG_BYTES);
-      if (w1_empty_q || !w1_need_q[upper] || slot_bad_q[w1_slot_q[upper]]) begin
+      unique case (w1_ent.eew)
+        EW8: w1_active[b] = bits8[b];
+        EW16: w1_active[b] = bits16[b/2];
+        EW32: w1_active[b] = bits32[b/4];
+        default: w1_active[b] = bits64[b/8];
+      endcase
+    end
+  end
+
+  // Form the byte enables
+  // Bytes at or past 32 - w1_off come from the upper block.
+  eg_be_t w1_be;
+  eg_be_t w1_upper;
+  logic [1:0] w1_block_ok;
+  logic [EG_W-1:0] w1_be_bits;
+  logic [EG_W-1:0] w1_fill;
+
+  assign w1_upper = ~(eg_be_t'('1) >> w1_off);
+
+  always_comb begin
+    lsu_entry_t body;
+    body = w1_ent;
+    body.masked = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      w1_block_ok[k] = w1_need_q[k] && !slot_bad_q[w1_slot_q[k]];
+    end
+    w1_be = eg_enables(body, w1_byte_end_q, rblk_t'(w1_grant_q.eg), '0);
+    for (int b = 0; b < EG_BYTES; b++) begin
+      if (w1_empty_q || !w1_block_ok[w1_upper[b]] || (w1_ent.masked && !w1_active[b])) begin
         w1_be[b] = 1'b0;
       end
     end
@@ -880,7 +942,7 @@ module spw_lsu_load
   end
 
   lane_word_t [NUM_LANES-1:0] w1_lane_data;
-  lane_word_t [NUM_LANES-1:0] w1_lane_be_bits;
+  lane_be_t   [NUM_LANES-1:0] w1_lane_be;
 
   spw_unstripe u_unstripe_data (
       .layout_i(w1_ent.data_layout),
@@ -888,11 +950,21 @@ module spw_lsu_load
       .lanes_o(w1_lane_data)
   );
 
-  spw_unstripe u_unstripe_enable (
-      .layout_i(w1_ent.data_layout),
-      .eg_i(w1_be_bits),
-      .lanes_o(w1_lane_be_bits)
-  );
+  // Place the byte enables by lane, with the byte mapping of spw_unstripe
+  // In the mask layout, lane byte k of every lane holds bits of register bytes 4k to 4k+3.
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int b = 0; b < LANE_WORD_BYTES; b++) begin
+        unique case (w1_ent.data_layout)
+          LAYOUT_E8: w1_lane_be[lane][b] = w1_be[b*NUM_LANES+lane];
+          LAYOUT_E16: w1_lane_be[lane][b] = w1_be[((b/2)*NUM_LANES+lane)*2+b%2];
+          LAYOUT_E32: w1_lane_be[lane][b] = w1_be[((b/4)*NUM_LANES+lane)*4+b%4];
+          LAYOUT_E64: w1_lane_be[lane][b] = w1_be[lane*8+b];
+          default: w1_lane_be[lane][b] = |w1_be[b*4+:4];
+        endcase
+      end
+    end
+  end
 
   // Write stage two: drive the lanes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -909,9 +981,7 @@ module spw_lsu_load
         lane_wr_o[lane].iid  <= w1_grant_q.iid;
         lane_wr_o[lane].word <= w1_grant_q.word;
         lane_wr_o[lane].data <= w1_lane_data[lane];
-        for (int b = 0; b < LANE_WORD_BYTES; b++) begin
-          lane_wr_o[lane].be[b] <= |w1_lane_be_bits[lane][b*8+:8];
-        end
+        lane_wr_o[lane].be   <= w1_lane_be[lane];
       end
     end
   end
@@ -936,18 +1006,18 @@ module spw_lsu_load
 
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
-      logic [REL_BYTE_W:0] last_eg;
-      rel_byte_t byte_end;
       logic elem_held;
-      byte_end  = end_byte(ent_i[q], xstate_i[q]);
-      last_eg   = ({1'b0, byte_end} + (REL_BYTE_W + 1)'(EG_BYTES - 1)) >> BLOCK_OFF_W;
+      logic fault_end;
+      // Stop at the fault block, which is also the element group past the last one written
+      fault_end = xstate_i[q].fault && ((xstate_i[q].fault_rblk <= ent_i[q].rblk_lo)
+          || (rblk_t'(eg_next_q[q]) >= xstate_i[q].fault_rblk));
       elem_held = elem_valid_q && (elem_q.qidx == qidx_t'(q));
       if (ent_i[q].elem) begin
         done_o[q] = ent_valid_i[q] && !ent_i[q].is_store && xstate_i[q].done && !elem_held
             && !asm_held[q];
       end else begin
         done_o[q] = ent_valid_i[q] && !ent_i[q].is_store && xstate_i[q].done
-            && ((byte_end <= ent_i[q].byte_lo) || ((REL_BYTE_W + 1)'(eg_next_q[q]) >= last_eg));
+            && (ent_i[q].empty || (eg_next_q[q] >= ent_i[q].eg_end) || fault_end);
       end
       busy_o[q] = (w1_valid_q && (w1_qidx_q == qidx_t'(q))) || (held_q[q] != '0) || elem_held
           || asm_held[q];
