@@ -29,7 +29,9 @@ The LSU is built from these modules.
    * - ``spw_lsu_index_buf``
      - Index words of indexed accesses, one element group per slot
    * - ``spw_lsu_load``
-     - Load page records, read slots, ``AR`` and ``R``, load buffer, ready counts, lane writes
+     - Load page records, element records, read slots, ``AR`` and ``R``, load buffer, ready counts, lane writes
+   * - ``spw_lsu_assembly``
+     - Element groups of element-wise loads, assembled from single elements
    * - ``spw_lsu_lane_rd``
      - Register reads for store data, indices and masks, lane read credits
    * - ``spw_lsu_store``
@@ -59,8 +61,12 @@ Sizes
      - In order, once finished or discarded and no slot, record or read refers to it
    * - Read slots (``ARID``)
      - 32 single-beat reads
-     - In program order, one per 32-byte block
-     - In order, once the beat is back and the grant of every element group that needs it is taken
+     - In program order, one per 32-byte block or per active element
+     - In order, once the beat is back and, for a block, the grant of every element group that needs it is taken
+   * - Assembly buffer
+     - 8 element groups
+     - In grant order, ``nf + 1`` at a time, by the first record of an element group
+     - On the grant of the group, or once its reads are back when its load is discarded
    * - Mask slots
      - 4 pairs of v0 words
      - On the ``mem_valid_i`` handshake of a masked access
@@ -360,6 +366,63 @@ each beat is assembled from two buffered groups when the base is not aligned.
 been reported, holds permission, has no burst outstanding and has sent every
 beat below its fault. A store with nothing to write completes the same way.
 
+Element-wise loads
+~~~~~~~~~~~~~~~~~~
+
+A strided, indexed or segment load arrives as element records from the walker
+instead of page records. The load pipeline takes them into a one-record input
+register, so ``load_elem_ready`` depends only on that register. Each record
+that is not a skip takes the next read slot. Page blocks and element records
+share the ring in program order: a record waits while an older load still has
+page blocks to allocate, and page blocks wait behind an older record. The read
+is one beat (``ARLEN`` 0, ``ARSIZE`` 5) of the aligned block holding the
+element, even when the next element is in the same block.
+
+The data is assembled in ``spw_lsu_assembly``, a ring of eight element groups
+allocated in the grant order of the sequencer. The first record of a new
+element group of a load opens ``nf + 1`` entries, one per field, and waits
+until that many are free. Field ``f`` of element ``i`` then goes to the
+entry of field ``f``, at byte ``(i * eb) mod 32``. When the beat returns, it
+is rotated by the element's block offset minus that byte position, and only
+the element's bytes are merged, so no per-slot data is kept. An SLVERR or
+DECERR beat merges nothing and leaves the element undisturbed, and it reaches
+the error record like any read error. Element slots are released once their
+beat is back.
+
+An entry is complete when no read is pending for it and its group is closed.
+A group closes when a record of another group waits in the input register, or
+when translation of the load is done. A scan pointer passes the entries in
+ring order, one per cycle, and each complete entry raises the published count
+of its load by one. The count therefore follows the grant order, and
+``ldw_count_o`` shows it through the same evaluators as for page-wise loads.
+A grant of an element-wise load takes the entry at the head of the ring,
+which always belongs to it, and writes the entry's data through
+``spw_unstripe`` with the entry's byte enables. Elements below ``vstart``,
+masked-off elements (skip records), elements past the end or the fault, and
+elements of error beats are therefore never written. The load is done once its
+translation is done and it holds no record and no entry. Any later grant, for
+the groups past a fault, finds the all-ones count and writes nothing. The
+assertion ``elem_grant_finds_entry`` checks that every grant of a load that is
+not done takes an entry.
+
+The ordered indexed loads (``vloxei``) send an element's read only when no
+read of the pipeline is outstanding or waiting on ``AR``, which puts one
+element in flight at a time. ``order_hold_i`` of an entry stops every read of
+that entry, page-wise or element-wise, at the head of the send order, so
+younger reads wait behind it.
+
+A discarded load drops its records from the input register. Its entries are
+skipped by the scan and are freed once their pending reads have returned, so
+a late beat never lands in an entry of another load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Rate
+   * - Eight back-to-back ``vlse32.v`` of 128 elements, stride 64, 30-cycle latency
+     - 91.8% of one element per cycle (private testbench of ``spw_lsu_load``)
+
 Ordering rules
 --------------
 
@@ -378,8 +441,10 @@ every older instruction exist before a younger one's requests are formed.
      - The burst waits until the load's page record retires, which is after all its read data is back
    * - Two writes
      - A burst waits while any outstanding burst overlaps it
-   * - Two reads, either order
+   * - Two reads of different loads, either order
      - The younger read waits until the older one's data is back, so two loads of one address never observe another agent's write in reverse order
+   * - Two reads of one element-wise load
+     - Free order, except for ordered indexed loads
    * - Younger store, older load to another block
      - Free order
    * - Reads of different loads to different blocks
@@ -389,8 +454,15 @@ A load waits only for older stores and a store only for older loads, so
 neither pipeline ever waits on a younger instruction. Ordered indexed accesses
 (``vloxei``, ``vsoxei`` and their segment forms) must send each element's
 request only after the previous element's response has arrived, because the
-L2 may complete different IDs in any order. The indexed path is not built
-yet, and the rule is checked in the second ordering model below.
+L2 may complete different IDs in any order. The rule is checked in the
+second ordering model below.
+
+The two read checks of the load pipeline compare fewer bits than the block
+number, so that the 32-slot comparison stays small. A read is compared with
+the outstanding reads on the low 12 bits of its block number and with the
+store page records on the low 12 bits of its page number. Blocks that differ
+only above these bits are treated as overlapping, which may delay a read but
+never reorders one.
 
 Discard, traps and reset
 ------------------------
@@ -539,7 +611,7 @@ runs. It explores 980 states.
      - Directed test
    * - An ordered load sends element i only after element i-1's data is back
      - The load sends both reads, the memory performs element 1's read before the agent's writes and element 0's after them, so the load sees the new block 0 with the old block 1
-     - Not built (indexed loads)
+     - Assertion ``ordered_single_read`` of ``spw_lsu_load``
    * - An ordered store sends element i only after element i-1's write response
      - The memory performs element 1's write first, and the agent sees the new block 1 with the old block 0
      - Not built (indexed stores)
@@ -665,26 +737,6 @@ Each of the four ordering checks was also removed from a copy of the RTL, one
 at a time, and the ``model_*`` tests were run against it. Every removal made
 its own directed test fail, through a data mismatch, the bus monitor or an
 LSU assertion.
-
-Later access modes
-------------------
-
-Strided and indexed accesses fit the same structure. The walker produces one
-page record per element, with one block and the element's bytes inside it,
-and index words arrive through the index reads that are already accepted.
-Each element takes one read slot. The elements of one group sit in up to 32
-different beats, so an element gather stage between the load buffer and the
-lane writes takes one element per cycle, in element order, from its slot into
-an assembly register for the group and releases the slot. The published count
-of the load rises once a group is complete, which gives about one element per
-cycle. Stores of these modes use single-beat writes with byte strobes, and 16
-write slots held for about 31 cycles limit them to about half an element per
-cycle. The ordered forms send an element's request only after the previous
-element's response, as the second ordering model requires. Segment accesses
-assemble their fields in a segment buffer between the load buffer and the
-lane writes, and between the store data buffer and the bursts, so unit-stride
-segment stores keep the burst path. A fault inside a segment reports that
-segment's index.
 
 Known limitations
 -----------------
