@@ -185,12 +185,13 @@ module spw_lsu
   // Order holds of element-wise accesses
   // ---------------------------------------------------------------------------
 
-  // Element requests carry no block check of their own, so they wait for every older access
-  // of the other direction, and page requests wait for older element-wise accesses.
+  // Element requests skip the block checks of the page records, so they wait for whole older
+  // accesses instead, and page requests wait for older element-wise accesses.
   qmask_t load_open;
   qmask_t store_open;
-  qmask_t elem_load_open;
+  qmask_t elem_open;
   qmask_t elem_store_open;
+  qmask_t past_head;
   qmask_t order_hold_q;
   qmask_t order_hold;
 
@@ -198,39 +199,39 @@ module spw_lsu
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       load_open[q] = live[q] && !ent_q[q].is_store;
       store_open[q] = live[q] && ent_q[q].is_store;
-      elem_load_open[q] = load_open[q] && ent_q[q].elem;
+      elem_open[q] = live[q] && ent_q[q].elem;
       elem_store_open[q] = store_open[q] && ent_q[q].elem;
+      past_head[q] = (qidx_t'(q) >= head_q);
     end
   end
 
+  // Entry p is older than q when both sit on the same side of the head and p < q, or when only
+  // p is at or past the head. Both sides are constant per pair, so no age compare is needed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       order_hold_q <= '0;
     end else begin
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
-        logic [QIDX_W-1:0] age;
-        logic older_load;
-        logic older_store;
-        logic older_elem_load;
-        logic older_elem_store;
-        age = qidx_t'(q) - head_q;
-        older_load = 1'b0;
-        older_store = 1'b0;
-        older_elem_load = 1'b0;
-        older_elem_store = 1'b0;
+        qmask_t older;
+        qmask_t blocking;
         for (int p = 0; p < QUEUE_DEPTH; p++) begin
-          if (qidx_t'(qidx_t'(p) - head_q) < age) begin
-            older_load = older_load || load_open[p];
-            older_store = older_store || store_open[p];
-            older_elem_load = older_elem_load || elem_load_open[p];
-            older_elem_store = older_elem_store || elem_store_open[p];
+          if (p < q) begin
+            older[p] = past_head[p] || !past_head[q];
+          end else if (p > q) begin
+            older[p] = past_head[p] && !past_head[q];
+          end else begin
+            older[p] = 1'b0;
           end
         end
-        if (ent_q[q].elem) begin
-          order_hold_q[q] <= older_store || (ent_q[q].is_store && older_load);
-        end else begin
-          order_hold_q[q] <= older_elem_store || (ent_q[q].is_store && older_elem_load);
-        end
+        unique case ({
+          ent_q[q].elem, ent_q[q].is_store
+        })
+          2'b10:   blocking = store_open;
+          2'b11:   blocking = load_open | store_open;
+          2'b01:   blocking = elem_open;
+          default: blocking = elem_store_open;
+        endcase
+        order_hold_q[q] <= |(older & blocking);
       end
     end
   end
