@@ -209,6 +209,11 @@ Page records of a younger access are held back until every element record of
 an older access has left, so each pipeline receives its records in program
 order. An element-wise access never produces a page record.
 
+Translation treats the ordered indexed forms like the unordered ones. It may
+run ahead of their requests, because a lookup has no effect outside the VPU,
+and the load and store pipelines keep one request of an ordered access
+outstanding at a time.
+
 Index buffer
 ------------
 
