@@ -25,11 +25,9 @@ module spw_lsu_store
 
     // Page records
     input logic rec_push_i,
-    // verilator lint_off UNUSEDSIGNAL
     input logic elem_valid_i,
     input elem_rec_t elem_i,
     input qmask_t order_hold_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic elem_ready_o,
     input page_rec_t rec_i,
     output logic rec_free_o,
@@ -76,10 +74,17 @@ module spw_lsu_store
 
   typedef logic [WSlotW-1:0] wslot_t;
 
+  // Element writes are one-beat bursts that carry their buffer entry and byte lane
   typedef struct packed {
     qidx_t qidx;
     rblk_t rblk;
     logic [BeatIdxW:0] beats;
+    logic elem;
+    seg_idx_t seg;
+    logic [BLOCK_OFF_W-1:0] rotate;
+    logic [BLOCK_OFF_W-1:0] lo;
+    logic [BLOCK_OFF_W:0] hi;
+    seg_idx_t eg_base;
   } burst_t;
 
   function automatic logic older(input qidx_t a, input qidx_t b, input qidx_t head);
@@ -105,6 +110,7 @@ module spw_lsu_store
   logic [QUEUE_DEPTH-1:0][SEG_IDX_W+1:0] seg_fill_q;
   logic [QUEUE_DEPTH-1:0][RBLK_W-1:0] beats_done_q;
   logic [QUEUE_DEPTH-1:0][WCountW-1:0] bursts_q;
+  seg_idx_t [QUEUE_DEPTH-1:0] elem_used_q;
   qmask_t done_q;
 
   assign seg_room_o = (32'(seg_count_q) < STORE_EGS);
@@ -141,6 +147,10 @@ module spw_lsu_store
   logic send_load_wait;
   logic send_write_wait;
   logic send_fire;
+  logic elem_want;
+  logic elem_fire;
+  logic any_fire;
+  qidx_t fire_qidx;
   logic aw_free;
   logic burst_full;
   logic burst_empty;
@@ -159,6 +169,9 @@ module spw_lsu_store
   logic [WriteSlots-1:0][BeatIdxW:0] wslot_beats_q;
   qidx_t [WriteSlots-1:0] wslot_qidx_q;
   rec_idx_t [WriteSlots-1:0] wslot_rec_q;
+  logic [WriteSlots-1:0] wslot_elem_q;
+  logic [WriteSlots-1:0][BLOCK_OFF_W-1:0] wslot_lo_q;
+  logic [WriteSlots-1:0][BLOCK_OFF_W:0] wslot_hi_q;
 
   assign srec = rec_q[rec_send_q];
   assign sq = srec.qidx;
@@ -244,13 +257,88 @@ module spw_lsu_store
   end
 
   assign aw_free = !aw_valid_o || aw_ready_i;
-  assign send_fire = send_active && !send_skip && permit_i[sent.iid] && send_data_ready
-      && !send_load_wait && !send_write_wait && free_valid && aw_free && !burst_full;
+  assign send_fire = send_active && !send_skip && permit_i[sent.iid] && !order_hold_i[sq]
+      && send_data_ready && !send_load_wait && !send_write_wait && free_valid && aw_free
+      && !burst_full;
+
+  // ---------------------------------------------------------------------------
+  // Element writes
+  // ---------------------------------------------------------------------------
+
+  qidx_t elem_qidx;
+  pblock_t elem_block;
+  logic [BLOCK_OFF_W-1:0] elem_lo;
+  logic [BLOCK_OFF_W:0] elem_hi;
+  logic [BLOCK_OFF_W-1:0] elem_rotate;
+  seg_idx_t elem_seg;
+  seg_idx_t elem_eg_base;
+  qmask_t elem_open;
+  qmask_t elem_mode;
+  qmask_t writes_idle;
+  logic elem_idle;
+  logic elem_beat;
+  qidx_t bq;
+
+  // Whole-register accesses carry their register count in nf but stay page mode
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      writes_idle[q] = (bursts_q[q] == '0);
+      elem_mode[q]   = ent_i[q].elem && (ent_i[q].mode != MEM_WHOLE);
+    end
+  end
+
+  spw_lsu_store_elem #(
+      .Cfg(Cfg)
+  ) u_elem (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .ent_i(ent_i),
+      .ent_discarded_i(ent_discarded_i),
+      .alloc_i(alloc_i),
+      .permit_i(permit_i),
+      .order_hold_i(order_hold_i),
+      .open_o(elem_open),
+      .elem_valid_i(elem_valid_i),
+      .elem_ready_o(elem_ready_o),
+      .elem_i(elem_i),
+      .first_seg_i(first_seg_q),
+      .seg_fill_i(seg_fill_q),
+      .writes_idle_i(writes_idle),
+      .slot_busy_i(wslot_busy),
+      .slot_ppn_i(wslot_ppn_q),
+      .slot_pblk_i(wslot_pblk_q),
+      .slot_beats_i(wslot_beats_q),
+      .slot_lo_i(wslot_lo_q),
+      .slot_hi_i(wslot_hi_q),
+      .want_o(elem_want),
+      .job_qidx_o(elem_qidx),
+      .job_block_o(elem_block),
+      .job_lo_o(elem_lo),
+      .job_hi_o(elem_hi),
+      .job_rotate_o(elem_rotate),
+      .job_seg_o(elem_seg),
+      .job_eg_base_o(elem_eg_base),
+      .fire_i(elem_fire),
+      .beat_i(elem_beat),
+      .beat_qidx_i(bq),
+      .idle_o(elem_idle)
+  );
+
+  // Bursts go first, since the order holds keep the two kinds apart anyway
+  assign elem_fire = elem_want && !send_fire && free_valid && aw_free && !burst_full;
+  assign any_fire  = send_fire || elem_fire;
+  assign fire_qidx = elem_fire ? elem_qidx : sq;
 
   always_comb begin
-    burst_in.qidx  = sq;
-    burst_in.rblk  = send_rblk_q;
-    burst_in.beats = send_beats;
+    burst_in.qidx = fire_qidx;
+    burst_in.rblk = send_rblk_q;
+    burst_in.beats = elem_fire ? (BeatIdxW + 1)'(1) : send_beats;
+    burst_in.elem = elem_fire;
+    burst_in.seg = elem_seg;
+    burst_in.rotate = elem_rotate;
+    burst_in.lo = elem_lo;
+    burst_in.hi = elem_hi;
+    burst_in.eg_base = elem_eg_base;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -261,12 +349,13 @@ module spw_lsu_store
       if (aw_ready_i) begin
         aw_valid_o <= 1'b0;
       end
-      if (send_fire) begin
+      if (any_fire) begin
         aw_valid_o <= 1'b1;
         aw_o <= '0;
         aw_o.id <= free_id;
-        aw_o.addr <= {srec.ppn, send_pblk, {BLOCK_OFF_W{1'b0}}};
-        aw_o.len <= 8'(send_beats - 1'b1);
+        aw_o.addr <= elem_fire ? {elem_block, {BLOCK_OFF_W{1'b0}}}
+                               : {srec.ppn, send_pblk, {BLOCK_OFF_W{1'b0}}};
+        aw_o.len <= elem_fire ? 8'd0 : 8'(send_beats - 1'b1);
         aw_o.size <= BeatSize;
         aw_o.burst <= AXI_BURST_INCR;
         aw_o.cache <= 4'b0011;
@@ -275,12 +364,15 @@ module spw_lsu_store
   end
 
   always_ff @(posedge clk_i) begin
-    if (send_fire) begin
-      wslot_ppn_q[wslot_t'(free_id)]   <= srec.ppn;
-      wslot_pblk_q[wslot_t'(free_id)]  <= send_pblk;
-      wslot_beats_q[wslot_t'(free_id)] <= send_beats;
-      wslot_qidx_q[wslot_t'(free_id)]  <= sq;
-      wslot_rec_q[wslot_t'(free_id)]   <= rec_send_q;
+    if (any_fire) begin
+      wslot_ppn_q[wslot_t'(free_id)] <= elem_fire ? elem_block[PBLOCK_W-1:PBLK_W] : srec.ppn;
+      wslot_pblk_q[wslot_t'(free_id)] <= elem_fire ? elem_block[PBLK_W-1:0] : send_pblk;
+      wslot_beats_q[wslot_t'(free_id)] <= burst_in.beats;
+      wslot_qidx_q[wslot_t'(free_id)] <= fire_qidx;
+      wslot_rec_q[wslot_t'(free_id)] <= rec_send_q;
+      wslot_elem_q[wslot_t'(free_id)] <= elem_fire;
+      wslot_lo_q[wslot_t'(free_id)] <= elem_fire ? elem_lo : '0;
+      wslot_hi_q[wslot_t'(free_id)] <= elem_fire ? elem_hi : (BLOCK_OFF_W + 1)'(EG_BYTES);
     end
   end
 
@@ -291,7 +383,7 @@ module spw_lsu_store
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(1'b0),
-      .push_i (send_fire),
+      .push_i (any_fire),
       .data_i (burst_in),
       .full_o (burst_full),
       .pop_i  (burst_pop),
@@ -308,7 +400,6 @@ module spw_lsu_store
 
   logic [BeatIdxW:0] beat_q;
   rblk_t beat_rblk;
-  qidx_t bq;
   lsu_entry_t bent;
   logic beat_fire;
   seg_idx_t ring_read_idx;
@@ -322,19 +413,33 @@ module spw_lsu_store
 
   assign bq = burst_head.qidx;
   assign bent = ent_i[bq];
-  assign boff = bent.base[BLOCK_OFF_W-1:0];
+  assign boff = burst_head.elem ? burst_head.rotate : bent.base[BLOCK_OFF_W-1:0];
   assign beat_rblk = burst_head.rblk + rblk_t'(beat_q);
   assign bbyte_end = end_byte(bent, xstate_i[bq]);
   assign beat_fire = !burst_empty && (!w_valid_o || w_ready_i);
   assign burst_pop = beat_fire && ((beat_q + 1'b1) == burst_head.beats);
+  assign elem_beat = beat_fire && burst_head.elem;
 
   // Block j holds the top of element group j - 1 and the bottom of group j
   always_comb begin
     rblk_t low_eg;
     low_eg = beat_rblk - 1'b1;
     ring_read_idx = first_seg_q[bq] + seg_idx_t'(low_eg - rblk_t'(first_eg_q[bq]));
-    be_low = (beat_rblk == '0) ? '0 : eg_enables(bent, bbyte_end, low_eg, mask_i[bent.mask_slot]);
+    if (burst_head.elem) begin
+      ring_read_idx = burst_head.seg;
+    end
+    be_low  = (beat_rblk == '0) ? '0 : eg_enables(bent, bbyte_end, low_eg, mask_i[bent.mask_slot]);
     be_high = eg_enables(bent, bbyte_end, beat_rblk, mask_i[bent.mask_slot]);
+  end
+
+  // Rotate an element from its place in the group to its place in the block
+  eg_be_t elem_strb;
+
+  always_comb begin
+    for (int b = 0; b < EG_BYTES; b++) begin
+      elem_strb[b] = ((BLOCK_OFF_W + 1)'(b) >= {1'b0, burst_head.lo})
+          && ((BLOCK_OFF_W + 1)'(b) < burst_head.hi);
+    end
   end
 
   spw_lsu_rdbuf #(
@@ -348,7 +453,7 @@ module spw_lsu_store
       .read_data_o(ring_read_data)
   );
 
-  assign beat_pair = {ring_read_data[1], ring_read_data[0]};
+  assign beat_pair = {burst_head.elem ? ring_read_data[0] : ring_read_data[1], ring_read_data[0]};
   assign be_pair   = {be_high, be_low};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -363,7 +468,8 @@ module spw_lsu_store
       if (beat_fire) begin
         w_valid_o <= 1'b1;
         w_o.data <= EG_W'(beat_pair >> {6'(EG_BYTES) - {1'b0, boff}, 3'b000});
-        w_o.strb <= EG_BYTES'(be_pair >> (6'(EG_BYTES) - {1'b0, boff}));
+        w_o.strb <= burst_head.elem ? elem_strb
+                                    : EG_BYTES'(be_pair >> (6'(EG_BYTES) - {1'b0, boff}));
         w_o.last <= burst_pop;
         beat_q <= burst_pop ? '0 : beat_q + 1'b1;
       end
@@ -383,7 +489,7 @@ module spw_lsu_store
   ) u_ids (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(send_fire),
+      .req_i(any_fire),
       .req_id_i(free_id),
       .resp_i(b_valid_i),
       .resp_id_i(b_i.id),
@@ -424,9 +530,13 @@ module spw_lsu_store
       rblk_t end_block;
       end_block = end_rblk(ent_i[q], xstate_i[q]);
       done_ready[q] = ent_valid_i[q] && ent_i[q].is_store && !ent_discarded_i[q] && !done_q[q]
-          && xstate_i[q].reported && permit_i[ent_i[q].iid] && (bursts_q[q] == '0)
-          && (ent_i[q].empty || (end_block <= ent_i[q].rblk_lo)
-              || (beats_done_q[q] >= end_block - ent_i[q].rblk_lo));
+          && xstate_i[q].reported && permit_i[ent_i[q].iid] && (bursts_q[q] == '0);
+      if (elem_mode[q]) begin
+        done_ready[q] = done_ready[q] && xstate_i[q].done && !elem_open[q];
+      end else begin
+        done_ready[q] = done_ready[q] && (ent_i[q].empty || (end_block <= ent_i[q].rblk_lo)
+            || (beats_done_q[q] >= end_block - ent_i[q].rblk_lo));
+      end
     end
   end
 
@@ -471,14 +581,26 @@ module spw_lsu_store
   assign seg_head_qidx = seg_qidx_q[seg_head_q];
   assign seg_head_last_use = rblk_t'(seg_eg_q[seg_head_q])
       + rblk_t'(ent_i[seg_head_qidx].base[BLOCK_OFF_W-1:0] != '0);
-  assign seg_free = (seg_count_q != '0) && seg_filled_q[seg_head_q]
-      && (ent_discarded_i[seg_head_qidx] || done_q[seg_head_qidx]
-          || (seg_head_last_use < ent_i[seg_head_qidx].rblk_lo + beats_done_q[seg_head_qidx])
+  // An element entry frees the groups below the one its last written element came from
+  logic seg_head_used;
+
+  always_comb begin
+    seg_idx_t offset;
+    offset = seg_head_q - first_seg_q[seg_head_qidx];
+    if (elem_mode[seg_head_qidx]) begin
+      seg_head_used = (offset < elem_used_q[seg_head_qidx])
+          || (xstate_i[seg_head_qidx].done && !elem_open[seg_head_qidx]);
+    end else begin
+      seg_head_used = (seg_head_last_use
+                       < ent_i[seg_head_qidx].rblk_lo + beats_done_q[seg_head_qidx])
           || (xstate_i[seg_head_qidx].done
               && (ent_i[seg_head_qidx].rblk_lo + beats_done_q[seg_head_qidx]
-                  >= end_rblk(
-      ent_i[seg_head_qidx], xstate_i[seg_head_qidx]
-  ))));
+                  >= end_rblk(ent_i[seg_head_qidx], xstate_i[seg_head_qidx])));
+    end
+  end
+
+  assign seg_free = (seg_count_q != '0) && seg_filled_q[seg_head_q]
+      && (ent_discarded_i[seg_head_qidx] || done_q[seg_head_qidx] || seg_head_used);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -500,6 +622,7 @@ module spw_lsu_store
       seg_fill_q <= '0;
       beats_done_q <= '0;
       bursts_q <= '0;
+      elem_used_q <= '0;
       done_q <= '0;
     end else begin
       // Take a new record
@@ -530,18 +653,21 @@ module spw_lsu_store
         logic add;
         logic sub;
         add = send_fire && (rec_send_q == rec_idx_t'(r));
-        sub = b_valid_i && (wslot_rec_q[b_slot] == rec_idx_t'(r));
+        sub = b_valid_i && !wslot_elem_q[b_slot] && (wslot_rec_q[b_slot] == rec_idx_t'(r));
         rec_bursts_q[r] <= rec_bursts_q[r] + WCountW'(add) - WCountW'(sub);
       end
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
         logic add;
         logic sub;
         logic [RBLK_W-1:0] beats;
-        add = send_fire && (sq == qidx_t'(q));
+        add = any_fire && (fire_qidx == qidx_t'(q));
         sub = b_valid_i && (wslot_qidx_q[b_slot] == qidx_t'(q));
         bursts_q[q] <= bursts_q[q] + WCountW'(add) - WCountW'(sub);
+        if (elem_beat && (bq == qidx_t'(q))) begin
+          elem_used_q[q] <= burst_head.eg_base;
+        end
         beats = beats_done_q[q];
-        if (beat_fire && (bq == qidx_t'(q))) begin
+        if (beat_fire && !burst_head.elem && (bq == qidx_t'(q))) begin
           beats = beats + 1'b1;
         end
         if (send_skip && srec.skip && (sq == qidx_t'(q))) begin
@@ -584,6 +710,7 @@ module spw_lsu_store
           seg_alloc_q[q] <= '0;
           seg_fill_q[q] <= '0;
           beats_done_q[q] <= '0;
+          elem_used_q[q] <= '0;
           done_q[q] <= 1'b0;
         end
       end
@@ -620,7 +747,7 @@ module spw_lsu_store
 
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
-      busy_o[q] = (bursts_q[q] != '0) || (held_q[q] != '0);
+      busy_o[q] = (bursts_q[q] != '0) || (held_q[q] != '0) || elem_open[q];
       for (int r = 0; r < STORE_RECS; r++) begin
         if (rec_valid_q[r] && (rec_q[r].qidx == qidx_t'(q))) begin
           busy_o[q] = 1'b1;
@@ -630,7 +757,7 @@ module spw_lsu_store
   end
 
   assign idle_o = (rec_valid_q == '0) && (seg_count_q == '0) && (wslot_count == '0)
-      && !aw_valid_o && !w_valid_o && burst_empty;
+      && !aw_valid_o && !w_valid_o && burst_empty && elem_idle;
 
 `ifndef SYNTHESIS
   qmask_t held_mismatch;
@@ -666,15 +793,14 @@ module spw_lsu_store
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_fire |-> permit_i[bent.iid]);
   burst_has_permission :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    send_fire |-> permit_i[sent.iid] && !ent_discarded_i[sq]);
+    send_fire |-> permit_i[sent.iid] && !ent_discarded_i[sq] && !order_hold_i[sq]);
+  one_write_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(send_fire && elem_fire));
   ring_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) seg_alloc_i |-> !seg_valid_q[seg_tail_q]);
   records_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_push_i |-> rec_i.first_rblk < rec_i.end_rblk);
 `endif
-
-  // Element-wise accesses still trap as unsupported
-  assign elem_ready_o = 1'b1;
 
 endmodule
