@@ -5,6 +5,7 @@ rtl/lsu/spw_lsu_rdbuf.sv
 rtl/lsu/spw_lsu_xlate.sv
 rtl/lsu/spw_lsu_load.sv
 rtl/lsu/spw_lsu_lane_rd.sv
+rtl/lsu/spw_lsu_store_elem.sv
 rtl/lsu/spw_lsu_store.sv
 rtl/lsu/spw_lsu.sv
 rtl/lsu/spw_trap_ctrl.sv
