@@ -34,6 +34,8 @@ The LSU is built from these modules.
      - Register reads for store data, indices and masks, lane read credits
    * - ``spw_lsu_store``
      - Store page records, store data buffer, bursts, ``AW``, ``W`` and ``B``, store completion
+   * - ``spw_lsu_store_elem``
+     - Element store queue, buffer position of each element, element write checks
    * - ``spw_axi_id_tracker``
      - Outstanding AXI IDs, written against ``spw_cfg_t`` so that formal can run it small
    * - ``spw_lsu_rdbuf``
@@ -84,7 +86,7 @@ Sizes
    * - Store data buffer
      - 32 element groups
      - On the ``rd_valid_i`` handshake of a store data read
-     - In order, once every beat that uses the group has left on ``W``
+     - In order, once every beat or element that uses the group has left on ``W``
    * - Write slots (``AWID``)
      - 16 bursts
      - Lowest free ID
@@ -360,6 +362,69 @@ each beat is assembled from two buffered groups when the base is not aligned.
 been reported, holds permission, has no burst outstanding and has sent every
 beat below its fault. A store with nothing to write completes the same way.
 
+Element-wise stores
+~~~~~~~~~~~~~~~~~~~
+
+Strided, indexed and segment stores write one single-beat burst per active
+element (``AWLEN`` 0, ``AWSIZE`` 5) to the 32-byte block that holds the
+element, with ``WSTRB`` set for exactly the element's bytes. Element records
+from the walker enter ``spw_lsu_store_elem``, a queue of four records whose
+ready is low only while the queue is full. On entry, each record gets its
+place in the store data buffer and its byte rotation.
+
+The data reads of an element-wise store arrive in segment order (group ``j``
+of field 0 to field ``nf``, then group ``j + 1``), starting at the group that
+holds ``vstart``. Field ``f`` of element ``i`` is therefore found at this
+offset from the instruction's first buffer entry, without a search:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - Group of element ``i``
+     - ``j = (i * eb) / 32``
+   * - Buffer offset
+     - ``(j - j0) * (nf + 1) + f``, where ``j0`` is the group of ``vstart``
+   * - Byte rotation
+     - ``(paddr - i * eb) mod 32``
+
+Here ``eb`` is the element size in bytes (SEW for indexed stores). One
+instruction has at most 16 groups in the buffer, so the offset fits the
+32-entry ring. The ``W`` stage reads the entry and rotates it with the
+shifter of the burst path, so element stores add no data path of their own.
+
+The record at the head of the queue is sent when all of the following hold:
+
+* the store holds permission and ``order_hold_i`` is low for it;
+* its buffer entry has been filled;
+* no outstanding write overlaps the element's bytes;
+* for an ordered store (``vsoxei`` and its segment forms), no write of the
+  same store is outstanding;
+* a write slot is free, and no burst is sent in the same cycle.
+
+Skip records and records of discarded stores leave the queue without a write.
+Element writes take their ``AWID`` from the same 16 write slots as bursts.
+The overlap check compares byte ranges within the block, so elements that
+share a block but not a byte, as in a strided store with a small stride, are
+in flight together. Elements that write the same bytes, as in a stride of
+zero or repeated indices, are sent one after the other in element order, and
+the last one wins. The page number is compared on its low eight bits only, so
+two elements on different pages can wait for each other, which costs time
+but never order.
+
+Buffer entries of an element-wise store are freed in order once every element
+that reads them has left on ``W``. The store completes once it is reported,
+holds permission, its translation state shows ``done``, none of its records
+is left in the queue or on ``W``, and every write has its response. The store
+count and ``store_done_valid_o`` keep their meaning. An error response goes
+into the error record with the block address of the element, as for bursts.
+
+With 16 write slots and a 30-cycle response latency, a slot returns about 32
+cycles after it was taken, so an element store reaches about half an element
+per cycle. The order holds add one response latency between two element
+stores in a row.
+
 Ordering rules
 --------------
 
@@ -389,8 +454,10 @@ A load waits only for older stores and a store only for older loads, so
 neither pipeline ever waits on a younger instruction. Ordered indexed accesses
 (``vloxei``, ``vsoxei`` and their segment forms) must send each element's
 request only after the previous element's response has arrived, because the
-L2 may complete different IDs in any order. The indexed path is not built
-yet, and the rule is checked in the second ordering model below.
+L2 may complete different IDs in any order. Element-wise requests are kept
+apart from page-wise ones by the order holds above, and an ordered store keeps
+at most one write outstanding. The rule is checked in the second ordering
+model below.
 
 Discard, traps and reset
 ------------------------

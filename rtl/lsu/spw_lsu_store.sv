@@ -273,17 +273,14 @@ module spw_lsu_store
   seg_idx_t elem_seg;
   seg_idx_t elem_eg_base;
   qmask_t elem_open;
-  qmask_t elem_mode;
   qmask_t writes_idle;
   logic elem_idle;
   logic elem_beat;
   qidx_t bq;
 
-  // Whole-register accesses carry their register count in nf but stay page mode
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       writes_idle[q] = (bursts_q[q] == '0);
-      elem_mode[q]   = ent_i[q].elem && (ent_i[q].mode != MEM_WHOLE);
     end
   end
 
@@ -531,7 +528,7 @@ module spw_lsu_store
       end_block = end_rblk(ent_i[q], xstate_i[q]);
       done_ready[q] = ent_valid_i[q] && ent_i[q].is_store && !ent_discarded_i[q] && !done_q[q]
           && xstate_i[q].reported && permit_i[ent_i[q].iid] && (bursts_q[q] == '0);
-      if (elem_mode[q]) begin
+      if (ent_i[q].elem) begin
         done_ready[q] = done_ready[q] && xstate_i[q].done && !elem_open[q];
       end else begin
         done_ready[q] = done_ready[q] && (ent_i[q].empty || (end_block <= ent_i[q].rblk_lo)
@@ -587,7 +584,7 @@ module spw_lsu_store
   always_comb begin
     seg_idx_t offset;
     offset = seg_head_q - first_seg_q[seg_head_qidx];
-    if (elem_mode[seg_head_qidx]) begin
+    if (ent_i[seg_head_qidx].elem) begin
       seg_head_used = (offset < elem_used_q[seg_head_qidx])
           || (xstate_i[seg_head_qidx].done && !elem_open[seg_head_qidx]);
     end else begin
