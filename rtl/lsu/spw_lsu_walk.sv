@@ -281,9 +281,9 @@ module spw_lsu_walk
 `ifndef SYNTHESIS
   item_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    item_valid_o && !item_ready_i && !abort_i |=> item_valid_o && $stable(
+    item_valid_o && !item_ready_i |=> abort_i || (item_valid_o && $stable(
       item_o
-  ));
+  )));
   start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
   elements_in_range :
