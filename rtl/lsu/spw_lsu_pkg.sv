@@ -37,7 +37,7 @@ package spw_lsu_pkg;
   typedef logic [REC_IDX_W-1:0] rec_idx_t;
 
   // Store data buffer, in element groups
-  localparam int unsigned STORE_EGS = 32;
+  localparam int unsigned STORE_EGS = 16;
   localparam int unsigned SEG_IDX_W = $clog2(STORE_EGS);
   typedef logic [SEG_IDX_W-1:0] seg_idx_t;
 
