@@ -247,8 +247,9 @@ Order holds
 
 Element requests are not checked against the page records of other
 instructions. Instead, ``spw_lsu`` holds back every AXI request of an entry
-while an older access of the other kind is unfinished, as listed below. An
-access is unfinished while it is in the queue, not discarded and not done.
+while an older access that it could meet on an address is unfinished, as
+listed below. An access is unfinished while it is in the queue, not discarded
+and not done. You can see the holds on ``order_hold_i`` of both pipelines.
 
 .. list-table::
    :header-rows: 1
