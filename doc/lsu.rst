@@ -203,8 +203,9 @@ the last field of its segment has translated cleanly. A trap drops the held
 fields of the faulting segment, so no record of that segment ever reaches a
 pipeline, and the segments below it complete. Records leave in order through
 the valid and ready pair of the load or the store pipeline, one per cycle. A
-record of a discarded instruction leaves without a handshake, so its valid
-can drop while the record is offered. The translation state of an
+record of a discarded instruction leaves without a handshake, unless it is
+already offered. An offered record stays valid and unchanged until it is
+taken, so each pipeline must accept records of discarded instructions. The translation state of an
 element-wise access shows ``done`` only after its last record has left.
 
 Page records of a younger access are held back until every element record of

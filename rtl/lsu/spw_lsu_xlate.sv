@@ -582,13 +582,25 @@ module spw_lsu_xlate
       .busy_o(hold_busy)
   );
 
-  // Records of a discarded instruction leave without a handshake
-  assign hold_drop = hold_valid && ent_discarded_i[hold_head.qidx];
+  // Records of a discarded instruction leave without a handshake, unless one is already
+  // offered, which stays until taken so that the valid never falls under a waiting record
+  logic offer_q;
+
+  assign hold_drop = hold_valid && ent_discarded_i[hold_head.qidx] && !offer_q;
   assign load_elem_valid_o = hold_valid && !hold_drop && !hold_is_store;
   assign store_elem_valid_o = hold_valid && !hold_drop && hold_is_store;
   assign elem_o = hold_head;
   assign hold_pop = hold_drop || (load_elem_valid_o && load_elem_ready_i)
       || (store_elem_valid_o && store_elem_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_q <= 1'b0;
+    end else begin
+      offer_q <= (load_elem_valid_o && !load_elem_ready_i)
+          || (store_elem_valid_o && !store_elem_ready_i);
+    end
+  end
 
   always_comb begin
     rec_o.qidx = r2_item_q.qidx;
@@ -764,6 +776,16 @@ module spw_lsu_xlate
   assert property (@(posedge clk_i) disable iff (!rst_ni) resp_pop |-> resp_avail);
   element_walk_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) elem_busy |-> walk_active_q && walk_elem_q);
+  records_held_while_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_elem_valid_o && !load_elem_ready_i |=> load_elem_valid_o && $stable(
+      elem_o
+  ));
+  store_records_held_while_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_elem_valid_o && !store_elem_ready_i |=> store_elem_valid_o && $stable(
+      elem_o
+  ));
   records_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(load_reserved_q) <= LOAD_RECS && 32'(store_reserved_q) <= STORE_RECS);
