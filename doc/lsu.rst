@@ -36,6 +36,8 @@ The LSU is built from these modules.
      - Register reads for store data, indices and masks, lane read credits
    * - ``spw_lsu_store``
      - Store page records, store data buffer, bursts, ``AW``, ``W`` and ``B``, store completion
+   * - ``spw_lsu_store_elem``
+     - Element store queue, buffer position of each element, element write checks
    * - ``spw_axi_id_tracker``
      - Outstanding AXI IDs, written against ``spw_cfg_t`` so that formal can run it small
    * - ``spw_lsu_rdbuf``
@@ -90,7 +92,7 @@ Sizes
    * - Store data buffer
      - 32 element groups
      - On the ``rd_valid_i`` handshake of a store data read
-     - In order, once every beat that uses the group has left on ``W``
+     - In order, once every beat or element that uses the group has left on ``W``
    * - Write slots (``AWID``)
      - 16 bursts
      - Lowest free ID
@@ -207,13 +209,19 @@ the last field of its segment has translated cleanly. A trap drops the held
 fields of the faulting segment, so no record of that segment ever reaches a
 pipeline, and the segments below it complete. Records leave in order through
 the valid and ready pair of the load or the store pipeline, one per cycle. A
-record of a discarded instruction leaves without a handshake, so its valid
-can drop while the record is offered. The translation state of an
+record of a discarded instruction leaves without a handshake, unless it is
+already offered. An offered record stays valid and unchanged until it is
+taken, so each pipeline must accept records of discarded instructions. The translation state of an
 element-wise access shows ``done`` only after its last record has left.
 
 Page records of a younger access are held back until every element record of
 an older access has left, so each pipeline receives its records in program
 order. An element-wise access never produces a page record.
+
+Translation treats the ordered indexed forms like the unordered ones. It may
+run ahead of their requests, because a lookup has no effect outside the VPU,
+and the load and store pipelines keep one request of an ordered access
+outstanding at a time.
 
 Index buffer
 ------------
@@ -246,8 +254,9 @@ Order holds
 
 Element requests are not checked against the page records of other
 instructions. Instead, ``spw_lsu`` holds back every AXI request of an entry
-while an older access of the other kind is unfinished, as listed below. An
-access is unfinished while it is in the queue, not discarded and not done.
+while an older access that it could meet on an address is unfinished, as
+listed below. An access is unfinished while it is in the queue, not discarded
+and not done. You can see the holds on ``order_hold_i`` of both pipelines.
 
 .. list-table::
    :header-rows: 1
@@ -340,32 +349,6 @@ lane byte is written when any of its bits is enabled, and its disabled bits
 are set to 1. This remains visible only where a fault or error boundary falls
 inside a lane byte, which needs a base that is not a multiple of four.
 
-Store pipeline
---------------
-
-Store data reads (``LSU_RD_DATA``) are accepted when a raw read credit is free
-and the store data buffer has room. The LSU forwards each read to the lanes,
-collects the four lane words in per-lane queues, converts them to memory order
-with ``spw_stripe`` from the register's layout tag, and fills the buffer. Mask
-reads (``LSU_RD_MASK``) for v0 words 0 and 1 need no buffer space and fill the
-instruction's mask. Index reads (``LSU_RD_INDEX``) fill the index buffer.
-The room checks go by the kind of the read alone, so ``rd_ready_o`` never
-waits for the search for the read's instruction.
-
-A masked access takes one of the four mask slots when it is accepted and
-frees it with its queue entry. While all four are taken, ``mem_ready_o`` is
-low for every instruction, so that it never depends on the instruction
-offered.
-
-Bursts are cut at every 256-byte boundary, so they hold at most eight beats
-and never cross a 4 KiB page. A burst is sent when the store holds permission,
-all its data and its mask are in the buffer, a write slot is free and no
-ordering rule below holds it back. ``W`` beats follow the ``AW`` order, and
-each beat is assembled from two buffered groups when the base is not aligned.
-``BREADY`` is always high. The store pulses ``store_done_valid_o`` once it has
-been reported, holds permission, has no burst outstanding and has sent every
-beat below its fault. A store with nothing to write completes the same way.
-
 Element-wise loads
 ~~~~~~~~~~~~~~~~~~
 
@@ -423,6 +406,95 @@ a late beat never lands in an entry of another load.
    * - Eight back-to-back ``vlse32.v`` of 128 elements, stride 64, 30-cycle latency
      - 91.8% of one element per cycle (private testbench of ``spw_lsu_load``)
 
+Store pipeline
+--------------
+
+Store data reads (``LSU_RD_DATA``) are accepted when a raw read credit is free
+and the store data buffer has room. The LSU forwards each read to the lanes,
+collects the four lane words in per-lane queues, converts them to memory order
+with ``spw_stripe`` from the register's layout tag, and fills the buffer. Mask
+reads (``LSU_RD_MASK``) for v0 words 0 and 1 need no buffer space and fill the
+instruction's mask. Index reads (``LSU_RD_INDEX``) fill the index buffer.
+The room checks go by the kind of the read alone, so ``rd_ready_o`` never
+waits for the search for the read's instruction.
+
+A masked access takes one of the four mask slots when it is accepted and
+frees it with its queue entry. While all four are taken, ``mem_ready_o`` is
+low for every instruction, so that it never depends on the instruction
+offered.
+
+Bursts are cut at every 256-byte boundary, so they hold at most eight beats
+and never cross a 4 KiB page. A burst is sent when the store holds permission,
+all its data and its mask are in the buffer, a write slot is free and no
+ordering rule below holds it back. ``W`` beats follow the ``AW`` order, and
+each beat is assembled from two buffered groups when the base is not aligned.
+``BREADY`` is always high. The store pulses ``store_done_valid_o`` once it has
+been reported, holds permission, has no burst outstanding and has sent every
+beat below its fault. A store with nothing to write completes the same way.
+
+Element-wise stores
+~~~~~~~~~~~~~~~~~~~
+
+Strided, indexed and segment stores write one single-beat burst per active
+element (``AWLEN`` 0, ``AWSIZE`` 5) to the 32-byte block that holds the
+element, with ``WSTRB`` set for exactly the element's bytes. Element records
+from the walker enter ``spw_lsu_store_elem``, a queue of four records whose
+ready is low only while the queue is full. On entry, each record gets its
+place in the store data buffer and its byte rotation.
+
+The data reads of an element-wise store arrive in segment order (group ``j``
+of field 0 to field ``nf``, then group ``j + 1``), starting at the group that
+holds ``vstart``. Field ``f`` of element ``i`` is therefore found at this
+offset from the instruction's first buffer entry, without a search:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - Group of element ``i``
+     - ``j = (i * eb) / 32``
+   * - Buffer offset
+     - ``(j - j0) * (nf + 1) + f``, where ``j0`` is the group of ``vstart``
+   * - Byte rotation
+     - ``(paddr - i * eb) mod 32``
+
+Here ``eb`` is the element size in bytes (SEW for indexed stores). One
+instruction has at most 16 groups in the buffer, so the offset fits the
+32-entry ring. The ``W`` stage reads the entry and rotates it with the
+shifter of the burst path, so element stores add no data path of their own.
+
+The record at the head of the queue is sent when all of the following hold:
+
+* the store holds permission and ``order_hold_i`` is low for it;
+* its buffer entry has been filled;
+* no outstanding write overlaps the element's bytes;
+* for an ordered store (``vsoxei`` and its segment forms), no write of the
+  same store is outstanding;
+* a write slot is free, and no burst is sent in the same cycle.
+
+Skip records and records of discarded stores leave the queue without a write.
+Element writes take their ``AWID`` from the same 16 write slots as bursts.
+The overlap check compares byte ranges within the block, so elements that
+share a block but not a byte, as in a strided store with a small stride, are
+in flight together. Elements that write the same bytes, as in a stride of
+zero or repeated indices, are sent one after the other in element order, and
+the last one wins. The page number is compared on its low eight bits only, so
+two elements on different pages can wait for each other, which costs time
+but never order.
+
+Buffer entries of an element-wise store are freed in order once every element
+that reads them has left on ``W``. The store completes once it is reported,
+holds permission, its translation state shows ``done``, none of its records
+is left in the queue or on ``W``, and every write has its response. The store
+count and ``store_done_valid_o`` keep their meaning. An error response goes
+into the error record with the block address of the element, as for bursts.
+
+With 16 write slots and a 30-cycle response latency, a slot returns about 32
+cycles after it was taken, so an element store reaches about half an element
+per cycle. The order holds add one response latency between two element
+stores in a row.
+
 Ordering rules
 --------------
 
@@ -454,8 +526,10 @@ A load waits only for older stores and a store only for older loads, so
 neither pipeline ever waits on a younger instruction. Ordered indexed accesses
 (``vloxei``, ``vsoxei`` and their segment forms) must send each element's
 request only after the previous element's response has arrived, because the
-L2 may complete different IDs in any order. The rule is checked in the
-second ordering model below.
+L2 may complete different IDs in any order. Element-wise requests are kept
+apart from page-wise ones by the order holds above, an ordered load keeps at
+most one read outstanding and an ordered store at most one write. The rule is
+checked in the second ordering model below.
 
 The two read checks of the load pipeline compare fewer bits than the block
 number, so that the 32-slot comparison stays small. A read is compared with
