@@ -264,6 +264,8 @@
   // Queue an instruction and record what it may touch
   function automatic void push(input spec_t s);
     allow(s);
+    // Unit-stride stores, segments included, may use bursts
+    if (s.m.is_store && s.m.mode != MEM_STRIDED && !is_indexed(s)) single_beat_writes = 1'b0;
     if (s.m.mode == MEM_INDEXED_ORD) expect_order(s);
     pending.push_back(s);
   endfunction
