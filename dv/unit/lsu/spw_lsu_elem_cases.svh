@@ -433,6 +433,8 @@
     single_beat_writes = 1'b1;
     check_trim = 1'b1;
     overlaps_before = u_mem.overlap_count;
+    // A hung element case gives up early to keep the run short
+    timeout_cycles = 40000;
     $display("  seed %0d", seed);
   endtask
 
@@ -453,6 +455,7 @@
     check_access = 1'b0;
     single_beat_writes = 1'b0;
     check_trim = 1'b0;
+    timeout_cycles = Timeout;
     clear_monitor();
     restore_tags();
     rd_stall_pct = 0;
@@ -1098,6 +1101,7 @@
     single_beat_writes = 1'b0;
     same_block_check = 1'b1;
     check_trim = 1'b0;
+    timeout_cycles = Timeout;
     clear_monitor();
     restore_tags();
     finish_test();

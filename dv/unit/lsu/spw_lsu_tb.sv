@@ -9,6 +9,7 @@ module spw_lsu_tb;
   localparam longint unsigned RegionBase = 64'h0001_0000;
   localparam int unsigned RegionPages = 4;
   localparam int unsigned Timeout = 200000;
+  int unsigned timeout_cycles = Timeout;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the units under test
@@ -1233,16 +1234,16 @@ module spw_lsu_tb;
   task automatic run_and_check(input bit check_state = 1'b1);
     int unsigned waited;
     waited = 0;
-    while ((pending.size() > 0 || window.size() > 0 || trap_wait != 0) && waited < Timeout) begin
+    while ((pending.size() > 0 || window.size() > 0 || trap_wait != 0) && waited < timeout_cycles) begin
       @(posedge clk);
       waited++;
     end
-    while (!lsu_idle && waited < Timeout) begin
+    while (!lsu_idle && waited < timeout_cycles) begin
       @(posedge clk);
       waited++;
     end
     repeat (4) @(posedge clk);
-    if (waited >= Timeout) begin
+    if (waited >= timeout_cycles) begin
       fail($sformatf(
            "timeout with %0d instructions left and %0d in the window", pending.size(), window.size()
            ));
