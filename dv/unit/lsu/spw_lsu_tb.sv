@@ -158,9 +158,12 @@ module spw_lsu_tb;
   int test_errors = 0;
   string test_name = "";
 
+  // Errors printed per test, more with +show_errors=<n>
+  int unsigned show_errors = 10;
+
   function automatic void fail(input string msg);
     test_errors = test_errors + 1;
-    if (test_errors <= 10) begin
+    if (test_errors <= show_errors) begin
       $display("  error in %s: %s", test_name, msg);
     end
   endfunction
@@ -2057,6 +2060,7 @@ module spw_lsu_tb;
     $display("spw_lsu_tb: load-store unit and trap control");
     void'($value$plusargs("only=%s", only));
     void'($value$plusargs("test=%s", only_test));
+    void'($value$plusargs("show_errors=%d", show_errors));
     list_known();
     void'($value$plusargs("seed_offset=%d", seed_offset));
     for (int i = 0; i < NUM_VREGS; i++) reg_tag[i] = tag_of(i);
