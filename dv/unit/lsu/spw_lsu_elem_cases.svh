@@ -98,11 +98,35 @@
     for (int r = 0; r < NUM_VREGS; r++) reg_tag[r] = tag_of(r);
   endfunction
 
+  // The reference reads indices and masks when an instruction reports, so a case must not change
+  // a register that a queued instruction still reads
+  function automatic void guard_register(input int unsigned reg_num);
+    foreach (pending[n]) begin
+      if (reads_word(pending[n], reg_num * 2) || reads_word(pending[n], reg_num * 2 + 1)) begin
+        $display("  error in the test: v%0d changes under a queued instruction", reg_num);
+        test_errors++;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic longint unsigned index_of_reg(input int unsigned vs2, input int unsigned width,
+                                                   input int unsigned i);
+    spec_t probe;
+    probe = '{default: '0};
+    probe.m.vs2 = vreg_t'(vs2);
+    probe.m.eew = ew_e'(width);
+    return index_of(probe, i);
+  endfunction
+
   // Write one index element into the lanes and the reference
   function automatic void set_index(input int unsigned vs2, input int unsigned width,
                                     input int unsigned i, input longint unsigned value);
     int unsigned size;
     size = 1 << width;
+    if (width < 3) value = value & ((64'd1 << (8 * size)) - 1);
+    if (index_of_reg(vs2, width, i) == value) return;
+    guard_register(vs2 + i * size / VLENB);
     for (int unsigned b = 0; b < size; b++) begin
       int unsigned reg_byte;
       reg_byte = i * size + b;
@@ -121,6 +145,8 @@
   endfunction
 
   function automatic void set_mask(input int unsigned i, input bit value);
+    if (ref_reg[0][i/8][i%8] == value) return;
+    guard_register(0);
     ref_reg[0][i/8][i%8] = value;
     set_byte(0, i / 8, ref_reg[0][i/8]);
   endfunction
@@ -721,8 +747,8 @@
         push(make_elem(is_store, MEM_INDEXED, width, data_group(width), base + 64'h4_0000, 8, 0, 0,
                        2, IndexGroup + 2));
         // Indexed, element 5 misaligned
-        for (int unsigned i = 0; i < 8; i++) set_index(IndexGroup + 3, 3, i, 64'(i) * 40 * size);
-        set_index(IndexGroup + 3, 3, 5, 64'(5 * 40 * size + 1));
+        for (int unsigned i = 0; i < 8; i++) set_index(IndexGroup + 3, 3, i, 64'(i) * 320);
+        set_index(IndexGroup + 3, 3, 5, 64'(5 * 320 + 1));
         push(make_elem(is_store, MEM_INDEXED, width, data_group(width), base + 64'h2_0000, 8, 0, 0,
                        3, IndexGroup + 3));
         // Segment, misaligned base
