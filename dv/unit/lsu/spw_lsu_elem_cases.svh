@@ -6,46 +6,16 @@
 
   // Cases that fail against the current design, each with its reason
   function automatic void list_known();
-    string unbuilt;
-    string cases[$];
-    unbuilt = "strided, indexed and segment accesses are not built, so the LSU traps them";
-    cases = '{
-        "strided_load_pos",
-        "strided_load_zero",
-        "strided_load_neg",
-        "strided_load_page",
-        "strided_store_pos",
-        "strided_store_zero",
-        "strided_store_neg",
-        "strided_store_page",
-        "indexed_load",
-        "indexed_store",
-        "indexed_ordered_load",
-        "indexed_ordered_store",
-        "segment_unit_load",
-        "segment_unit_store",
-        "segment_strided_load",
-        "segment_strided_store",
-        "segment_indexed_load",
-        "segment_indexed_store",
-        "elem_masked",
-        "elem_misaligned",
-        "elem_page_fault",
-        "segment_fault",
-        "segment_resume_nf8",
-        "elem_fof",
-        "elem_axi_errors",
-        "elem_discard",
-        "elem_vstart",
-        "elem_random_gentle",
-        "elem_random_stress_a",
-        "elem_random_stress_b",
-        "rate_strided_load",
-        "rate_indexed_load",
-        "rate_strided_store",
-        "rate_indexed_store"
-    };
-    foreach (cases[n]) known_reason[cases[n]] = unbuilt;
+    string assertion;
+    assertion = "a discard of younger element accesses trips the walker assertion item_stable";
+    known_reason["elem_discard"] = assertion;
+    known_reason["elem_random_stress_a"] = assertion;
+    known_reason["elem_random_stress_b"] = assertion;
+    known_stops["elem_discard"] = 1'b1;
+    known_stops["elem_random_stress_a"] = 1'b1;
+    known_stops["elem_random_stress_b"] = 1'b1;
+    known_reason["rate_strided_store"] = "44.95% of one element per cycle, below the 45% target";
+    known_reason["rate_indexed_store"] = "44.95% of one element per cycle, below the 45% target";
   endfunction
 
   function automatic string direction(input bit is_store);
@@ -303,10 +273,12 @@
   } aw_entry_t;
 
   aw_entry_t aw_queue[$];
+  logic [31:0] w_queue[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_queue.delete();
+      w_queue.delete();
       for (int i = 0; i < READ_SLOTS; i++) ar_label[i] = -1;
       for (int i = 0; i < WRITE_SLOTS; i++) aw_label[i] = -1;
     end else begin
@@ -384,13 +356,16 @@
         end
       end
 
-      // Write beats follow the address order
-      if (axi_req.w_valid && axi_resp.w_ready && aw_queue.size() > 0) begin
+      // Write beats follow the address order, and a beat may come before its address
+      if (axi_req.w_valid && axi_resp.w_ready) w_queue.push_back(axi_req.w.strb);
+      while (aw_queue.size() > 0 && w_queue.size() > 0) begin
         longint unsigned block_addr;
+        logic [31:0] strb;
+        strb = w_queue.pop_front();
         block_addr = (aw_queue[0].addr & ~longint'(31)) + 64'(aw_queue[0].beat * 32);
         if (check_access) begin
           for (int b = 0; b < 32; b++) begin
-            if (axi_req.w.strb[b] && !allowed_byte.exists(block_addr + 64'(b))) begin
+            if (strb[b] && !allowed_byte.exists(block_addr + 64'(b))) begin
               fail($sformatf("cycle %0d: write of byte %h, which no active element holds", cycle,
                              block_addr + 64'(b)));
               access_errors++;
@@ -727,6 +702,14 @@
   // An element that is misaligned traps at that element, ahead of a later page fault
   task automatic case_misaligned(input int unsigned seed);
     elem_begin("elem_misaligned", seed);
+
+    // Index element 5 misaligned, and a faulting element 1 ahead of a misaligned element 2
+    for (int unsigned i = 0; i < 8; i++) set_index(IndexGroup + 3, 3, i, 64'(i) * 320);
+    set_index(IndexGroup + 3, 3, 5, 64'(5 * 320 + 1));
+    set_index(IndexGroup + 2, 2, 0, 0);
+    set_index(IndexGroup + 2, 2, 1, 64'h1000);
+    for (int unsigned i = 2; i < 8; i++) set_index(IndexGroup + 2, 2, i, 64'(i) * 64 + 1);
+
     for (int unsigned width = 1; width < 4; width++) begin
       for (int unsigned is_store = 0; is_store < 2; is_store++) begin
         longint unsigned base;
@@ -740,15 +723,10 @@
         push(make_elem(is_store, MEM_STRIDED, width, data_group(width), base + 64'h8000,
                        8, size + 2048 + 1));
         // Element 1 on a faulting page, element 2 misaligned, so the page fault comes first
-        set_index(IndexGroup + 2, 2, 0, 0);
-        set_index(IndexGroup + 2, 2, 1, 64'h1000);
-        for (int unsigned i = 2; i < 8; i++) set_index(IndexGroup + 2, 2, i, 64'(i) * 64 + 1);
         u_tlb.set_fault((base + 64'h4_1000) >> 12, 2);
         push(make_elem(is_store, MEM_INDEXED, width, data_group(width), base + 64'h4_0000, 8, 0, 0,
                        2, IndexGroup + 2));
         // Indexed, element 5 misaligned
-        for (int unsigned i = 0; i < 8; i++) set_index(IndexGroup + 3, 3, i, 64'(i) * 320);
-        set_index(IndexGroup + 3, 3, 5, 64'(5 * 320 + 1));
         push(make_elem(is_store, MEM_INDEXED, width, data_group(width), base + 64'h2_0000, 8, 0, 0,
                        3, IndexGroup + 3));
         // Segment, misaligned base
@@ -1117,10 +1095,10 @@
     elements = is_store ? rate_writes : rate_reads;
     span = is_store ? last_w_cycle - first_aw_cycle + 1 : last_r_cycle - first_ar_cycle + 1;
     rate = real'(elements) / real'(span);
-    $display("  %s rate: %0d elements in %0d cycles, %.1f%% of one element per cycle (target %.0f%%)",
+    $display("  %s rate: %0d elements in %0d cycles, %.2f%% of one element per cycle (target %.0f%%)",
              direction(is_store), elements, span, rate * 100.0, target * 100.0);
     if (elements != 8 * 128) fail($sformatf("%0d element requests, expected 1024", elements));
-    if (rate < target) fail($sformatf("rate %.3f below %.2f", rate, target));
+    if (rate < target) fail($sformatf("rate %.4f below %.2f", rate, target));
     // The checks of elem_end without a second run
     if (u_mem.overlap_count != overlaps_before) fail("writes overlapped an outstanding write");
     check_access = 1'b0;

@@ -155,6 +155,8 @@ module spw_lsu_tb;
   int failed = 0;
   int known_failed = 0;
   string known_reason[string];
+  // Known failures that stop the simulation are skipped in a full run, and still run under +test
+  bit known_stops[string];
   int test_errors = 0;
   string test_name = "";
 
@@ -2051,7 +2053,14 @@ module spw_lsu_tb;
 
   function automatic bit wanted(input string name);
     if (only_test != "") return only_test == name;
-    return only == "" || only == "elem";
+    if (only != "" && only != "elem") return 1'b0;
+    if (known_stops.exists(name)) begin
+      known_failed++;
+      $display("test %s: KNOWN FAIL, not run because it stops the simulation: %s", name,
+               known_reason[name]);
+      return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
 `include "spw_lsu_elem_cases.svh"
