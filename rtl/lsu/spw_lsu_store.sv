@@ -71,6 +71,9 @@ module spw_lsu_store
   localparam int unsigned BeatIdxW = $clog2(MaxBeats);
   localparam int unsigned BurstFifoDepth = 4;
   localparam logic [2:0] BeatSize = 3'($clog2(EG_BYTES));
+  // Overlap checks compare the low page number bits only. Two pages that match there make a
+  // request wait longer than needed, never less.
+  localparam int unsigned CheckPpnW = 8;
 
   typedef logic [WSlotW-1:0] wslot_t;
 
@@ -106,7 +109,7 @@ module spw_lsu_store
   // Per-entry progress
   seg_idx_t [QUEUE_DEPTH-1:0] first_seg_q;
   eg_idx_t [QUEUE_DEPTH-1:0] first_eg_q;
-  logic [QUEUE_DEPTH-1:0][SEG_IDX_W:0] seg_alloc_q;
+  qmask_t seg_started_q;
   logic [QUEUE_DEPTH-1:0][SEG_IDX_W+1:0] seg_fill_q;
   logic [QUEUE_DEPTH-1:0][RBLK_W-1:0] beats_done_q;
   logic [QUEUE_DEPTH-1:0][WCountW-1:0] bursts_q;
@@ -233,7 +236,8 @@ module spw_lsu_store
       last  = first + (PBLK_W + 1)'(load_rec_i[r].end_rblk - load_rec_i[r].first_rblk);
       if (load_rec_valid_i[r] && !load_rec_i[r].skip && older(
               load_rec_i[r].qidx, sq, head_i
-          ) && (load_rec_i[r].ppn == srec.ppn) && ({1'b0, send_pblk} < last) &&
+          ) && (load_rec_i[r].ppn[CheckPpnW-1:0] == srec.ppn[CheckPpnW-1:0]) &&
+              ({1'b0, send_pblk} < last) &&
               (first < {1'b0, send_pblk} + (PBLK_W + 1)'(send_beats))) begin
         send_load_wait = 1'b1;
       end
@@ -248,7 +252,7 @@ module spw_lsu_store
       logic [PBLK_W:0] last;
       first = {1'b0, wslot_pblk_q[s]};
       last  = first + (PBLK_W + 1)'(wslot_beats_q[s]);
-      if (wslot_busy[s] && (wslot_ppn_q[s] == srec.ppn)
+      if (wslot_busy[s] && (wslot_ppn_q[s][CheckPpnW-1:0] == srec.ppn[CheckPpnW-1:0])
           && ({1'b0, send_pblk} < last) && (first < {1'b0, send_pblk} + (PBLK_W + 1)'(send_beats)))
       begin
         send_write_wait = 1'b1;
@@ -531,8 +535,8 @@ module spw_lsu_store
       if (ent_i[q].elem) begin
         done_ready[q] = done_ready[q] && xstate_i[q].done && !elem_open[q];
       end else begin
-        done_ready[q] = done_ready[q] && (ent_i[q].empty || (end_block <= ent_i[q].rblk_lo)
-            || (beats_done_q[q] >= end_block - ent_i[q].rblk_lo));
+        done_ready[q] = done_ready[q]
+            && (ent_i[q].empty || (beats_done_q[q] >= end_block - ent_i[q].rblk_lo));
       end
     end
   end
@@ -564,6 +568,32 @@ module spw_lsu_store
   // ---------------------------------------------------------------------------
   // Bookkeeping
   // ---------------------------------------------------------------------------
+
+  // Update the per-entry counts through one adder each
+  // A write and its response for the same entry in one cycle leave its count unchanged.
+  qidx_t b_qidx;
+  logic count_add;
+  logic count_sub;
+  logic count_same;
+  logic [WCountW-1:0] bursts_up;
+  logic [WCountW-1:0] bursts_down;
+  logic page_beat;
+  logic page_skip;
+  rblk_t skip_blocks;
+  rblk_t beats_after_beat;
+  rblk_t beats_after_skip;
+
+  assign b_qidx = wslot_qidx_q[b_slot];
+  assign count_add = any_fire;
+  assign count_sub = b_valid_i;
+  assign count_same = count_add && count_sub && (fire_qidx == b_qidx);
+  assign bursts_up = bursts_q[fire_qidx] + 1'b1;
+  assign bursts_down = bursts_q[b_qidx] - 1'b1;
+  assign page_beat = beat_fire && !burst_head.elem;
+  assign page_skip = send_skip && srec.skip;
+  assign skip_blocks = srec.end_rblk - srec.first_rblk;
+  assign beats_after_skip = beats_done_q[sq] + skip_blocks;
+  assign beats_after_beat = beats_done_q[bq] + 1'b1 + ((page_skip && (sq == bq)) ? skip_blocks : '0);
 
   logic  rec_retire;
   logic  seg_free;
@@ -615,7 +645,7 @@ module spw_lsu_store
       seg_count_q <= '0;
       first_seg_q <= '0;
       first_eg_q <= '0;
-      seg_alloc_q <= '0;
+      seg_started_q <= '0;
       seg_fill_q <= '0;
       beats_done_q <= '0;
       bursts_q <= '0;
@@ -654,23 +684,20 @@ module spw_lsu_store
         rec_bursts_q[r] <= rec_bursts_q[r] + WCountW'(add) - WCountW'(sub);
       end
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
-        logic add;
-        logic sub;
-        logic [RBLK_W-1:0] beats;
-        add = any_fire && (fire_qidx == qidx_t'(q));
-        sub = b_valid_i && (wslot_qidx_q[b_slot] == qidx_t'(q));
-        bursts_q[q] <= bursts_q[q] + WCountW'(add) - WCountW'(sub);
+        if (count_add && !count_same && (fire_qidx == qidx_t'(q))) begin
+          bursts_q[q] <= bursts_up;
+        end
+        if (count_sub && !count_same && (b_qidx == qidx_t'(q))) begin
+          bursts_q[q] <= bursts_down;
+        end
         if (elem_beat && (bq == qidx_t'(q))) begin
           elem_used_q[q] <= burst_head.eg_base;
         end
-        beats = beats_done_q[q];
-        if (beat_fire && !burst_head.elem && (bq == qidx_t'(q))) begin
-          beats = beats + 1'b1;
+        if (page_beat && (bq == qidx_t'(q))) begin
+          beats_done_q[q] <= beats_after_beat;
+        end else if (page_skip && (sq == qidx_t'(q))) begin
+          beats_done_q[q] <= beats_after_skip;
         end
-        if (send_skip && srec.skip && (sq == qidx_t'(q))) begin
-          beats = beats + (srec.end_rblk - srec.first_rblk);
-        end
-        beats_done_q[q] <= beats;
       end
       if (rec_retire) begin
         rec_valid_q[rec_head_q] <= 1'b0;
@@ -682,11 +709,11 @@ module spw_lsu_store
         seg_valid_q[seg_tail_q] <= 1'b1;
         seg_filled_q[seg_tail_q] <= 1'b0;
         seg_tail_q <= seg_tail_q + 1'b1;
-        if (seg_alloc_q[seg_alloc_qidx_i] == '0) begin
+        if (!seg_started_q[seg_alloc_qidx_i]) begin
           first_seg_q[seg_alloc_qidx_i] <= seg_tail_q;
           first_eg_q[seg_alloc_qidx_i]  <= seg_alloc_eg_i;
         end
-        seg_alloc_q[seg_alloc_qidx_i] <= seg_alloc_q[seg_alloc_qidx_i] + 1'b1;
+        seg_started_q[seg_alloc_qidx_i] <= 1'b1;
       end
       if (seg_fill_i) begin
         seg_filled_q[seg_fill_idx_i] <= 1'b1;
@@ -704,7 +731,7 @@ module spw_lsu_store
 
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
         if (alloc_i[q]) begin
-          seg_alloc_q[q] <= '0;
+          seg_started_q[q] <= 1'b0;
           seg_fill_q[q] <= '0;
           beats_done_q[q] <= '0;
           elem_used_q[q] <= '0;
@@ -730,14 +757,25 @@ module spw_lsu_store
 
   // Count the buffered groups of each entry instead of searching the ring for it
   logic [QUEUE_DEPTH-1:0][SEG_IDX_W:0] held_q;
+  logic held_same;
+  logic [SEG_IDX_W:0] held_up;
+  logic [SEG_IDX_W:0] held_down;
+
+  assign held_same = seg_alloc_i && seg_free && (seg_alloc_qidx_i == seg_head_qidx);
+  assign held_up   = held_q[seg_alloc_qidx_i] + 1'b1;
+  assign held_down = held_q[seg_head_qidx] - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
     end else begin
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
-        held_q[q] <= held_q[q] + (SEG_IDX_W + 1)'(seg_alloc_i && (seg_alloc_qidx_i == qidx_t'(q)))
-            - (SEG_IDX_W + 1)'(seg_free && (seg_head_qidx == qidx_t'(q)));
+        if (seg_alloc_i && !held_same && (seg_alloc_qidx_i == qidx_t'(q))) begin
+          held_q[q] <= held_up;
+        end
+        if (seg_free && !held_same && (seg_head_qidx == qidx_t'(q))) begin
+          held_q[q] <= held_down;
+        end
       end
     end
   end

@@ -60,7 +60,7 @@ module spw_lsu_store_elem
   localparam int unsigned OpenW = 4;
   // Blocks of outstanding writes are compared on their page offset and the low page number bits
   // only. A match of two different pages makes the element wait for a response, which costs
-  // time but never order, and saves most of the compare.
+  // time but never order.
   localparam int unsigned CheckPpnW = 8;
 
   typedef struct packed {
