@@ -84,7 +84,7 @@ Sizes
      - One per translated page of a store
      - Once every burst of the page has its write response
    * - Store data buffer
-     - 32 element groups
+     - 16 element groups
      - On the ``rd_valid_i`` handshake of a store data read
      - In order, once every beat or element that uses the group has left on ``W``
    * - Write slots (``AWID``)
@@ -100,11 +100,12 @@ The load buffer holds one 256-bit beat per read slot, and the store data
 buffer one element group per entry. Both are split into four arrays of 64-bit
 words, and each array into its even and odd entries, so no array exceeds
 1,024 bits. An element group that spans two blocks always reads one even and
-one odd entry, so each half needs a single read port. A store data group stays in the buffer
-for the lane read round trip, the wait for the rest of its burst and the burst
-itself, which is about 18 cycles at one group per cycle. The buffer therefore
-holds 32 groups, so that a store can fill it while the bursts of the previous
-one leave.
+one odd entry, so each half needs a single read port. The store data buffer
+holds 16 groups, the most that one access can have. A group stays in it for
+the lane read round trip, the wait for the rest of its burst and the burst
+itself. The copy rate of ``test-lsu`` was 91.6% of 32 bytes per cycle with 16
+groups and 91.7% with 32, because the copy is limited by the instruction queue
+rather than by this buffer.
 
 Translation and reports
 -----------------------
@@ -396,7 +397,7 @@ offset from the instruction's first buffer entry, without a search:
 
 Here ``eb`` is the element size in bytes (SEW for indexed stores). One
 instruction has at most 16 groups in the buffer, so the offset fits the
-32-entry ring. The ``W`` stage reads the entry and rotates it with the
+16-entry ring. The ``W`` stage reads the entry and rotates it with the
 shifter of the burst path, so element stores add no data path of their own.
 
 The record at the head of the queue is sent when all of the following hold:
