@@ -400,6 +400,8 @@ Here ``eb`` is the element size in bytes (SEW for indexed stores). One
 instruction has at most 16 groups in the buffer, so the offset fits the
 16-entry ring. The ``W`` stage reads the entry and rotates it with the
 shifter of the burst path, so element stores add no data path of their own.
+When no burst is waiting for ``W``, an element's beat is sent in the same
+cycle as its ``AW`` request.
 
 The record at the head of the queue is sent when all of the following hold:
 

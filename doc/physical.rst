@@ -529,3 +529,30 @@ which 8,192 are flops, and the rest of the load and store pipelines is mostly
 per-slot and per-entry bookkeeping. Reaching the budget needs the two buffers
 in the PDK's register-file macros behind a RAM wrapper, which the
 architecture does not plan yet.
+
+Element-wise accesses came after the figures above. With them, ``make size
+SIZE_TOP=spw_lsu`` gives 173,970 generic cells for the whole LSU. The store
+side (``spw_lsu_store`` with its buffer, queues, ID tracker and
+``spw_lsu_store_elem``) went from 52,180 to 46,351 generic cells while it
+gained the element path, which itself takes about 5,000 cells in
+``spw_lsu_store_elem``. The store side was measured alone with ``make size
+SIZE_TOP=spw_lsu_store`` after each step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Store side, generic cells
+   * - Element writes added
+     - 59,006
+   * - Overlap checks on the low 8 page number bits, one flag instead of a count of allocated groups
+     - 56,915
+   * - Per-entry counts updated through one adder each, one redundant compare per entry removed
+     - 55,467
+   * - Store data buffer halved to 16 groups (measured within ``spw_lsu``)
+     - 46,351
+
+The overlap checks may now match two different pages that agree in their low
+eight page number bits. Such a match only delays a request until the older
+access is answered, so it never breaks the ordering rules. The halved buffer
+left the copy rate of ``test-lsu`` at 91.6% of 32 bytes per cycle.

@@ -158,8 +158,12 @@ module spw_lsu_store
   logic burst_full;
   logic burst_empty;
   burst_t burst_in;
+  burst_t burst_queued;
+  burst_t burst_direct;
   burst_t burst_head;
   logic burst_pop;
+  logic w_free;
+  logic elem_direct;
   logic free_valid;
   logic [AXI_ID_W-1:0] free_id;
   logic [WriteSlots-1:0] wslot_busy;
@@ -384,11 +388,11 @@ module spw_lsu_store
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(1'b0),
-      .push_i (any_fire),
+      .push_i (any_fire && !elem_direct),
       .data_i (burst_in),
       .full_o (burst_full),
       .pop_i  (burst_pop),
-      .data_o (burst_head),
+      .data_o (burst_queued),
       .empty_o(burst_empty),
       // verilator lint_off PINCONNECTEMPTY
       .count_o()
@@ -403,6 +407,7 @@ module spw_lsu_store
   rblk_t beat_rblk;
   lsu_entry_t bent;
   logic beat_fire;
+  logic beat_last;
   seg_idx_t ring_read_idx;
   logic [1:0][EG_W-1:0] ring_read_data;
   logic [4:0] boff;
@@ -412,13 +417,31 @@ module spw_lsu_store
   eg_be_t be_high;
   rel_byte_t bbyte_end;
 
+  // Send an element's beat together with its AW when nothing waits for W, which shortens the
+  // write slot's round trip by a cycle
+  always_comb begin
+    burst_direct = '0;
+    burst_direct.qidx = elem_qidx;
+    burst_direct.beats = (BeatIdxW + 1)'(1);
+    burst_direct.elem = 1'b1;
+    burst_direct.seg = elem_seg;
+    burst_direct.rotate = elem_rotate;
+    burst_direct.lo = elem_lo;
+    burst_direct.hi = elem_hi;
+    burst_direct.eg_base = elem_eg_base;
+  end
+
+  assign w_free = !w_valid_o || w_ready_i;
+  assign elem_direct = elem_fire && burst_empty && w_free;
+  assign burst_head = burst_empty ? burst_direct : burst_queued;
   assign bq = burst_head.qidx;
   assign bent = ent_i[bq];
   assign boff = burst_head.elem ? burst_head.rotate : bent.base[BLOCK_OFF_W-1:0];
   assign beat_rblk = burst_head.rblk + rblk_t'(beat_q);
   assign bbyte_end = end_byte(bent, xstate_i[bq]);
-  assign beat_fire = !burst_empty && (!w_valid_o || w_ready_i);
-  assign burst_pop = beat_fire && ((beat_q + 1'b1) == burst_head.beats);
+  assign beat_fire = w_free && (!burst_empty || elem_direct);
+  assign beat_last = (beat_q + 1'b1) == burst_head.beats;
+  assign burst_pop = beat_fire && !burst_empty && beat_last;
   assign elem_beat = beat_fire && burst_head.elem;
 
   // Block j holds the top of element group j - 1 and the bottom of group j
@@ -471,8 +494,8 @@ module spw_lsu_store
         w_o.data <= EG_W'(beat_pair >> {6'(EG_BYTES) - {1'b0, boff}, 3'b000});
         w_o.strb <= burst_head.elem ? elem_strb
                                     : EG_BYTES'(be_pair >> (6'(EG_BYTES) - {1'b0, boff}));
-        w_o.last <= burst_pop;
-        beat_q <= burst_pop ? '0 : beat_q + 1'b1;
+        w_o.last <= beat_last;
+        beat_q <= beat_last ? '0 : beat_q + 1'b1;
       end
     end
   end
