@@ -533,7 +533,7 @@ architecture does not plan yet.
 Element-wise accesses came after the figures above. With them, ``make size
 SIZE_TOP=spw_lsu`` gives 173,970 generic cells for the whole LSU. The store
 side (``spw_lsu_store`` with its buffer, queues, ID tracker and
-``spw_lsu_store_elem``) went from 52,180 to 46,351 generic cells while it
+``spw_lsu_store_elem``) went from 52,180 to 46,399 generic cells while it
 gained the element path, which itself takes about 5,000 cells in
 ``spw_lsu_store_elem``. The store side was measured alone with ``make size
 SIZE_TOP=spw_lsu_store`` after each step.
@@ -551,6 +551,8 @@ SIZE_TOP=spw_lsu_store`` after each step.
      - 55,467
    * - Store data buffer halved to 16 groups (measured within ``spw_lsu``)
      - 46,351
+   * - Element beat sent with its ``AW`` when ``W`` is idle
+     - 46,399
 
 The overlap checks may now match two different pages that agree in their low
 eight page number bits. Such a match only delays a request until the older
