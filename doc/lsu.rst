@@ -88,7 +88,7 @@ Sizes
      - On the ``rd_valid_i`` handshake of a store data read
      - In order, once every beat or element that uses the group has left on ``W``
    * - Write slots (``AWID``)
-     - 16 bursts
+     - 16 bursts or element writes
      - Lowest free ID
      - On the write response
    * - Raw port credits
