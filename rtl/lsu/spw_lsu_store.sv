@@ -456,7 +456,7 @@ module spw_lsu_store
     be_high = eg_enables(bent, bbyte_end, beat_rblk, mask_i[bent.mask_slot]);
   end
 
-  // Rotate an element from its place in the group to its place in the block
+  // Strobe exactly the bytes of an element beat
   eg_be_t elem_strb;
 
   always_comb begin
