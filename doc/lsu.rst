@@ -821,6 +821,9 @@ Known limitations
 * The order holds make an element-wise store wait until every older load has
   written its registers, which is later than the rule for reads and writes of
   one address requires.
+* The element walker makes a 64-bit address add, with its operand selection,
+  in one stage. Timing has not been run on the walker, and this stage may
+  need to be split into two 32-bit halves to meet 2.5 ns at the slow corner.
 * A masked access that meets a faulting page waits for its v0 words. If the
   sequencer's register read port is then held by a younger store's data read
   while the store data buffer is full of younger stores' data, the LSU cannot
