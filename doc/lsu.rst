@@ -22,12 +22,22 @@ The LSU is built from these modules.
      - Instruction queue, mask slots, error merge, status outputs
    * - ``spw_lsu_xlate``
      - Page walker, translation port, misalignment check, reports
+   * - ``spw_lsu_walk``
+     - Element walker, element and field addresses, mask bits, page reuse
+   * - ``spw_lsu_elem_hold``
+     - Element records held until every field of their segment is translated
+   * - ``spw_lsu_index_buf``
+     - Index words of indexed accesses, one element group per slot
    * - ``spw_lsu_load``
-     - Load page records, read slots, ``AR`` and ``R``, load buffer, ready counts, lane writes
+     - Load page records, element records, read slots, ``AR`` and ``R``, load buffer, ready counts, lane writes
+   * - ``spw_lsu_assembly``
+     - Element groups of element-wise loads, assembled from single elements
    * - ``spw_lsu_lane_rd``
-     - Register reads for store data and masks, lane read credits
+     - Register reads for store data, indices and masks, lane read credits
    * - ``spw_lsu_store``
      - Store page records, store data buffer, bursts, ``AW``, ``W`` and ``B``, store completion
+   * - ``spw_lsu_store_elem``
+     - Element store queue, buffer position of each element, element write checks
    * - ``spw_axi_id_tracker``
      - Outstanding AXI IDs, written against ``spw_cfg_t`` so that formal can run it small
    * - ``spw_lsu_rdbuf``
@@ -53,12 +63,24 @@ Sizes
      - In order, once finished or discarded and no slot, record or read refers to it
    * - Read slots (``ARID``)
      - 32 single-beat reads
-     - In program order, one per 32-byte block
-     - In order, once the beat is back and the grant of every element group that needs it is taken
+     - In program order, one per 32-byte block or per active element
+     - In order, once the beat is back and, for a block, the grant of every element group that needs it is taken
+   * - Assembly buffer
+     - 8 element groups
+     - In grant order, ``nf + 1`` at a time, by the first record of an element group
+     - On the grant of the group, or once its reads are back when its load is discarded
    * - Mask slots
      - 4 pairs of v0 words
      - On the ``mem_valid_i`` handshake of a masked access
      - With the queue entry
+   * - Index buffer slots
+     - 16 element groups
+     - On the ``rd_valid_i`` handshake of an index read
+     - In order, once the walker has taken the last index of the group, or has left the access
+   * - Element record hold
+     - 8 records
+     - When a field translates cleanly
+     - On the record handshake with the load or store pipeline
    * - Load page records
      - 8
      - One per translated page of a load
@@ -68,11 +90,11 @@ Sizes
      - One per translated page of a store
      - Once every burst of the page has its write response
    * - Store data buffer
-     - 32 element groups
+     - 16 element groups
      - On the ``rd_valid_i`` handshake of a store data read
-     - In order, once every beat that uses the group has left on ``W``
+     - In order, once every beat or element that uses the group has left on ``W``
    * - Write slots (``AWID``)
-     - 16 bursts
+     - 16 bursts or element writes
      - Lowest free ID
      - On the write response
    * - Raw port credits
@@ -84,24 +106,27 @@ The load buffer holds one 256-bit beat per read slot, and the store data
 buffer one element group per entry. Both are split into four arrays of 64-bit
 words, and each array into its even and odd entries, so no array exceeds
 1,024 bits. An element group that spans two blocks always reads one even and
-one odd entry, so each half needs a single read port. A store data group stays in the buffer
-for the lane read round trip, the wait for the rest of its burst and the burst
-itself, which is about 18 cycles at one group per cycle. The buffer therefore
-holds 32 groups, so that a store can fill it while the bursts of the previous
-one leave.
+one odd entry, so each half needs a single read port. The store data buffer
+holds 16 groups, the most that one access can have. A group stays in it for
+the lane read round trip, the wait for the rest of its burst and the burst
+itself. The copy rate of ``test-lsu`` was 91.6% of 32 bytes per cycle with 16
+groups and 91.7% with 32, because the copy is limited by the instruction queue
+rather than by this buffer.
 
 Translation and reports
 -----------------------
 
-The walker takes queued instructions strictly in program order. For each one
-it first checks the special cases in this priority: nothing to do
-(``vstart >= evl``), a misaligned element address, an access mode that is not
-built yet. Otherwise it sends one lookup per page from the page of the first
-active byte to the page of the last byte, one per cycle, and records each
-lookup in an item queue. Responses are buffered because the TLB cannot be
-stalled, and every item is resolved in order once its response is there. When
-no response is buffered, the oldest item is resolved in the cycle its response
-arrives.
+The walker takes queued instructions strictly in program order. Unit-stride,
+whole-register, mask and unit-stride fault-only-first accesses are page-wise.
+Strided, indexed and every segment access (``nf`` above 0) are element-wise
+and go to the element walker described in the next section. For a page-wise
+access the walker first checks the special cases in this priority: nothing to
+do (``vstart >= evl``), a misaligned element address, the one unused mode
+code. Otherwise it sends one lookup per page from the page of the first active
+byte to the page of the last byte, one per cycle, and records each lookup in
+an item queue. Responses are buffered because the TLB cannot be stalled, and
+every item is resolved in order once its response is there. When no response
+is buffered, the oldest item is resolved in the cycle its response arrives.
 
 A clean page becomes a page record for the load or store pipeline. A faulting
 page ends the instruction with a trap at its first active element. The report
@@ -109,8 +134,7 @@ carries the cause (4 or 6 misaligned, 5 or 7 access, 13 or 15 page fault), the
 faulting element as ``vstart`` and its virtual address as ``tval``. The pages
 below the fault are kept, so the elements below the fault complete. Misaligned
 accesses trap at their first active element, ahead of any translation fault.
-Modes that are not built yet (strided, indexed and segment accesses) trap with
-an access fault at ``vstart`` so that they can never corrupt state silently.
+The unused mode code traps with an access fault at ``vstart``.
 
 Masked-off elements never fault. When a masked instruction meets a faulting
 page or a misaligned base, the walker waits for its two v0 words and searches
@@ -131,6 +155,130 @@ Reports leave in program order, one per instruction, about four cycles after
 the last TLB response. The walker stalls when the item queue is full or when
 no page record is free for the lookup, which bounds how far translation runs
 ahead of data.
+
+Element walker
+--------------
+
+``spw_lsu_walk`` turns an element-wise access into one item per field, in
+access order: segment by segment from ``vstart`` to ``evl``, and fields 0 to
+``nf`` within a segment. It produces one item per cycle. For a segment access
+``vstart``, ``evl`` and every element index in this section count segments.
+Field ``f`` of segment ``i`` is at the address below, where ``eb`` is the
+element size in bytes (SEW for indexed accesses).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Address of segment ``i``, field ``f``
+   * - Strided (any stride, including zero and negative)
+     - ``base + i * stride + f * eb``
+   * - Unit-stride segment, fault-only-first included
+     - ``base + i * (nf + 1) * eb + f * eb``
+   * - Indexed, ordered or not
+     - ``base + zext(index[i]) + f * eb``
+
+All addresses come from one 64-bit adder, one per cycle. Field 0 of a segment
+adds the stride to the previous segment's address, or the index to the base,
+and every further field adds ``eb`` to the field before. A strided access
+resumed with ``vstart`` above 0 needs ``base + vstart * stride``, which the
+walker builds on the same adder over 11 cycles, one ``vstart`` bit per cycle
+from the top, before its first item. Index EEW and data width are independent,
+so every pairing from 8 to 64 bits is supported.
+
+An item needs no lookup when its page equals the page of the last lookup of
+the same instruction, and then reuses that lookup's response when it is
+resolved. Elements that share a page therefore cost one cycle each, and
+elements on different pages cost one lookup each, at one lookup per cycle.
+The item queue holds four items, which covers the two-cycle TLB latency at
+full rate.
+
+A masked access waits for its two v0 words before its first item. A masked-off
+segment gives one skip record per field, without a lookup, and never faults.
+Each active field is checked for alignment before translation. A misaligned
+field ends the walk and traps with cause 4 (load) or 6 (store), so it takes
+priority over a fault of any later field. A field whose lookup faults traps
+with cause 13 or 15 (page fault) or 5 or 7 (access fault). In both cases the
+report carries the segment index as ``vstart`` and the field's virtual address
+as ``tval``, and ``fault_elem`` in the translation state holds the same
+segment index. Fault-only-first segment loads carry ``trim`` like the
+unit-stride ones.
+
+Translated fields become element records (``elem_rec_t``) in
+``spw_lsu_elem_hold``, a queue of eight records. A record may leave only once
+the last field of its segment has translated cleanly. A trap drops the held
+fields of the faulting segment, so no record of that segment ever reaches a
+pipeline, and the segments below it complete. Records leave in order through
+the valid and ready pair of the load or the store pipeline, one per cycle. A
+record of a discarded instruction leaves without a handshake, unless it is
+already offered. An offered record stays valid and unchanged until it is
+taken, so each pipeline must accept records of discarded instructions. The translation state of an
+element-wise access shows ``done`` only after its last record has left.
+
+Page records of a younger access are held back until every element record of
+an older access has left, so each pipeline receives its records in program
+order. An element-wise access never produces a page record.
+
+Translation treats the ordered indexed forms like the unordered ones. It may
+run ahead of their requests, because a lookup has no effect outside the VPU,
+and the load and store pipelines keep one request of an ordered access
+outstanding at a time.
+
+Index buffer
+------------
+
+Index words reach the LSU through ``LSU_RD_INDEX`` reads, which the sequencer
+sends for the element groups from the one holding ``vstart`` to the one
+holding the last element, in ascending order, after the mask reads and before
+any data read of the same access. ``spw_lsu_lane_rd`` converts them to memory
+order with the layout tag of the index register (``index_layout``) and writes
+them into ``spw_lsu_index_buf``. The buffer is a ring of 16 slots, each one
+element group. A slot is allocated on the read handshake, and ``rd_ready_o``
+stays low for index reads while the ring is full. Slots are filled in the same
+order as they were allocated, because the lane words come back in request
+order.
+
+The walker reads the oldest slot, picks the 64-bit word and the bytes of the
+next index, and zero-extends it. It frees the slot once it has taken the last
+index of the group, or the last index of the access. Slots of an instruction
+that the walker has left, after a trap or a discard, are freed in order as
+they reach the head. While the walker finishes one access, the index reads of
+the next one fill the freed slots.
+
+The ring holds 16 groups, the most one access can have, because a store reads
+all of its index groups before its first data group. A smaller ring could fill
+with the first indices of a store whose records then wait for data that the
+sequencer sends only after the last index read.
+
+Order holds
+-----------
+
+Element requests are not checked against the page records of other
+instructions. Instead, ``spw_lsu`` holds back every AXI request of an entry
+while an older access that it could meet on an address is unfinished, as
+listed below. An access is unfinished while it is in the queue, not discarded
+and not done. You can see the holds on ``order_hold_i`` of both pipelines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Sends no request while
+   * - Element-wise load
+     - An older store is unfinished
+   * - Element-wise store
+     - An older load or an older store is unfinished
+   * - Page-wise load
+     - An older element-wise store is unfinished
+   * - Page-wise store
+     - An older element-wise load or store is unfinished
+
+The holds are registered, so a release reaches the pipelines one cycle after
+the older access finishes. A new entry cannot send in its first cycle, because
+it needs at least one lookup response first. The rule is conservative: an
+element-wise store waits for all older loads to be written back, not only for
+their read data. The page-wise pipelines keep their own block checks among
+page-wise accesses.
 
 Load pipeline
 -------------
@@ -202,6 +350,63 @@ lane byte is written when any of its bits is enabled, and its disabled bits
 are set to 1. This remains visible only where a fault or error boundary falls
 inside a lane byte, which needs a base that is not a multiple of four.
 
+Element-wise loads
+~~~~~~~~~~~~~~~~~~
+
+A strided, indexed or segment load arrives as element records from the walker
+instead of page records. The load pipeline takes them into a one-record input
+register, so ``load_elem_ready`` depends only on that register. Each record
+that is not a skip takes the next read slot. Page blocks and element records
+share the ring in program order: a record waits while an older load still has
+page blocks to allocate, and page blocks wait behind an older record. The read
+is one beat (``ARLEN`` 0, ``ARSIZE`` 5) of the aligned block holding the
+element, even when the next element is in the same block.
+
+The data is assembled in ``spw_lsu_assembly``, a ring of eight element groups
+allocated in the grant order of the sequencer. The first record of a new
+element group of a load opens ``nf + 1`` entries, one per field, and waits
+until that many are free. Field ``f`` of element ``i`` then goes to the
+entry of field ``f``, at byte ``(i * eb) mod 32``. When the beat returns, it
+is rotated by the element's block offset minus that byte position, and only
+the element's bytes are merged, so no per-slot data is kept. An SLVERR or
+DECERR beat merges nothing and leaves the element undisturbed, and it reaches
+the error record like any read error. Element slots are released once their
+beat is back.
+
+An entry is complete when no read is pending for it and its group is closed.
+A group closes when a record of another group waits in the input register, or
+when translation of the load is done. A scan pointer passes the entries in
+ring order, one per cycle, and each complete entry raises the published count
+of its load by one. The count therefore follows the grant order, and
+``ldw_count_o`` shows it through the same evaluators as for page-wise loads.
+A grant of an element-wise load takes the entry at the head of the ring,
+which always belongs to it, and writes the entry's data through
+``spw_unstripe`` with the entry's byte enables. Elements below ``vstart``,
+masked-off elements (skip records), elements past the end or the fault, and
+elements of error beats are therefore never written. The load is done once its
+translation is done and it holds no record and no entry. Any later grant, for
+the groups past a fault, finds the all-ones count and writes nothing. The
+assertion ``elem_grant_finds_entry`` checks that every grant of a load that is
+not done takes an entry.
+
+The ordered indexed loads (``vloxei``) send an element's read only when no
+read of the pipeline is outstanding or waiting on ``AR``, which puts one
+element in flight at a time. ``order_hold_i`` of an entry stops every read of
+that entry, page-wise or element-wise, at the head of the send order, so
+younger reads wait behind it.
+
+A discarded load drops its records from the input register. Its entries are
+skipped by the scan and are freed once their pending reads have returned, so
+a late beat never lands in an entry of another load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Rate
+   * - Eight back-to-back ``vlse32.v`` of 128 elements, stride 64, 30-cycle latency
+     - 91.8% of one element per cycle (private testbench of ``spw_lsu_load``)
+
 Store pipeline
 --------------
 
@@ -210,8 +415,9 @@ and the store data buffer has room. The LSU forwards each read to the lanes,
 collects the four lane words in per-lane queues, converts them to memory order
 with ``spw_stripe`` from the register's layout tag, and fills the buffer. Mask
 reads (``LSU_RD_MASK``) for v0 words 0 and 1 need no buffer space and fill the
-instruction's mask. Index reads are accepted and dropped until indexed
-accesses are built.
+instruction's mask. Index reads (``LSU_RD_INDEX``) fill the index buffer.
+The room checks go by the kind of the read alone, so ``rd_ready_o`` never
+waits for the search for the read's instruction.
 
 A masked access takes one of the four mask slots when it is accepted and
 frees it with its queue entry. While all four are taken, ``mem_ready_o`` is
@@ -226,6 +432,71 @@ each beat is assembled from two buffered groups when the base is not aligned.
 ``BREADY`` is always high. The store pulses ``store_done_valid_o`` once it has
 been reported, holds permission, has no burst outstanding and has sent every
 beat below its fault. A store with nothing to write completes the same way.
+
+Element-wise stores
+~~~~~~~~~~~~~~~~~~~
+
+Strided, indexed and segment stores write one single-beat burst per active
+element (``AWLEN`` 0, ``AWSIZE`` 5) to the 32-byte block that holds the
+element, with ``WSTRB`` set for exactly the element's bytes. Element records
+from the walker enter ``spw_lsu_store_elem``, a queue of four records whose
+ready is low only while the queue is full. On entry, each record gets its
+place in the store data buffer and its byte rotation.
+
+The data reads of an element-wise store arrive in segment order (group ``j``
+of field 0 to field ``nf``, then group ``j + 1``), starting at the group that
+holds ``vstart``. Field ``f`` of element ``i`` is therefore found at this
+offset from the instruction's first buffer entry, without a search:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - Group of element ``i``
+     - ``j = (i * eb) / 32``
+   * - Buffer offset
+     - ``(j - j0) * (nf + 1) + f``, where ``j0`` is the group of ``vstart``
+   * - Byte rotation
+     - ``(paddr - i * eb) mod 32``
+
+Here ``eb`` is the element size in bytes (SEW for indexed stores). One
+instruction has at most 16 groups in the buffer, so the offset fits the
+16-entry ring. The ``W`` stage reads the entry and rotates it with the
+shifter of the burst path, so element stores add no data path of their own.
+When no burst is waiting for ``W``, an element's beat is sent in the same
+cycle as its ``AW`` request.
+
+The record at the head of the queue is sent when all of the following hold:
+
+* the store holds permission and ``order_hold_i`` is low for it;
+* its buffer entry has been filled;
+* no outstanding write overlaps the element's bytes;
+* for an ordered store (``vsoxei`` and its segment forms), no write of the
+  same store is outstanding;
+* a write slot is free, and no burst is sent in the same cycle.
+
+Skip records and records of discarded stores leave the queue without a write.
+Element writes take their ``AWID`` from the same 16 write slots as bursts.
+The overlap check compares byte ranges within the block, so elements that
+share a block but not a byte, as in a strided store with a small stride, are
+in flight together. Elements that write the same bytes, as in a stride of
+zero or repeated indices, are sent one after the other in element order, and
+the last one wins. The page number is compared on its low eight bits only, so
+two elements on different pages can wait for each other, which costs time
+but never order.
+
+Buffer entries of an element-wise store are freed in order once every element
+that reads them has left on ``W``. The store completes once it is reported,
+holds permission, its translation state shows ``done``, none of its records
+is left in the queue or on ``W``, and every write has its response. The store
+count and ``store_done_valid_o`` keep their meaning. An error response goes
+into the error record with the block address of the element, as for bursts.
+
+With 16 write slots and a 30-cycle response latency, a slot returns about 32
+cycles after it was taken, so an element store reaches about half an element
+per cycle. The order holds add one response latency between two element
+stores in a row.
 
 Ordering rules
 --------------
@@ -245,8 +516,10 @@ every older instruction exist before a younger one's requests are formed.
      - The burst waits until the load's page record retires, which is after all its read data is back
    * - Two writes
      - A burst waits while any outstanding burst overlaps it
-   * - Two reads, either order
+   * - Two reads of different loads, either order
      - The younger read waits until the older one's data is back, so two loads of one address never observe another agent's write in reverse order
+   * - Two reads of one element-wise load
+     - Free order, except for ordered indexed loads
    * - Younger store, older load to another block
      - Free order
    * - Reads of different loads to different blocks
@@ -256,8 +529,17 @@ A load waits only for older stores and a store only for older loads, so
 neither pipeline ever waits on a younger instruction. Ordered indexed accesses
 (``vloxei``, ``vsoxei`` and their segment forms) must send each element's
 request only after the previous element's response has arrived, because the
-L2 may complete different IDs in any order. The indexed path is not built
-yet, and the rule is checked in the second ordering model below.
+L2 may complete different IDs in any order. Element-wise requests are kept
+apart from page-wise ones by the order holds above, an ordered load keeps at
+most one read outstanding and an ordered store at most one write. The rule is
+checked in the second ordering model below.
+
+The two read checks of the load pipeline compare fewer bits than the block
+number, so that the 32-slot comparison stays small. A read is compared with
+the outstanding reads on the low 12 bits of its block number and with the
+store page records on the low 12 bits of its page number. Blocks that differ
+only above these bits are treated as overlapping, which may delay a read but
+never reorders one.
 
 Discard, traps and reset
 ------------------------
@@ -406,7 +688,7 @@ runs. It explores 980 states.
      - Directed test
    * - An ordered load sends element i only after element i-1's data is back
      - The load sends both reads, the memory performs element 1's read before the agent's writes and element 0's after them, so the load sees the new block 0 with the old block 1
-     - Not built (indexed loads)
+     - Assertion ``ordered_single_read`` of ``spw_lsu_load``
    * - An ordered store sends element i only after element i-1's write response
      - The memory performs element 1's write first, and the agent sees the new block 1 with the old block 0
      - Not built (indexed stores)
@@ -533,34 +815,15 @@ at a time, and the ``model_*`` tests were run against it. Every removal made
 its own directed test fail, through a data mismatch, the bus monitor or an
 LSU assertion.
 
-Later access modes
-------------------
-
-Strided and indexed accesses fit the same structure. The walker produces one
-page record per element, with one block and the element's bytes inside it,
-and index words arrive through the index reads that are already accepted.
-Each element takes one read slot. The elements of one group sit in up to 32
-different beats, so an element gather stage between the load buffer and the
-lane writes takes one element per cycle, in element order, from its slot into
-an assembly register for the group and releases the slot. The published count
-of the load rises once a group is complete, which gives about one element per
-cycle. Stores of these modes use single-beat writes with byte strobes, and 16
-write slots held for about 31 cycles limit them to about half an element per
-cycle. The ordered forms send an element's request only after the previous
-element's response, as the second ordering model requires. Segment accesses
-assemble their fields in a segment buffer between the load buffer and the
-lane writes, and between the store data buffer and the bursts, so unit-stride
-segment stores keep the burst path. A fault inside a segment reports that
-segment's index.
-
 Known limitations
 -----------------
 
-* Strided, indexed and segment accesses are not built. Dispatch reports them
-  as illegal instructions, and the LSU would trap them with an access fault at
-  ``vstart``. Unit-stride fault-only-first loads are built in the LSU, but
-  dispatch reports them as illegal until it holds younger instructions until
-  their report.
+* The order holds make an element-wise store wait until every older load has
+  written its registers, which is later than the rule for reads and writes of
+  one address requires.
+* The element walker makes a 64-bit address add, with its operand selection,
+  in one stage. Timing has not been run on the walker, and this stage may
+  need to be split into two 32-bit halves to meet 2.5 ns at the slow corner.
 * A masked access that meets a faulting page waits for its v0 words. If the
   sequencer's register read port is then held by a younger store's data read
   while the store data buffer is full of younger stores' data, the LSU cannot
