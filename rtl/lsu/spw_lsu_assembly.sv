@@ -218,7 +218,8 @@ module spw_lsu_assembly
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     new_row |-> free >= (PtrW + 1)'(record_nf_i) + 1'b1);
   take_needs_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) record_take_i |-> record_valid_i && record_room_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    record_take_i |-> record_valid_i && record_room_o);
   fill_has_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_i |-> valid_q[fill_entry_i] && (pending_q[fill_entry_i] != '0));

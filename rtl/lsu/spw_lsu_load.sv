@@ -290,7 +290,8 @@ module spw_lsu_load
   assign free_granted = grant_fire && grant_hit && (grant_qidx == free_qidx)
       && (slot_rblk_q[slot_head_q] <= rblk_t'(ldw_i.eg));
   assign free_fire = (slot_count_q != '0) && slot_back_q[slot_head_q]
-      && (slot_elem_q[slot_head_q] || ent_discarded_i[free_qidx] || done_o[free_qidx] || free_granted
+      && (slot_elem_q[slot_head_q] || ent_discarded_i[free_qidx] || done_o[free_qidx]
+          || free_granted
           || ((RBLK_W + 1)'(slot_rblk_q[slot_head_q]) < (RBLK_W + 1)'(eg_next_q[free_qidx])));
 
   // Record release
