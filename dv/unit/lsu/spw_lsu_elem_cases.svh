@@ -921,9 +921,13 @@
   // ---------------------------------------------------------------------------
 
   // Index registers per width, distinct slots so that no two elements of a store overlap
-  function automatic void random_indices();
+  // The upper half of the 8-bit indices repeats the lower half, misaligned for 8-byte data when
+  // traps are wanted
+  function automatic void random_indices(input bit traps);
     shuffled_index(IndexGroup, 0, 32, 8);
-    for (int unsigned i = 32; i < 64; i++) set_index(IndexGroup, 0, i, 64'(i - 32) * 8 + 4);
+    for (int unsigned i = 32; i < 64; i++) begin
+      set_index(IndexGroup, 0, i, 64'(i - 32) * 8 + (traps ? 4 : 0));
+    end
     shuffled_index(IndexGroup + 1, 1, 32, 72);
     shuffled_index(IndexGroup + 2, 2, 16, 4168);
     shuffled_index(IndexGroup + 3, 3, 8, 64'h2_0048);
@@ -998,11 +1002,12 @@
     return s;
   endfunction
 
+  // A stress mix adds backpressure, and traps unless traps is clear
   task automatic case_random(input string name, input int unsigned count, input int unsigned seed,
-                             input bit stress);
+                             input bit stress, input bit traps = 1'b1);
     elem_begin(name, seed + seed_offset);
     for (int i = 0; i < VLEN; i++) set_mask(i, $urandom_range(3) != 0);
-    random_indices();
+    random_indices(traps);
     if (stress) begin
       u_mem.set_latency(1, 50);
       u_mem.set_backpressure(30, 30, 30, 20, 20);
@@ -1016,20 +1021,22 @@
                             2'b10);
       u_mem.add_error_range(physical(RegionBase + 64'h2200), physical(RegionBase + 64'h221f),
                             2'b11);
-      u_tlb.set_fault((RegionBase >> 12) + 2, 1);
-      u_tlb.set_fault((RegionBase >> 12) + 3, 2, 1'b1);
+      if (traps) begin
+        u_tlb.set_fault((RegionBase >> 12) + 2, 1);
+        u_tlb.set_fault((RegionBase >> 12) + 3, 2, 1'b1);
+      end
     end
     // Random indices reach far outside the region, so only the region pages may fault
     for (int i = 0; i < count; i++) begin
       spec_t s;
       // Page-mode accesses keep away from the index registers and never load v0
       if ($urandom_range(5) == 0) begin
-        s = random_insn(stress);
+        s = random_insn(stress && traps);
         while (s.m.vd + s.lmul > IndexGroup || (s.m.vd == 0 && !s.m.is_store)) begin
-          s = random_insn(stress);
+          s = random_insn(stress && traps);
         end
       end else begin
-        s = random_elem(stress);
+        s = random_elem(stress && traps);
       end
       push(s);
     end
@@ -1144,6 +1151,9 @@
     if (wanted("elem_random_gentle")) case_random("elem_random_gentle", 200, 151, 1'b0);
     if (wanted("elem_random_stress_a")) case_random("elem_random_stress_a", 200, 152, 1'b1);
     if (wanted("elem_random_stress_b")) case_random("elem_random_stress_b", 200, 153, 1'b1);
+    if (wanted("elem_random_backpressure")) begin
+      case_random("elem_random_backpressure", 200, 154, 1'b1, 1'b0);
+    end
     if (wanted("rate_strided_load")) case_rate(1'b0, 1'b0, 0.85, 161);
     if (wanted("rate_indexed_load")) case_rate(1'b0, 1'b1, 0.85, 162);
     if (wanted("rate_strided_store")) case_rate(1'b1, 1'b0, 0.45, 163);
