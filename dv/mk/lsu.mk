@@ -11,7 +11,7 @@ TESTS += test-lsu
 test-lsu:
 	@mkdir -p $(LSU_BUILD)
 	@echo "test-lsu: building the load-store unit testbench"
-	$(VERILATOR) --binary -j 4 --assert --timing --top-module spw_lsu_tb -Mdir $(LSU_BUILD)/obj \
+	$(VERILATOR) --binary -j 2 --assert --timing --top-module spw_lsu_tb -Mdir $(LSU_BUILD)/obj \
 		-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -Idv/unit/lsu \
 		$(VLT_WAIVERS) dv/tb/tb.vlt dv/unit/lsu/lsu_tb.vlt $(LSU_SOURCES)
 	@echo "test-lsu: running directed, random, element-wise and rate tests"
