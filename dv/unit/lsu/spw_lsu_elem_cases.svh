@@ -4,18 +4,9 @@
   // Known failures
   // ---------------------------------------------------------------------------
 
-  // Cases that fail against the current design, each with its reason
+  // Cases that fail against the current design, each with its reason in known_reason, and
+  // known_stops set for those that stop the simulation. None fail at present.
   function automatic void list_known();
-    string assertion;
-    assertion = "a discard of younger element accesses trips the walker assertion item_stable";
-    known_reason["elem_discard"] = assertion;
-    known_reason["elem_random_stress_a"] = assertion;
-    known_reason["elem_random_stress_b"] = assertion;
-    known_stops["elem_discard"] = 1'b1;
-    known_stops["elem_random_stress_a"] = 1'b1;
-    known_stops["elem_random_stress_b"] = 1'b1;
-    known_reason["rate_strided_store"] = "44.95% of one element per cycle, below the 45% target";
-    known_reason["rate_indexed_store"] = "44.95% of one element per cycle, below the 45% target";
   endfunction
 
   function automatic string direction(input bit is_store);
