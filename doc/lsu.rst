@@ -836,6 +836,12 @@ Known limitations
 * The element walker makes a 64-bit address add, with its operand selection,
   in one stage. Timing has not been run on the walker, and this stage may
   need to be split into two 32-bit halves to meet 2.5 ns at the slow corner.
+* Reads leave in slot order, so while an ordered indexed load waits for its
+  one read in flight, the reads of every younger load wait behind it.
+* Timing has not been run on the element paths of the load pipeline. The two
+  longest are the record input, where the queue entry lookup, the group
+  compare and the room check feed ``load_elem_ready``, and the returning
+  beat, where the slot lookup and the byte rotation feed the assembly buffer.
 * A masked access that meets a faulting page waits for its v0 words. If the
   sequencer's register read port is then held by a younger store's data read
   while the store data buffer is full of younger stores' data, the LSU cannot
