@@ -1037,6 +1037,36 @@
     elem_end();
   endtask
 
+  // Reset with element accesses in flight, then a fresh mix
+  task automatic case_reset(input int unsigned seed);
+    elem_begin("elem_reset_mid_traffic", seed);
+    u_mem.set_latency(10, 40);
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < VLEN; i++) set_mask(i, $urandom_range(3) != 0);
+      random_indices(1'b0);
+      for (int i = 0; i < 40; i++) push(random_elem(1'b0));
+      drop_order_tracking();
+      if (round == 1) break;
+
+      // Reset in mid-traffic, and check that no port takes a transfer in reset or just after it
+      repeat (120) @(posedge clk);
+      $display("  reset with %0d reads, %0d writes and %0d instructions in flight", reads_out,
+               writes_out, window.size());
+      if (reads_out + writes_out == 0) fail("no AXI traffic in flight at the reset");
+      rst_n = 1'b0;
+      @(posedge clk);
+      if (mem_ready || rd_ready || ldw_ready) fail("a port is ready in reset");
+      reset_all();
+      if (mem_ready || rd_ready || ldw_ready) fail("a port is ready in the first cycle after reset");
+      @(negedge clk);
+      if (!mem_ready) fail("instruction port not ready one cycle after reset");
+      init_registers();
+      clear_monitor();
+      u_mem.set_latency(10, 40);
+    end
+    elem_end();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Element rates at a fixed 30-cycle latency
   // ---------------------------------------------------------------------------
@@ -1145,6 +1175,7 @@
     if (wanted("elem_random_backpressure")) begin
       case_random("elem_random_backpressure", 200, 154, 1'b1, 1'b0);
     end
+    if (wanted("elem_reset_mid_traffic")) case_reset(155);
     if (wanted("rate_strided_load")) case_rate(1'b0, 1'b0, 0.85, 161);
     if (wanted("rate_indexed_load")) case_rate(1'b0, 1'b1, 0.85, 162);
     if (wanted("rate_strided_store")) case_rate(1'b1, 1'b0, 0.45, 163);
