@@ -463,7 +463,7 @@
   // Strided accesses
   // ---------------------------------------------------------------------------
 
-  // Strides in elements of each kind; page strides cross a page at every element
+  // Strides in bytes of each kind, where page strides cross a page at every element
   function automatic longint stride_of(input string kind, input int unsigned width,
                                        input int unsigned n);
     longint size;
@@ -810,7 +810,7 @@
     elem_end();
   endtask
 
-  // Fault-only-first segments: a fault in segment 0 traps, a later one trims vl
+  // A fault-only-first segment load traps on a fault in segment 0 and trims vl on a later one
   task automatic case_fof(input int unsigned seed);
     elem_begin("elem_fof", seed, 1'b1);
     u_mem.set_latency(5, 40);
@@ -911,9 +911,9 @@
   // Random mixes
   // ---------------------------------------------------------------------------
 
-  // Index registers per width, distinct slots so that no two elements of a store overlap
-  // The upper half of the 8-bit indices repeats the lower half, misaligned for 8-byte data when
-  // traps are wanted
+  // Give each index width its own register of distinct slots, so that no two elements of a store
+  // overlap. The upper half of the 8-bit indices repeats the lower half, misaligned for 8-byte
+  // data when traps are wanted.
   function automatic void random_indices(input bit traps);
     shuffled_index(IndexGroup, 0, 32, 8);
     for (int unsigned i = 32; i < 64; i++) begin
