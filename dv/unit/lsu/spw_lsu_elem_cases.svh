@@ -425,13 +425,25 @@
     single_beat_writes = 1'b1;
     check_trim = 1'b1;
     overlaps_before = u_mem.overlap_count;
-    // A hung element case gives up early to keep the run short
-    timeout_cycles = 40000;
     $display("  seed %0d", seed);
   endtask
 
   task automatic elem_end();
     run_and_check();
+    if (!u_mem.idle()) begin
+      $display("  memory model: %0d bursts wait for data, %0d beats for an address, %0d responses queued",
+               u_mem.writes.size(), u_mem.wdata.size(), u_mem.bresps.size());
+      $display("  BVALID %0d BREADY %0d RREADY %0d", axi_resp.b_valid, axi_req.b_ready,
+               axi_req.r_ready);
+      foreach (u_mem.bresps[n]) begin
+        $display("    response %0d: id %0d due %0d, model cycle %0d", n, u_mem.bresps[n].id,
+                 u_mem.bresps[n].due, u_mem.cycle);
+      end
+    end
+    if (aw_queue.size() != 0 || w_queue.size() != 0) begin
+      fail($sformatf("%0d write addresses wait for data and %0d write beats for an address",
+                     aw_queue.size(), w_queue.size()));
+    end
     if (u_mem.overlap_count != overlaps_before) begin
       fail($sformatf("%0d writes overlapped an outstanding write", u_mem.overlap_count - overlaps_before));
     end
