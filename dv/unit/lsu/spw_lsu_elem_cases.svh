@@ -425,13 +425,25 @@
     single_beat_writes = 1'b1;
     check_trim = 1'b1;
     overlaps_before = u_mem.overlap_count;
-    // A hung element case gives up early to keep the run short
-    timeout_cycles = 40000;
     $display("  seed %0d", seed);
   endtask
 
   task automatic elem_end();
     run_and_check();
+    if (!u_mem.idle()) begin
+      $display("  memory model: %0d bursts wait for data, %0d beats for an address, %0d responses queued",
+               u_mem.writes.size(), u_mem.wdata.size(), u_mem.bresps.size());
+      $display("  BVALID %0d BREADY %0d RREADY %0d", axi_resp.b_valid, axi_req.b_ready,
+               axi_req.r_ready);
+      foreach (u_mem.bresps[n]) begin
+        $display("    response %0d: id %0d due %0d, model cycle %0d", n, u_mem.bresps[n].id,
+                 u_mem.bresps[n].due, u_mem.cycle);
+      end
+    end
+    if (aw_queue.size() != 0 || w_queue.size() != 0) begin
+      fail($sformatf("%0d write addresses wait for data and %0d write beats for an address",
+                     aw_queue.size(), w_queue.size()));
+    end
     if (u_mem.overlap_count != overlaps_before) begin
       fail($sformatf("%0d writes overlapped an outstanding write", u_mem.overlap_count - overlaps_before));
     end
@@ -463,7 +475,7 @@
   // Strided accesses
   // ---------------------------------------------------------------------------
 
-  // Strides in elements of each kind; page strides cross a page at every element
+  // Strides in bytes of each kind, where page strides cross a page at every element
   function automatic longint stride_of(input string kind, input int unsigned width,
                                        input int unsigned n);
     longint size;
@@ -810,7 +822,7 @@
     elem_end();
   endtask
 
-  // Fault-only-first segments: a fault in segment 0 traps, a later one trims vl
+  // A fault-only-first segment load traps on a fault in segment 0 and trims vl on a later one
   task automatic case_fof(input int unsigned seed);
     elem_begin("elem_fof", seed, 1'b1);
     u_mem.set_latency(5, 40);
@@ -911,9 +923,9 @@
   // Random mixes
   // ---------------------------------------------------------------------------
 
-  // Index registers per width, distinct slots so that no two elements of a store overlap
-  // The upper half of the 8-bit indices repeats the lower half, misaligned for 8-byte data when
-  // traps are wanted
+  // Give each index width its own register of distinct slots, so that no two elements of a store
+  // overlap. The upper half of the 8-bit indices repeats the lower half, misaligned for 8-byte
+  // data when traps are wanted.
   function automatic void random_indices(input bit traps);
     shuffled_index(IndexGroup, 0, 32, 8);
     for (int unsigned i = 32; i < 64; i++) begin
@@ -1037,6 +1049,36 @@
     elem_end();
   endtask
 
+  // Reset with element accesses in flight, then a fresh mix
+  task automatic case_reset(input int unsigned seed);
+    elem_begin("elem_reset_mid_traffic", seed);
+    u_mem.set_latency(10, 40);
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < VLEN; i++) set_mask(i, $urandom_range(3) != 0);
+      random_indices(1'b0);
+      for (int i = 0; i < 40; i++) push(random_elem(1'b0));
+      drop_order_tracking();
+      if (round == 1) break;
+
+      // Reset in mid-traffic, and check that no port takes a transfer in reset or just after it
+      repeat (120) @(posedge clk);
+      $display("  reset with %0d reads, %0d writes and %0d instructions in flight", reads_out,
+               writes_out, window.size());
+      if (reads_out + writes_out == 0) fail("no AXI traffic in flight at the reset");
+      rst_n = 1'b0;
+      @(posedge clk);
+      if (mem_ready || rd_ready || ldw_ready) fail("a port is ready in reset");
+      reset_all();
+      if (mem_ready || rd_ready || ldw_ready) fail("a port is ready in the first cycle after reset");
+      @(negedge clk);
+      if (!mem_ready) fail("instruction port not ready one cycle after reset");
+      init_registers();
+      clear_monitor();
+      u_mem.set_latency(10, 40);
+    end
+    elem_end();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Element rates at a fixed 30-cycle latency
   // ---------------------------------------------------------------------------
@@ -1145,6 +1187,7 @@
     if (wanted("elem_random_backpressure")) begin
       case_random("elem_random_backpressure", 200, 154, 1'b1, 1'b0);
     end
+    if (wanted("elem_reset_mid_traffic")) case_reset(155);
     if (wanted("rate_strided_load")) case_rate(1'b0, 1'b0, 0.85, 161);
     if (wanted("rate_indexed_load")) case_rate(1'b0, 1'b1, 0.85, 162);
     if (wanted("rate_strided_store")) case_rate(1'b1, 1'b0, 0.45, 163);
