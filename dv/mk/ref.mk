@@ -68,3 +68,16 @@ test-ref_fp:
 	@$(REF_DIR)/obj/ref_tb $(REF_SIM_ARGS) +list=$(REF_DIR)/fp_list.txt \
 	  +int_vectors=$(REF_VECTOR_DIR)/int.txt +red_vectors=$(REF_VECTOR_DIR)/red.txt \
 	  +int_groups=$(REF_VECTOR_DIR)/int_groups.txt
+
+# Reference model memory accesses against expected values written from the specification
+TESTS += test-ref_mem
+.PHONY: test-ref_mem
+
+test-ref_mem:
+	@mkdir -p $(REF_DIR)/mem
+	@echo "test-ref_mem: building the memory access checks"
+	@$(REF_VERILATOR) dv/ref/ref_mem.vlt --top-module ref_mem_tb dv/ref/ref_mem_tb.sv \
+	  --Mdir $(REF_DIR)/mem/obj -o ref_mem_tb > $(REF_DIR)/mem/build.log 2>&1 || \
+	  { cat $(REF_DIR)/mem/build.log; exit 1; }
+	@echo "test-ref_mem: strided, indexed, segment, fault-only-first and trap cases"
+	@set -o pipefail; $(REF_DIR)/mem/obj/ref_mem_tb | grep -v '^- '
