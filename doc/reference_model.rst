@@ -318,6 +318,36 @@ checks that every illegal instruction changes nothing, that every completed
 instruction leaves ``vstart`` at 0, that every trap has a memory cause and
 sets ``vstart``, and that ``vl`` never exceeds VLMAX.
 
+``make test-ref_mem`` builds ``dv/ref/ref_mem_tb.sv`` and checks the memory
+accesses against values worked from the addressing rules of the
+specification (sections 7.5 to 7.9), with memory bytes that are a fixed
+function of their address. It covers the following cases:
+
+* ``vlse`` and ``vsse`` at EEW 8 to 64 with strides of zero, a negative
+  multiple of the element size, a positive one and minus one element, where
+  a zero-stride store leaves the last element in memory
+* ``vluxei`` and ``vsoxei`` at every index EEW with every data SEW, and an
+  index with its top bit set, which must be zero-extended
+* unit-stride, strided (negative stride) and indexed segment loads with 2
+  to 8 fields, field ``f`` in the group ``f`` times EMUL after ``vd``, and a
+  strided segment store
+* ``vle16ff`` trimming at elements 1, 5 and 31, ``vle64ff`` trapping at
+  element 0, ``vle32ff`` resumed at ``vstart`` 3 with the fault at element 3,
+  a masked ``vle8ff`` whose inactive element 0 sits on the faulting page,
+  ``vlseg<nf>e8ff`` trimming inside a segment (every field of that segment
+  undisturbed) and ``vlseg4e32ff`` trapping in field 1 of segment 0
+* segment loads and a segment store trapping in a later field of segment 2
+  or 1, with every field of that segment unwritten, then resumed
+* a misaligned element ahead of a later page fault, a page fault ahead of a
+  later misaligned element, a misaligned element of an ordered store,
+  masked-off elements on a faulting page and masked-off misaligned
+  elements, a resume from ``vstart`` 3 and ``vstart`` equal to ``vl``
+
+The review against the specification found no disagreement in the memory
+accesses, so the model was not changed. Each of two deliberate faults in
+the model (a fault-only-first trim only past element 1, and a field offset
+off by one byte past field 2) made the checks fail.
+
 Not yet covered by tests
 ------------------------
 
@@ -326,8 +356,9 @@ Not yet covered by tests
   (``.vx`` for ``vrsub`` and ``vmsgt[u]``). Their masking, ``vstart``, tails
   and LMUL above 1 are covered by the worked examples, the random invariants
   and the top-level tests against the block.
-* The permute, mask, integer reduction and memory operations are checked by
-  a few examples and by the Spike programs of the software flow. Disagreements
+* The permute, mask and integer reduction operations are checked by a few
+  examples and by the Spike programs of the software flow. AXI errors in
+  element-wise accesses are checked only at the top level. Disagreements
   with the block found by the top-level checker are settled against the
   specification.
 

@@ -310,7 +310,7 @@ legality rule.
      - LMUL 1/8 to 8, every SEW, masks, ``vstart`` above zero (illegal for reductions and ``vcompress``), slide offsets and gather indices past VLMAX
      - known failure, seeds 221 and 222
    * - ``random_mem_ext``
-     - Random strided accesses (zero, negative, page-sized and misaligned strides), unordered and ordered indexed accesses with their index setup, segment accesses with two to eight fields in all three addressing modes, fault-only-first loads and a quarter of unit-stride, whole-register and mask accesses, with page faults, access faults, store-only faults, AXI errors, backpressure and reordering
+     - Random strided accesses (zero, negative, page-sized and misaligned strides), unordered and ordered indexed accesses with their index setup, segment accesses with two to eight fields in all three addressing modes (nine in ten sized to fit the register file), single and segment fault-only-first loads and a quarter of unit-stride, whole-register and mask accesses, with page faults, access faults, store-only faults, AXI errors, backpressure and reordering
      - fault in mid-segment, misaligned element, error beat, ``vl`` trim
      - known failure, seeds 231 and 232
    * - ``dr05_vfdiv_flags``
@@ -338,8 +338,36 @@ legality rule.
      - requirements corner case
      - known failure
    * - ``segment_resume``
-     - ``vlseg8e8.v`` and ``vlseg8e32.v`` faulting at field 3 of a segment, a masked ``vlseg8e32.v`` faulting at field 5, ``vlsseg8e16.v`` and ``vsseg8e16.v`` faulting in mid-segment, each resumed from the reported segment index
+     - ``vlseg8e8.v`` and ``vlseg8e32.v`` faulting at field 3 of a segment, a masked ``vlseg8e32.v`` faulting at field 5, ``vlsseg8e16.v`` and ``vsseg8e16.v`` faulting in mid-segment, ``vluxseg8ei16.v`` faulting at field 5 and ``vlsseg8e8.v`` with a stride of -4200 faulting at field 6, each resumed from the reported segment index
      - requirements corner case, store-only fault
+     - known failure
+   * - ``segment_trap_hold``
+     - Unit-stride, strided and indexed segment loads and stores (``vsoxseg2ei32.v`` among them) faulting in a later field of a segment, and a masked ``vlseg4e16.v`` whose first segment on the faulting page is inactive. The faults are never cleared, so the core model gives up after five traps and skips the instruction, and the final state shows what the trapping access left behind
+     - no field of the trapping segment written, in registers or memory
+     - known failure
+   * - ``fault_only_first_segment``
+     - ``vlseg<nf>e<eew>ff.v`` with 2, 3, 4, 5 and 8 fields at every EEW trimming ``vl`` at the segment whose fields straddle a page boundary, a fault in field 2 of segment 0 that traps, a masked segment load whose first segment on the faulting page is inactive, ``vle<eew>ff.v`` at every EEW trimming at the page boundary, and ``vle32ff.v`` started at ``vstart`` 3 with the fault at element 3. Each is followed by ``csrr vl`` and, for the first group, an add and a store that use the new ``vl``
+     - ``vl`` trim inside a segment, access faults, ``vstart`` above zero
+     - known failure
+   * - ``model_ordered_load``
+     - ``vloxei32.v`` with one element on each of 16 pages, ``vloxei16.v`` at e64 with one element per block, and a masked ``vloxseg3ei32.v``, each run alone with random latency, reordering and the AXI model's serial check on
+     - counterexample of the element ordering model (ordered load)
+     - known failure
+   * - ``model_ordered_store``
+     - ``vsoxei32.v`` with one element on each of 16 pages, ``vsoxei32.v`` with 16 elements on four words of one block, and a masked ``vsoxseg2ei32.v``, each run alone with the serial check on
+     - counterexample of the element ordering model (ordered store), last element wins on one address
+     - known failure
+   * - ``model_fof_hold``
+     - ``vle32ff.v`` at m4 trimming at elements 3, 17, 40 and 63 and a ``vlseg3e16ff.v`` trimming at segment 5, behind a 30-cycle TLB with issue every cycle, each followed at once by instructions and a store that use the new ``vl``
+     - counterexample of the element ordering model (fault-only-first hold)
+     - known failure, segment form
+   * - ``elem_order_hold``
+     - Unit-stride, strided (also negative and zero strides) and indexed loads and stores meeting on the same bytes and blocks in every order (store then load, load then store, two stores), three rounds with random latency up to 80 cycles and reordering, seeds 257 and 258
+     - the order-hold rules between element-wise and page accesses
+     - known failure
+   * - ``elem_traps``
+     - Strided and indexed loads and stores with a page fault or store-only access fault at a chosen element (resumed), a misaligned element ahead of a later page fault, a page fault ahead of a later misaligned element, misaligned elements of stores, masked-off elements on faulting pages and masked-off misaligned elements
+     - precise traps of element-wise accesses, trap priority by element order
      - known failure
    * - ``fault_only_first``
      - ``vle32ff.v`` at m4 trimming ``vl`` at elements 7, 23 and 40 and trapping at element 0, ``vle8ff.v`` at m8 trimmed at element 300 by an access fault, and a masked ``vle16ff.v``, each followed by ``csrr vl`` and an instruction that uses the new ``vl``
@@ -562,7 +590,7 @@ their tests are known failures.
    * - ``spike_permute``
      - Slides, ``vslide1*``, ``vfslide1down``, gathers inside and past VLMAX, ``vrgatherei16``, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif``, ``vmsof``, ``vcpop.m``, ``vfirst.m``, integer reductions and FP reductions on exact data
    * - ``spike_memory``
-     - Strided loads and stores with positive, negative and zero strides, unordered and ordered indexed accesses, unit-stride, strided and indexed segment accesses and a fault-only-first load that does not fault
+     - Strided loads and stores with positive, negative and zero strides, masked strided accesses, unordered and ordered indexed accesses, unit-stride, strided and indexed segment accesses (``vlsseg2e64.v`` with a negative stride, ``vloxseg3ei8.v``, ``vsoxseg3ei8.v``, ``vsuxseg2ei16.v``), and a single and a segment fault-only-first load that do not fault
 
 The FP sums of ``spike_permute`` add small integers, so every order gives
 the same result, because Spike adds ``vfredusum`` in element order and the

@@ -294,7 +294,7 @@
   task automatic test_segment_resume();
     tb_program_t stream;
     longint unsigned page;
-    $display("  nf=8 segment loads and a store faulting in mid-segment, resumed from vstart");
+    $display("  nf=8 unit-stride, strided and indexed segment loads and a store faulting in mid-segment, resumed");
     page = DataBase + 5 * 4096;
     add_prologue(stream);
     stream.push_back(gen.set_vtype(20, 8, 0));
@@ -308,8 +308,18 @@
     stream.push_back(gen.set_vtype(12, 16, 0));
     stream.push_back(vstrided(1'b0, 16, 8, page + 3 * 4096 - 7 * 40 - 6, 40, 1'b0, 8));
     stream.push_back(vse(16, 8, page + 4 * 4096 - 6 * 16 - 2, 1'b0, 8));
+
+    // Indexed and negative-stride nf=8 segment loads faulting in mid-segment
+    stream.push_back(gen.set_vtype(12, 16, 1));
+    stream.push_back(vid(24));
+    stream.push_back(v_op("vsll.vi", 24, 24, 4));
+    stream.push_back(gen.set_vtype(12, 8, 0));
+    stream.push_back(vindexed(1'b0, 1'b0, 16, 8, page + 5 * 4096 - 7 * 16 - 5, 24, 1'b0, 8));
+    stream.push_back(vstrided(1'b0, 8, 16, page + 7 * 4096 + 98, -4200, 1'b0, 8));
     add_dump(stream);
     for (int k = 0; k < 5; k++) u_tlb.set_fault((page >> PAGE_BITS) + k, 1, k == 4);
+    u_tlb.set_fault((page >> PAGE_BITS) + 5, 1);
+    u_tlb.set_fault((page >> PAGE_BITS) + 6, 2);
     run_program(stream);
   endtask
 
@@ -506,7 +516,7 @@
       "perf_indexed_store": test_perf_access(1'b1, 1'b1);
       default: begin
         if (name.len() > 6 && name.substr(0, 5) == "spike_") test_spike_replay(name.substr(6, name.len() - 1));
-        else found = 1'b0;
+        else run_elem_test(name, found);
       end
     endcase
   endtask

@@ -755,17 +755,24 @@ package spw_tb_pkg;
   endfunction
 
   function automatic tb_insn_t vleff(int unsigned eew, int unsigned vd, logic [63:0] base,
-                                     bit masked = 1'b0);
+                                     bit masked = 1'b0, int unsigned nf = 1);
     /* verilator no_inline_task */
     return make(
         enc_mem(
-            1'b0, 1, 2'b00, !masked, 5'b10000, eew, vd
+            1'b0, nf, 2'b00, !masked, 5'b10000, eew, vd
         ),
         base,
         0,
         0,
         $sformatf(
-            "vle%0dff.v v%0d, (%h)%s", eew, vd, base, masked ? ", v0.t" : "")
+            "vl%se%0dff.v v%0d, (%h)%s",
+            nf > 1 ? $sformatf(
+                "seg%0d", nf
+            ) : "",
+            eew,
+            vd,
+            base,
+            masked ? ", v0.t" : "")
     );
   endfunction
 
@@ -1675,6 +1682,16 @@ package spw_tb_pkg;
       endcase
     endfunction
 
+    // Fit most segment accesses into the register file, so that few of them are illegal
+    function void fit_segment(inout int unsigned nf, inout int unsigned vd, input int emul_log2);
+      int unsigned regs;
+      regs = (emul_log2 > 0) ? 1 << emul_log2 : 1;
+      if (nf == 1 || coin(10)) return;
+      if (nf * regs > 8) nf = 8 / regs;
+      if (nf < 2) nf = 1;
+      if (vd + nf * regs > 32) vd = (32 - nf * regs) & ~(regs - 1);
+    endfunction
+
     // Strided, indexed, segment or fault-only-first access, with its index setup where needed
     function void add_mem_ext(ref tb_program_t stream);
       int unsigned eew;
@@ -1703,6 +1720,7 @@ package spw_tb_pkg;
             default: stride = nf * eew / 8 * (1 + rnd(3));
           endcase
           vd = pick_reg(emul_log2 > 0 ? emul_log2 : 0);
+          fit_segment(nf, vd, emul_log2);
           stream.push_back(vstrided(store, eew, vd, addr, stride, masked, nf));
         end
         2, 3: begin
@@ -1715,6 +1733,7 @@ package spw_tb_pkg;
           if (idx_log2 < -3 || idx_log2 > 3) idx_log2 = 0;
           vs2 = pick_reg(idx_log2);
           vd = pick_reg(cur_lmul > 0 ? cur_lmul : 0);
+          fit_segment(nf, vd, cur_lmul);
           idx_vlmax = vlmax_of(idx_eew, idx_log2);
           if (coin(93)) addr = addr & ~longint'(cur_sew / 8 - 1);
 
@@ -1730,7 +1749,8 @@ package spw_tb_pkg;
           eew = 8 << rnd(4);
           emul_log2 = cur_lmul + $clog2(eew) - $clog2(cur_sew);
           vd = pick_reg(emul_log2 > 0 ? emul_log2 : 0);
-          if (coin(50)) stream.push_back(vleff(eew, vd, addr & ~longint'(eew / 8 - 1), masked));
+          fit_segment(nf, vd, emul_log2);
+          if (coin(50)) stream.push_back(vleff(eew, vd, addr & ~longint'(eew / 8 - 1), masked, nf));
           else if (store) stream.push_back(vse(eew, vd, addr & ~longint'(eew / 8 - 1), masked, nf));
           else stream.push_back(vle(eew, vd, addr & ~longint'(eew / 8 - 1), masked, nf));
         end

@@ -62,6 +62,48 @@ _start:
   vle32ff.v v28, (a1)
   csrr s2, vl
 
+  # Masked strided accesses with odd elements active
+  li a0, 24
+  vsetvli t1, a0, e16, m1, ta, mu
+  vid.v v1
+  vand.vi v1, v1, 1
+  vmsne.vi v0, v1, 0
+  la s4, spill
+  li a3, -6
+  addi a5, a1, 600
+  vlse16.v v2, (a5), a3, v0.t
+  addi a5, s4, 0
+  li a3, 10
+  vsse16.v v2, (a5), a3, v0.t
+
+  # Segment forms at e64 and ordered indexed segments
+  li a0, 6
+  vsetvli t1, a0, e64, m1, ta, mu
+  li a3, -24
+  addi a5, a1, 800
+  vlsseg2e64.v v4, (a5), a3
+  addi a5, s4, 256
+  vsseg2e64.v v4, (a5)
+  vsetvli t1, a0, e8, m1, ta, mu
+  vid.v v6
+  vsll.vi v6, v6, 3
+  vsetvli t1, a0, e32, m1, ta, mu
+  vloxseg3ei8.v v8, (a1), v6
+  addi a5, s4, 512
+  vsoxseg3ei8.v v8, (a5), v6
+  vsetvli t1, a0, e16, m1, ta, mu
+  vid.v v11
+  vsll.vi v11, v11, 4
+  vsuxseg2ei16.v v8, (a5), v11
+
+  # Segment fault-only-first load that does not fault
+  li a0, 12
+  vsetvli t1, a0, e16, m1, ta, mu
+  vlseg3e16ff.v v13, (a1)
+  csrr s3, vl
+  addi a5, s4, 1024
+  vsseg3e16.v v13, (a5)
+
   # Finish through the host interface
   li t0, 1
   la t1, tohost
@@ -87,4 +129,7 @@ table:
   .endr
   .align 6
 out:
+  .zero 2048
+  .align 6
+spill:
   .zero 2048

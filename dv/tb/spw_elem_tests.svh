@@ -1,0 +1,371 @@
+// Element-wise memory tests, included in tb_top
+
+  localparam longint unsigned TablePage = DataBase + 15 * 4096;
+
+  // Write little-endian words of one width into both memories
+  function automatic void preload_words(longint unsigned base, int unsigned bytes,
+                                        longint unsigned values[$]);
+    foreach (values[i]) begin
+      for (int b = 0; b < int'(bytes); b++) preload(base + i * bytes + b, 8'(values[i] >> (8 * b)));
+    end
+  endfunction
+
+  // Odd elements active in v0, using v20 as scratch
+  function automatic void add_odd_mask(ref tb_program_t stream);
+    stream.push_back(vid(20));
+    stream.push_back(v_op("vand.vi", 20, 20, 1));
+    stream.push_back(v_op("vmsne.vi", 0, 20, 0));
+  endfunction
+
+  // Run one instruction alone with the ordered-request check on its direction
+  task automatic run_serial(tb_insn_t insn);
+    tb_program_t single;
+    single.push_back(insn);
+    u_mem.set_serial_check(1'b1);
+    run_program(single, 1'b0);
+    u_mem.set_serial_check(1'b0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Segment traps that are never resumed
+  // ---------------------------------------------------------------------------
+
+  // The core model gives up after four traps at one place and skips the instruction, so the
+  // final state shows exactly what the trapping access left behind
+  task automatic test_segment_trap_hold();
+    tb_program_t stream;
+    longint unsigned page;
+    $display("  segment loads and stores faulting in mid-segment, never resumed");
+    setup_random_env();
+    fix_faults = 1'b0;
+    page = DataBase + 8 * 4096;
+    add_prologue(stream);
+
+    // Unit-stride, fields 3 and 6 on the faulting page
+    stream.push_back(gen.set_vtype(20, 8, 0));
+    stream.push_back(vle(8, 8, page - 9 * 8 - 3, 1'b0, 8));
+    stream.push_back(vse(8, 16, page + 4096 - 5 * 8 - 6, 1'b0, 8));
+
+    // Strided, fields 2 and 3 on the faulting page
+    stream.push_back(gen.set_vtype(12, 32, 0));
+    stream.push_back(vstrided(1'b0, 32, 4, page + 2 * 4096 - 3 * 40 - 8, 40, 1'b0, 4));
+    stream.push_back(gen.set_vtype(12, 16, 0));
+    stream.push_back(vstrided(1'b1, 16, 20, page + 3 * 4096 - 2 * 24 - 4, 24, 1'b0, 4));
+
+    // Indexed, fields 5 to 7 on the faulting page, and an ordered store faulting in field 1
+    stream.push_back(gen.set_vtype(12, 16, 1));
+    stream.push_back(vid(24));
+    stream.push_back(v_op("vsll.vi", 24, 24, 4));
+    stream.push_back(gen.set_vtype(12, 8, 0));
+    stream.push_back(vindexed(1'b0, 1'b0, 16, 8, page + 4 * 4096 - 6 * 16 - 5, 24, 1'b0, 8));
+    stream.push_back(gen.set_vtype(8, 32, 0));
+    stream.push_back(vid(26));
+    stream.push_back(v_op("vsll.vi", 26, 26, 6));
+    stream.push_back(gen.set_vtype(8, 64, 0));
+    stream.push_back(vindexed(1'b1, 1'b1, 32, 16, page + 5 * 4096 - 3 * 64 - 8, 26, 1'b0, 2));
+
+    // Masked, the first faulting segment inactive, the next one active
+    stream.push_back(gen.set_vtype(16, 16, 0));
+    add_odd_mask(stream);
+    stream.push_back(vle(16, 12, page + 6 * 4096 - 6 * 8 - 2, 1'b1, 4));
+    add_dump(stream);
+    for (int k = 0; k < 7; k++) u_tlb.set_fault((page >> PAGE_BITS) + k, 1 + k % 2);
+    run_program(stream);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Segment fault-only-first loads
+  // ---------------------------------------------------------------------------
+
+  task automatic test_fault_only_first_segment();
+    tb_program_t stream;
+    int unsigned fields[5] = '{2, 3, 5, 8, 4};
+    int unsigned widths[5] = '{8, 16, 32, 8, 64};
+    int unsigned segments[5] = '{1, 6, 3, 11, 2};
+    $display("  segment and single fault-only-first loads trimming vl inside a segment and at it");
+    setup_random_env();
+    add_prologue(stream);
+
+    // Trim at segment k, whose fields straddle the page boundary
+    for (int t = 0; t < 5; t++) begin
+      longint unsigned page;
+      longint unsigned base;
+      int unsigned bytes;
+      int unsigned lmul_log2;
+      page = DataBase + (2 + t) * 4096;
+      bytes = widths[t] / 8;
+      lmul_log2 = (fields[t] <= 4) ? 1 : 0;
+      base = page - segments[t] * fields[t] * bytes - (fields[t] / 2) * bytes;
+      stream.push_back(gen.set_vtype(16, widths[t], lmul_log2));
+      stream.push_back(vleff(widths[t], 8, base, 1'b0, fields[t]));
+      stream.push_back(csr_read(CsrVl));
+      stream.push_back(v_op("vadd.vv", 24, 8, 8));
+      stream.push_back(vse(widths[t], 24, DataBase + 14 * 4096 + t * 256));
+    end
+
+    // Fault in field 2 of segment 0 traps, then completes once the page is mapped
+    stream.push_back(gen.set_vtype(8, 16, 0));
+    stream.push_back(vleff(16, 8, DataBase + 8 * 4096 - 4, 1'b0, 4));
+    stream.push_back(csr_read(CsrVl));
+
+    // Inactive segments on the faulting page, then the first active one trims
+    stream.push_back(gen.set_vtype(16, 32, 0));
+    add_odd_mask(stream);
+    stream.push_back(vleff(32, 4, DataBase + 9 * 4096 - 4 * 8, 1'b1, 2));
+    stream.push_back(csr_read(CsrVl));
+
+    // Single-field loads at every width trimming at the page boundary
+    for (int s = 0; s < 4; s++) begin
+      int unsigned eew;
+      int unsigned at;
+      eew = 8 << s;
+      at = 5 + 3 * s;
+      stream.push_back(gen.set_vtype(512 / eew * 2, eew, 1));
+      stream.push_back(vleff(eew, 8, DataBase + (10 + s) * 4096 - at * eew / 8));
+      stream.push_back(csr_read(CsrVl));
+    end
+
+    // Resumed at vstart 3 with the fault at element 3, which trims vl to 3
+    stream.push_back(gen.set_vtype(16, 32, 0));
+    stream.push_back(csr_op("csrrwi", CsrVstart, 3));
+    stream.push_back(vleff(32, 12, DataBase + 11 * 4096 - 12));
+    stream.push_back(csr_read(CsrVl));
+    stream.push_back(csr_read(CsrVstart));
+    add_dump(stream);
+    for (int k = 2; k < 14; k++) u_tlb.set_fault((DataBase >> PAGE_BITS) + k, 1 + k % 2);
+    run_program(stream);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counterexamples of the element ordering model
+  // ---------------------------------------------------------------------------
+
+  // An ordered load sends element i only after element i-1's data is back
+  task automatic test_model_ordered_load();
+    tb_program_t stream;
+    $display("  ordered indexed loads on separate pages and blocks, reordering memory");
+    setup_random_env();
+    u_mem.set_latency(5, 60);
+    add_prologue(stream);
+    stream.push_back(gen.set_vtype(16, 32, 0));
+    stream.push_back(vid(16));
+    stream.push_back(v_op("vsll.vi", 16, 16, 12));
+    stream.push_back(v_op("vadd.vi", 16, 16, 4));
+    stream.push_back(gen.set_vtype(8, 16, 0));
+    stream.push_back(vid(17));
+    stream.push_back(v_op("vsll.vi", 17, 17, 5));
+    run_program(stream, 1'b0);
+
+    stream.delete();
+    stream.push_back(gen.set_vtype(16, 32, 0));
+    run_program(stream, 1'b0);
+    run_serial(vindexed(1'b0, 1'b1, 32, 8, DataBase, 16));
+    stream.delete();
+    stream.push_back(gen.set_vtype(8, 64, 0));
+    run_program(stream, 1'b0);
+    run_serial(vindexed(1'b0, 1'b1, 16, 9, DataBase + 3 * 4096, 17));
+    stream.delete();
+    stream.push_back(gen.set_vtype(16, 16, 0));
+    add_odd_mask(stream);
+    stream.push_back(gen.set_vtype(16, 32, 0));
+    run_program(stream, 1'b0);
+    run_serial(vindexed(1'b0, 1'b1, 32, 10, DataBase + 8, 16, 1'b1, 3));
+
+    stream.delete();
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // An ordered store sends element i only after element i-1's write response
+  task automatic test_model_ordered_store();
+    tb_program_t stream;
+    $display("  ordered indexed stores on separate pages, within one block and to one address");
+    setup_random_env();
+    u_mem.set_latency(5, 60);
+    add_prologue(stream);
+    stream.push_back(gen.set_vtype(16, 32, 0));
+    stream.push_back(vid(16));
+    stream.push_back(v_op("vsll.vi", 16, 16, 12));
+    stream.push_back(vid(17));
+    stream.push_back(v_op("vsll.vi", 17, 17, 2));
+    stream.push_back(v_op("vand.vi", 17, 17, 12));
+    run_program(stream, 1'b0);
+
+    run_serial(vindexed(1'b1, 1'b1, 32, 8, DataBase + 64, 16));
+    run_serial(vindexed(1'b1, 1'b1, 32, 9, DataBase + 13 * 4096 + 96, 17));
+    stream.delete();
+    stream.push_back(gen.set_vtype(16, 16, 0));
+    add_odd_mask(stream);
+    stream.push_back(gen.set_vtype(16, 32, 0));
+    run_program(stream, 1'b0);
+    run_serial(vindexed(1'b1, 1'b1, 32, 10, DataBase + 1024, 16, 1'b1, 2));
+
+    stream.delete();
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // Younger instructions must see the trimmed vl, so dispatch holds them behind the load
+  task automatic test_model_fof_hold();
+    tb_program_t stream;
+    int unsigned elements[4] = '{3, 17, 40, 63};
+    $display("  fault-only-first loads behind slow translation, followed at once by users of vl");
+    setup_perf_env();
+    u_tlb.set_latency(30);
+    add_prologue(stream);
+    for (int k = 0; k < 4; k++) begin
+      longint unsigned page;
+      page = DataBase + (4 + k) * 4096;
+      stream.push_back(gen.set_vtype(64, 32, 2));
+      stream.push_back(vleff(32, 8, page - 4 * elements[k]));
+      stream.push_back(v_op("vadd.vv", 16, 8, 8));
+      stream.push_back(vid(20));
+      stream.push_back(vse(32, 16, DataBase + 12 * 4096 + k * 256));
+      stream.push_back(csr_read(CsrVl));
+    end
+    stream.push_back(gen.set_vtype(16, 16, 1));
+    stream.push_back(vleff(16, 8, DataBase + 9 * 4096 - 5 * 6, 1'b0, 3));
+    stream.push_back(vse(16, 8, DataBase + 13 * 4096, 1'b0, 3));
+    stream.push_back(csr_read(CsrVl));
+    add_dump(stream);
+    for (int k = 4; k < 10; k++) u_tlb.set_fault((DataBase >> PAGE_BITS) + k, 1);
+    run_program(stream);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Order between element-wise and page accesses on shared blocks
+  // ---------------------------------------------------------------------------
+
+  task automatic test_elem_order_hold();
+    tb_program_t stream;
+    $display("  element-wise and page accesses meeting on the same blocks, in every order");
+    setup_random_env();
+    u_mem.set_latency(1, 80);
+    add_prologue(stream);
+    stream.push_back(gen.set_vtype(16, 32, 0));
+    stream.push_back(vid(16));
+    stream.push_back(v_op("vsll.vi", 16, 16, 2));
+    stream.push_back(vid(17));
+    stream.push_back(v_op("vrsub.vi", 17, 17, 15));
+    stream.push_back(v_op("vsll.vi", 17, 17, 3));
+    for (int round = 0; round < 3; round++) begin
+      longint unsigned area;
+      area = DataBase + (2 + 4 * round) * 4096 + round * 36;
+      area = area & ~longint'(3);
+
+      // Page store, then element loads of its bytes
+      stream.push_back(v_op("vadd.vi", 8, 8, 1));
+      stream.push_back(vse(32, 8, area));
+      stream.push_back(vindexed(1'b0, 1'b0, 32, 9, area, 16));
+      stream.push_back(vstrided(1'b0, 32, 10, area + 60, -4));
+
+      // Element loads, then page and element stores over them
+      stream.push_back(vindexed(1'b0, round[0], 32, 11, area + 1024, 17));
+      stream.push_back(vse(32, 12, area + 1024));
+      stream.push_back(vstrided(1'b0, 32, 13, area + 2048, 8));
+      stream.push_back(vstrided(1'b1, 32, 14, area + 2048 + 4, 8));
+      stream.push_back(vindexed(1'b1, 1'b0, 32, 15, area + 2048, 16));
+
+      // Element stores, then page and element loads of the same bytes
+      stream.push_back(v_op("vxor.vv", 18, 8, 9));
+      stream.push_back(vindexed(1'b1, round[1], 32, 18, area + 3072, 17));
+      stream.push_back(vle(32, 19, area + 3072));
+      stream.push_back(vstrided(1'b1, 32, 19, area + 3072 + 64, 0));
+      stream.push_back(vstrided(1'b0, 32, 21, area + 3072, 4));
+      stream.push_back(vindexed(1'b0, 1'b0, 32, 22, area + 3072 + 64, 16));
+
+      // Two element stores to the same addresses, the younger must win
+      stream.push_back(vindexed(1'b1, 1'b0, 32, 23, area + 4096, 16));
+      stream.push_back(vstrided(1'b1, 32, 9, area + 4096 + 60, -4));
+      stream.push_back(vle(32, 23, area + 4096));
+    end
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Precise traps of strided and indexed accesses
+  // ---------------------------------------------------------------------------
+
+  task automatic test_elem_traps();
+    tb_program_t stream;
+    longint unsigned fault_page[6];
+    longint unsigned masked_base;
+    $display("  page and access faults at chosen elements, misaligned elements, masked-off faults");
+    setup_random_env();
+    for (int k = 0; k < 6; k++) fault_page[k] = DataBase + (2 + k) * 4096;
+    masked_base = DataBase + 32 * 4096;
+
+    // Index tables, one per case
+    preload_words(TablePage, 2, '{0, 16, 32, 4096 - 200, 48, 64, 80, 96, 112, 128, 200, 4096 - 400});
+    preload_words(TablePage + 64, 1, '{0, 1, 2, 7, 3, 4, 5, 6});
+    preload_words(TablePage + 128, 4, '{0, 8, 16, 24, 36, 40, 4096, 56});
+    preload_words(TablePage + 192, 4, '{0, 8, 4096, 24, 32, 44, 48, 56});
+    preload_words(TablePage + 256, 2, '{0, 4, 8, 12, 18, 20, 24, 28});
+    add_prologue(stream);
+
+    // Strided load, page fault at element 7, resumed
+    stream.push_back(gen.set_vtype(24, 32, 1));
+    stream.push_back(vstrided(1'b0, 32, 8, fault_page[0] - 7 * 44, 44));
+
+    // Strided store, store-only access fault at element 5
+    stream.push_back(gen.set_vtype(12, 64, 1));
+    stream.push_back(vstrided(1'b1, 64, 10, fault_page[1] - 5 * 72 + 8, 72));
+
+    // Indexed load, page fault at element 3 among elements on the page before
+    stream.push_back(gen.set_vtype(12, 32, 1));
+    stream.push_back(vle(16, 24, TablePage));
+    stream.push_back(vindexed(1'b0, 1'b0, 16, 12, fault_page[2] - 4096 + 200, 24));
+
+    // Ordered indexed store at e8, page fault at element 3
+    stream.push_back(gen.set_vtype(8, 8, 0));
+    stream.push_back(vle(8, 25, TablePage + 64));
+    stream.push_back(vindexed(1'b1, 1'b1, 8, 14, fault_page[3] - 7, 25));
+
+    // Misaligned element 4 ahead of a page fault at element 6, never resumed
+    stream.push_back(gen.set_vtype(8, 64, 0));
+    stream.push_back(vle(32, 26, TablePage + 128));
+    stream.push_back(vindexed(1'b0, 1'b0, 32, 15, fault_page[4] - 4096, 26));
+
+    // Page fault at element 2 ahead of a misaligned element 5, resumed into the misaligned one
+    stream.push_back(vle(32, 27, TablePage + 192));
+    stream.push_back(vindexed(1'b0, 1'b0, 32, 16, fault_page[5] - 4096, 27));
+
+    // Misaligned element 4 of an unordered store at e32
+    stream.push_back(gen.set_vtype(8, 32, 0));
+    stream.push_back(vle(16, 28, TablePage + 256));
+    stream.push_back(vindexed(1'b1, 1'b0, 16, 17, DataBase + 13 * 4096, 28));
+    stream.push_back(vstrided(1'b1, 32, 18, DataBase + 13 * 4096 + 512, 6));
+
+    // Masked-off elements on a faulting page, and masked-off misaligned elements
+    stream.push_back(gen.set_vtype(16, 32, 0));
+    add_odd_mask(stream);
+    stream.push_back(vstrided(1'b0, 32, 19, masked_base - 4, 4096 + 4, 1'b1));
+    stream.push_back(v_op("vmseq.vi", 0, 20, 0));
+    stream.push_back(vstrided(1'b0, 32, 21, DataBase + 14 * 4096, 6, 1'b1));
+    stream.push_back(vstrided(1'b1, 32, 21, DataBase + 14 * 4096 + 512, 6, 1'b1));
+    add_dump(stream);
+    u_tlb.set_fault(fault_page[0] >> PAGE_BITS, 1);
+    u_tlb.set_fault(fault_page[1] >> PAGE_BITS, 2, 1'b1);
+    u_tlb.set_fault(fault_page[2] >> PAGE_BITS, 1);
+    u_tlb.set_fault(fault_page[3] >> PAGE_BITS, 1);
+    u_tlb.set_fault(fault_page[4] >> PAGE_BITS, 1);
+    u_tlb.set_fault(fault_page[5] >> PAGE_BITS, 2);
+    u_tlb.set_fault((masked_base >> PAGE_BITS) - 1, 1);
+    for (int k = 1; k < 8; k++) u_tlb.set_fault((masked_base >> PAGE_BITS) + 2 * k, 1);
+    run_program(stream);
+  endtask
+
+  task automatic run_elem_test(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "segment_trap_hold": test_segment_trap_hold();
+      "fault_only_first_segment": test_fault_only_first_segment();
+      "model_ordered_load": test_model_ordered_load();
+      "model_ordered_store": test_model_ordered_store();
+      "model_fof_hold": test_model_fof_hold();
+      "elem_order_hold": test_elem_order_hold();
+      "elem_traps": test_elem_traps();
+      default: found = 1'b0;
+    endcase
+  endtask
