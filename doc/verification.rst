@@ -685,8 +685,8 @@ failures and does not fail on them.
      - ``random_intmul``, ``vxsat_order``, ``int_div_edges``, ``spike_intmul``
    * - The block reports slides, gathers, compress, ``viota``, ``vcpop.m``, ``vfirst.m``, ``vmsbf``, ``vmsif``, ``vmsof`` and reductions illegal
      - ``random_permute``, ``vfredosum_nan``, ``vrgather_past_vlmax``, ``spike_permute``
-   * - The block reports strided, indexed, segment and fault-only-first accesses illegal
-     - ``random_mem_ext``, ``segment_resume``, ``fault_only_first``, ``dr06_indexed``, ``indexed_self_overlap``, ``ordered_store``, the four access-rate tests, ``spike_memory``
+   * - Strided, indexed and segment accesses are not yet built in the load and store pipelines
+     - ``random_mem_ext``, ``segment_resume``, ``segment_trap_hold``, ``fault_only_first_segment``, ``model_fof_hold``, ``model_ordered_load``, ``model_ordered_store``, ``elem_order_hold``, ``elem_traps``, ``dr06_indexed``, ``indexed_self_overlap``, ``ordered_store``, the four access-rate tests, ``spike_memory``
 
 Finding the first difference
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -38,38 +38,38 @@
     $display("  segment loads and stores faulting in mid-segment, never resumed");
     setup_random_env();
     fix_faults = 1'b0;
-    page = DataBase + 8 * 4096;
+    page = DataBase + 2 * 4096;
     add_prologue(stream);
 
     // Unit-stride, fields 3 and 6 on the faulting page
     stream.push_back(gen.set_vtype(20, 8, 0));
     stream.push_back(vle(8, 8, page - 9 * 8 - 3, 1'b0, 8));
-    stream.push_back(vse(8, 16, page + 4096 - 5 * 8 - 6, 1'b0, 8));
+    stream.push_back(vse(8, 16, page + 2 * 4096 - 5 * 8 - 6, 1'b0, 8));
 
     // Strided, fields 2 and 3 on the faulting page
     stream.push_back(gen.set_vtype(12, 32, 0));
-    stream.push_back(vstrided(1'b0, 32, 4, page + 2 * 4096 - 3 * 40 - 8, 40, 1'b0, 4));
+    stream.push_back(vstrided(1'b0, 32, 4, page + 4 * 4096 - 3 * 40 - 8, 40, 1'b0, 4));
     stream.push_back(gen.set_vtype(12, 16, 0));
-    stream.push_back(vstrided(1'b1, 16, 20, page + 3 * 4096 - 2 * 24 - 4, 24, 1'b0, 4));
+    stream.push_back(vstrided(1'b1, 16, 20, page + 6 * 4096 - 2 * 24 - 4, 24, 1'b0, 4));
 
     // Indexed, fields 5 to 7 on the faulting page, and an ordered store faulting in field 1
     stream.push_back(gen.set_vtype(12, 16, 1));
     stream.push_back(vid(24));
     stream.push_back(v_op("vsll.vi", 24, 24, 4));
     stream.push_back(gen.set_vtype(12, 8, 0));
-    stream.push_back(vindexed(1'b0, 1'b0, 16, 8, page + 4 * 4096 - 6 * 16 - 5, 24, 1'b0, 8));
+    stream.push_back(vindexed(1'b0, 1'b0, 16, 8, page + 8 * 4096 - 6 * 16 - 5, 24, 1'b0, 8));
     stream.push_back(gen.set_vtype(8, 32, 0));
     stream.push_back(vid(26));
     stream.push_back(v_op("vsll.vi", 26, 26, 6));
     stream.push_back(gen.set_vtype(8, 64, 0));
-    stream.push_back(vindexed(1'b1, 1'b1, 32, 16, page + 5 * 4096 - 3 * 64 - 8, 26, 1'b0, 2));
+    stream.push_back(vindexed(1'b1, 1'b1, 32, 16, page + 10 * 4096 - 3 * 64 - 8, 26, 1'b0, 2));
 
     // Masked, the first faulting segment inactive, the next one active
     stream.push_back(gen.set_vtype(16, 16, 0));
     add_odd_mask(stream);
-    stream.push_back(vle(16, 12, page + 6 * 4096 - 6 * 8 - 2, 1'b1, 4));
+    stream.push_back(vle(16, 12, page + 12 * 4096 - 6 * 8 - 2, 1'b1, 4));
     add_dump(stream);
-    for (int k = 0; k < 7; k++) u_tlb.set_fault((page >> PAGE_BITS) + k, 1 + k % 2);
+    for (int k = 0; k < 7; k++) u_tlb.set_fault((page >> PAGE_BITS) + 2 * k, 1 + k % 2);
     run_program(stream);
   endtask
 
@@ -92,7 +92,7 @@
       longint unsigned base;
       int unsigned bytes;
       int unsigned lmul_log2;
-      page = DataBase + (2 + t) * 4096;
+      page = DataBase + (2 + 2 * t) * 4096;
       bytes = widths[t] / 8;
       lmul_log2 = (fields[t] <= 4) ? 1 : 0;
       base = page - segments[t] * fields[t] * bytes - (fields[t] / 2) * bytes;
@@ -100,18 +100,18 @@
       stream.push_back(vleff(widths[t], 8, base, 1'b0, fields[t]));
       stream.push_back(csr_read(CsrVl));
       stream.push_back(v_op("vadd.vv", 24, 8, 8));
-      stream.push_back(vse(widths[t], 24, DataBase + 14 * 4096 + t * 256));
+      stream.push_back(vse(widths[t], 24, DataBase + 40 * 4096 + t * 256));
     end
 
     // Fault in field 2 of segment 0 traps, then completes once the page is mapped
     stream.push_back(gen.set_vtype(8, 16, 0));
-    stream.push_back(vleff(16, 8, DataBase + 8 * 4096 - 4, 1'b0, 4));
+    stream.push_back(vleff(16, 8, DataBase + 12 * 4096 - 4, 1'b0, 4));
     stream.push_back(csr_read(CsrVl));
 
     // Inactive segments on the faulting page, then the first active one trims
     stream.push_back(gen.set_vtype(16, 32, 0));
     add_odd_mask(stream);
-    stream.push_back(vleff(32, 4, DataBase + 9 * 4096 - 4 * 8, 1'b1, 2));
+    stream.push_back(vleff(32, 4, DataBase + 14 * 4096 - 4 * 8, 1'b1, 2));
     stream.push_back(csr_read(CsrVl));
 
     // Single-field loads at every width trimming at the page boundary
@@ -121,18 +121,18 @@
       eew = 8 << s;
       at = 5 + 3 * s;
       stream.push_back(gen.set_vtype(512 / eew * 2, eew, 1));
-      stream.push_back(vleff(eew, 8, DataBase + (10 + s) * 4096 - at * eew / 8));
+      stream.push_back(vleff(eew, 8, DataBase + (16 + 2 * s) * 4096 - at * eew / 8));
       stream.push_back(csr_read(CsrVl));
     end
 
     // Resumed at vstart 3 with the fault at element 3, which trims vl to 3
     stream.push_back(gen.set_vtype(16, 32, 0));
     stream.push_back(csr_op("csrrwi", CsrVstart, 3));
-    stream.push_back(vleff(32, 12, DataBase + 11 * 4096 - 12));
+    stream.push_back(vleff(32, 12, DataBase + 24 * 4096 - 12));
     stream.push_back(csr_read(CsrVl));
     stream.push_back(csr_read(CsrVstart));
     add_dump(stream);
-    for (int k = 2; k < 14; k++) u_tlb.set_fault((DataBase >> PAGE_BITS) + k, 1 + k % 2);
+    for (int k = 1; k <= 12; k++) u_tlb.set_fault((DataBase >> PAGE_BITS) + 2 * k, 1 + k % 2);
     run_program(stream);
   endtask
 
@@ -215,20 +215,20 @@
     add_prologue(stream);
     for (int k = 0; k < 4; k++) begin
       longint unsigned page;
-      page = DataBase + (4 + k) * 4096;
+      page = DataBase + (4 + 2 * k) * 4096;
       stream.push_back(gen.set_vtype(64, 32, 2));
       stream.push_back(vleff(32, 8, page - 4 * elements[k]));
       stream.push_back(v_op("vadd.vv", 16, 8, 8));
       stream.push_back(vid(20));
-      stream.push_back(vse(32, 16, DataBase + 12 * 4096 + k * 256));
+      stream.push_back(vse(32, 16, DataBase + 40 * 4096 + k * 256));
       stream.push_back(csr_read(CsrVl));
     end
     stream.push_back(gen.set_vtype(16, 16, 1));
-    stream.push_back(vleff(16, 8, DataBase + 9 * 4096 - 5 * 6, 1'b0, 3));
-    stream.push_back(vse(16, 8, DataBase + 13 * 4096, 1'b0, 3));
+    stream.push_back(vleff(16, 8, DataBase + 12 * 4096 - 5 * 6, 1'b0, 3));
+    stream.push_back(vse(16, 8, DataBase + 41 * 4096, 1'b0, 3));
     stream.push_back(csr_read(CsrVl));
     add_dump(stream);
-    for (int k = 4; k < 10; k++) u_tlb.set_fault((DataBase >> PAGE_BITS) + k, 1);
+    for (int k = 2; k <= 6; k++) u_tlb.set_fault((DataBase >> PAGE_BITS) + 2 * k, 1);
     run_program(stream);
   endtask
 
@@ -293,7 +293,7 @@
     longint unsigned masked_base;
     $display("  page and access faults at chosen elements, misaligned elements, masked-off faults");
     setup_random_env();
-    for (int k = 0; k < 6; k++) fault_page[k] = DataBase + (2 + k) * 4096;
+    for (int k = 0; k < 6; k++) fault_page[k] = DataBase + (2 + 2 * k) * 4096;
     masked_base = DataBase + 32 * 4096;
 
     // Index tables, one per case
