@@ -6,6 +6,7 @@ rtl/lsu/spw_lsu_walk.sv
 rtl/lsu/spw_lsu_elem_hold.sv
 rtl/lsu/spw_lsu_index_buf.sv
 rtl/lsu/spw_lsu_xlate.sv
+rtl/lsu/spw_lsu_assembly.sv
 rtl/lsu/spw_lsu_load.sv
 rtl/lsu/spw_lsu_lane_rd.sv
 rtl/lsu/spw_lsu_store.sv
