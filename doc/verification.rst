@@ -367,7 +367,11 @@ legality rule.
      - known failure
    * - ``elem_traps``
      - Strided and indexed loads and stores with a page fault or store-only access fault at a chosen element (resumed), a misaligned element ahead of a later page fault, a page fault ahead of a later misaligned element, misaligned elements of stores, masked-off elements on faulting pages and masked-off misaligned elements
-     - precise traps of element-wise accesses, trap priority by element order
+     - precise traps of element-wise accesses, trap priority by element order, a negative-stride ``vlse8.v`` at m8 resumed at element 400
+     - known failure
+   * - ``index_buffer_full``
+     - ``vsuxei64.v``, ``vsoxei64.v``, ``vluxei64.v`` and ``vloxei64.v`` at e8, each with 64-bit indices in sixteen element groups (the size of the index buffer), back to back in two rounds
+     - index buffer full while a store waits for its data
      - known failure
    * - ``fault_only_first``
      - ``vle32ff.v`` at m4 trimming ``vl`` at elements 7, 23 and 40 and trapping at element 0, ``vle8ff.v`` at m8 trimmed at element 300 by an access fault, and a masked ``vle16ff.v``, each followed by ``csrr vl`` and an instruction that uses the new ``vl``
@@ -686,7 +690,7 @@ failures and does not fail on them.
    * - The block reports slides, gathers, compress, ``viota``, ``vcpop.m``, ``vfirst.m``, ``vmsbf``, ``vmsif``, ``vmsof`` and reductions illegal
      - ``random_permute``, ``vfredosum_nan``, ``vrgather_past_vlmax``, ``spike_permute``
    * - Strided, indexed and segment accesses are not yet built in the load and store pipelines
-     - ``random_mem_ext``, ``segment_resume``, ``segment_trap_hold``, ``fault_only_first_segment``, ``model_fof_hold``, ``model_ordered_load``, ``model_ordered_store``, ``elem_order_hold``, ``elem_traps``, ``dr06_indexed``, ``indexed_self_overlap``, ``ordered_store``, the four access-rate tests, ``spike_memory``
+     - ``random_mem_ext``, ``segment_resume``, ``segment_trap_hold``, ``fault_only_first_segment``, ``model_fof_hold``, ``model_ordered_load``, ``model_ordered_store``, ``elem_order_hold``, ``elem_traps``, ``index_buffer_full``, ``dr06_indexed``, ``indexed_self_overlap``, ``ordered_store``, the four access-rate tests, ``spike_memory``
 
 Finding the first difference
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

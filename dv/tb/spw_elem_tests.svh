@@ -344,6 +344,10 @@
     stream.push_back(v_op("vmseq.vi", 0, 20, 0));
     stream.push_back(vstrided(1'b0, 32, 21, DataBase + 14 * 4096, 6, 1'b1));
     stream.push_back(vstrided(1'b1, 32, 21, DataBase + 14 * 4096 + 512, 6, 1'b1));
+
+    // Negative stride resumed at element 400, so the restart address needs every vstart bit
+    stream.push_back(gen.set_vtype(512, 8, 3));
+    stream.push_back(vstrided(1'b0, 8, 24, DataBase + 40 * 4096 + 1199, -3));
     add_dump(stream);
     u_tlb.set_fault(fault_page[0] >> PAGE_BITS, 1);
     u_tlb.set_fault(fault_page[1] >> PAGE_BITS, 2, 1'b1);
@@ -353,6 +357,33 @@
     u_tlb.set_fault(fault_page[5] >> PAGE_BITS, 2);
     u_tlb.set_fault((masked_base >> PAGE_BITS) - 1, 1);
     for (int k = 1; k < 8; k++) u_tlb.set_fault((masked_base >> PAGE_BITS) + 2 * k, 1);
+    u_tlb.set_fault((DataBase >> PAGE_BITS) + 39, 1);
+    run_program(stream);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sixteen index groups per access, the size of the index buffer
+  // ---------------------------------------------------------------------------
+
+  task automatic test_index_buffer_full();
+    tb_program_t stream;
+    $display("  indexed accesses at e8 with 64-bit indices, sixteen index groups each, back to back");
+    setup_random_env();
+    add_prologue(stream);
+    stream.push_back(gen.set_vtype(64, 64, 3));
+    stream.push_back(vid(16));
+    stream.push_back(v_op("vsll.vi", 16, 16, 6));
+    stream.push_back(gen.set_vtype(64, 8, 0));
+    for (int round = 0; round < 2; round++) begin
+      longint unsigned area;
+      area = DataBase + (2 + 2 * round) * 4096;
+      stream.push_back(vindexed(1'b1, 1'b0, 64, 8, area, 16));
+      stream.push_back(vindexed(1'b1, 1'b1, 64, 9, area + 1, 16));
+      stream.push_back(vindexed(1'b0, 1'b0, 64, 10, area, 16));
+      stream.push_back(vindexed(1'b0, 1'b1, 64, 11, area + 1, 16));
+      stream.push_back(v_op("vadd.vv", 8, 10, 11));
+    end
+    add_dump(stream);
     run_program(stream);
   endtask
 
@@ -366,6 +397,7 @@
       "model_fof_hold": test_model_fof_hold();
       "elem_order_hold": test_elem_order_hold();
       "elem_traps": test_elem_traps();
+      "index_buffer_full": test_index_buffer_full();
       default: found = 1'b0;
     endcase
   endtask
