@@ -765,19 +765,19 @@ the proof harness and the bind module both instantiate.
      - Assertion
      - Run by
    * - Every pending older write to a word that the queried entry touches is reported
-     - ``spw_scoreboard_formal.sv`` 153
+     - ``spw_scoreboard_formal.sv`` 177
      - ``spw_scoreboard_sva``: ``older_write_reported``
      - ``test-sequencer``, ``test-top``
    * - Every pending older read of a word that the queried entry writes is reported
-     - ``spw_scoreboard_formal.sv`` 154
+     - ``spw_scoreboard_formal.sv`` 178
      - ``spw_scoreboard_sva``: ``older_read_reported``
      - ``test-sequencer``, ``test-top``
    * - A reported write is a pending write of an older entry
-     - ``spw_scoreboard_formal.sv`` 159
+     - ``spw_scoreboard_formal.sv`` 183
      - ``spw_scoreboard_sva``: ``write_hazard_is_older``
      - ``test-sequencer``, ``test-top``
    * - A reported read is a pending read of an older entry
-     - ``spw_scoreboard_formal.sv`` 160
+     - ``spw_scoreboard_formal.sv`` 184
      - ``spw_scoreboard_sva``: ``read_hazard_is_older``
      - ``test-sequencer``, ``test-top``
    * - No ID has more than one request outstanding
@@ -812,8 +812,9 @@ replays carry the bind modules too, but it has not yet been run with them.
 
 The harness assumptions about the environment are checked as well where the
 design keeps them. Allocation into a free entry (``alloc_into_free_entry``),
-allocation masks whose access words are the union of the read and write words
-(``alloc_access_is_union``), requests on ``free_id_o`` only
+allocations that keep the live entries in the same circular order from the
+new start, which a rollback of discarded iids also does
+(``alloc_keeps_order``), requests on ``free_id_o`` only
 (``request_takes_free_id``) and responses on outstanding IDs only
 (``response_to_outstanding_id``) are simulation assertions. Three harness
 assumptions do not hold in the sequencer and are handled differently:
@@ -837,18 +838,15 @@ built into the unit testbench that runs it.
    * - Fault
      - Testbench
      - Assertion that fails first
-   * - New write row built from the new entry's write words instead of its access words
-     - ``test-sequencer``
+   * - Oldest window position left out of every query
+     - ``test-sequencer`` (``random_plain``)
      - ``older_write_reported``
-   * - New read row built from the new entry's read words instead of its write words
-     - ``test-sequencer``
-     - ``older_read_reported``
-   * - Write row of a reused entry not cleared at allocation
-     - ``test-sequencer``
-     - ``write_hazard_is_older``
-   * - Read row of a reused entry not cleared at allocation
-     - ``test-sequencer``
+   * - Querying entry counted as older than itself
+     - ``test-sequencer`` (``random_plain``)
      - ``read_hazard_is_older``
+   * - Window position 2 left out of every query
+     - ``make formal``
+     - the harness, at step 3
    * - ID 0 always offered as free
      - ``test-lsu``
      - ``free_id_idle``, then ``id_outstanding_once``
