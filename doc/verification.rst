@@ -654,6 +654,13 @@ as known failures, and the four access rates read 0% because every strided
 and indexed access is reported illegal. All 53 tests that passed before pass
 with the AXI model's overlapping-write check on.
 
+The element-wise memory tests (``segment_trap_hold`` to ``index_buffer_full``
+in the test table) were run only against the design before the element-wise
+LSU, which reports every strided, indexed and segment access illegal, so each
+of them fails there at its first such instruction. There ``fault_only_first``,
+``mem_traps`` and ``random_mem`` (seed 31) still pass with the changed test
+package. ``make test-ref_mem`` passes its 3,314 checks.
+
 Run time
 ~~~~~~~~
 
