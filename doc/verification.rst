@@ -312,7 +312,7 @@ legality rule.
    * - ``random_mem_ext``
      - Random strided accesses (zero, negative, page-sized and misaligned strides), unordered and ordered indexed accesses with their index setup, segment accesses with two to eight fields in all three addressing modes (nine in ten sized to fit the register file), single and segment fault-only-first loads and a quarter of unit-stride, whole-register and mask accesses, with page faults, access faults, store-only faults, AXI errors, backpressure and reordering
      - fault in mid-segment, misaligned element, error beat, ``vl`` trim
-     - known failure, seeds 231 and 232
+     - known failure, seeds 231 and 232 (an element walker assertion)
    * - ``dr05_vfdiv_flags``
      - ``vfdiv.vv`` by zero at e64 m8, then ``csrwi fflags, 0`` and ``csrr fflags``, a second divide read back directly, ``vfdiv.vf`` by zero with an ``fcsr`` read, and ``vfsqrt`` of -1 followed by a ``csrrw fcsr``
      - DR-05 with the divider's long latency
@@ -340,27 +340,27 @@ legality rule.
    * - ``segment_resume``
      - ``vlseg8e8.v`` and ``vlseg8e32.v`` faulting at field 3 of a segment, a masked ``vlseg8e32.v`` faulting at field 5, ``vlsseg8e16.v`` and ``vsseg8e16.v`` faulting in mid-segment, ``vluxseg8ei16.v`` faulting at field 5 and ``vlsseg8e8.v`` with a stride of -4200 faulting at field 6, each resumed from the reported segment index
      - requirements corner case, store-only fault
-     - known failure
+     - run
    * - ``segment_trap_hold``
      - Unit-stride, strided and indexed segment loads and stores (``vsoxseg2ei32.v`` among them) faulting in a later field of a segment, and a masked ``vlseg4e16.v`` whose first segment on the faulting page is inactive. The faults are never cleared, so the core model gives up after five traps and skips the instruction, and the final state shows what the trapping access left behind
      - no field of the trapping segment written, in registers or memory
-     - known failure
+     - run
    * - ``fault_only_first_segment``
      - ``vlseg<nf>e<eew>ff.v`` with 2, 3, 4, 5 and 8 fields at every EEW trimming ``vl`` at the segment whose fields straddle a page boundary, a fault in field 2 of segment 0 that traps, a masked segment load whose first segment on the faulting page is inactive, ``vle<eew>ff.v`` at every EEW trimming at the page boundary, and ``vle32ff.v`` started at ``vstart`` 3 with the fault at element 3. Each is followed by ``csrr vl`` and, for the first group, an add and a store that use the new ``vl``
      - ``vl`` trim inside a segment, access faults, ``vstart`` above zero
-     - known failure
+     - run
    * - ``model_ordered_load``
      - ``vloxei32.v`` with one element on each of 16 pages, ``vloxei16.v`` at e64 with one element per block, and a masked ``vloxseg3ei32.v``, each run alone with random latency, reordering and the AXI model's serial check on
      - counterexample of the element ordering model (ordered load)
-     - known failure
+     - run
    * - ``model_ordered_store``
      - ``vsoxei32.v`` with one element on each of 16 pages, ``vsoxei32.v`` with 16 elements on four words of one block, and a masked ``vsoxseg2ei32.v``, each run alone with the serial check on
      - counterexample of the element ordering model (ordered store), last element wins on one address
-     - known failure
+     - run
    * - ``model_fof_hold``
      - ``vle32ff.v`` at m4 trimming at elements 3, 17, 40 and 63 and a ``vlseg3e16ff.v`` trimming at segment 5, behind a 30-cycle TLB with issue every cycle, each followed at once by instructions and a store that use the new ``vl``
      - counterexample of the element ordering model (fault-only-first hold)
-     - known failure, segment form
+     - run
    * - ``elem_order_hold``
      - Unit-stride, strided (also negative and zero strides) and indexed loads and stores meeting on the same bytes and blocks in every order (store then load, load then store, two stores), three rounds with random latency up to 80 cycles and reordering, seeds 257 and 258
      - the order-hold rules between element-wise and page accesses
@@ -368,23 +368,27 @@ legality rule.
    * - ``elem_traps``
      - Strided and indexed loads and stores with a page fault or store-only access fault at a chosen element (resumed), a misaligned element ahead of a later page fault, a page fault ahead of a later misaligned element, misaligned elements of stores, masked-off elements on faulting pages and masked-off misaligned elements
      - precise traps of element-wise accesses, trap priority by element order, a negative-stride ``vlse8.v`` at m8 resumed at element 400
-     - known failure
+     - run
    * - ``index_buffer_full``
      - ``vsuxei64.v``, ``vsoxei64.v``, ``vluxei64.v`` and ``vloxei64.v`` at e8, each with 64-bit indices in sixteen element groups (the size of the index buffer), back to back in two rounds
      - index buffer full while a store waits for its data
-     - known failure
+     - known failure, not yet run against the element-wise LSU
+   * - ``strided_resume_far``
+     - ``vlse8.v`` and ``vsse8.v`` at m8 with a stride of -3, faulting at element 400 (a page fault, and a store-only access fault) and resumed
+     - restart address ``base + vstart * stride`` with many ``vstart`` bits set
+     - known failure, not yet run against the element-wise LSU
    * - ``fault_only_first``
      - ``vle32ff.v`` at m4 trimming ``vl`` at elements 7, 23 and 40 and trapping at element 0, ``vle8ff.v`` at m8 trimmed at element 300 by an access fault, and a masked ``vle16ff.v``, each followed by ``csrr vl`` and an instruction that uses the new ``vl``
      - ``vl`` trim at several elements and across a page, younger instructions see the trimmed ``vl``
-     - known failure
+     - run
    * - ``dr06_indexed``
      - ``vluxei32.v`` and ``vloxei32.v`` at e32 m8 with one element on each of 128 pages, behind a TLB of 40 cycles
      - DR-06 for indexed loads
-     - known failure
+     - run
    * - ``indexed_self_overlap``
      - ``vluxei32.v v8, (a0), v8`` at e8 whose element 5 faults, resumed, so the resumed part must read its indices from the 32-bit layout
      - R2-2
-     - known failure
+     - known failure, wrong data for the elements whose indices lie past the first index register after the resume
    * - ``ordered_store``
      - ``vsoxei32.v`` of data and flag elements on different blocks and pages, ``vloxei32.v``, and ``vsoxei32.v`` and ``vsoxei8.v`` with several elements on one address, with random latency and reordering and the AXI model's serial check on
      - R2-3, last element wins on one address
@@ -392,7 +396,7 @@ legality rule.
    * - ``perf_strided_load``, ``perf_indexed_load``, ``perf_strided_store``, ``perf_indexed_store``
      - Rates of strided and indexed accesses (see Measurements)
      - DR-11
-     - known failure
+     - run, measured (the store rates miss their target)
    * - ``spike_replay``
      - RV64GCV programs run on Spike, their vector stream replayed into the block
      - whole programs
@@ -424,7 +428,7 @@ Design-review findings
      - run. The ``vfdiv`` and ``vsadd`` forms are ``dr05_vfdiv_flags`` and ``vxsat_order`` (known failures).
    * - DR-06
      - ``dr06_slow_translation``: LMUL=8 loads across pages with a 40-cycle TLB, so lane writes must start before the report
-     - run. The ``vluxei32`` form over 128 pages is ``dr06_indexed`` (known failure).
+     - run. The ``vluxei32`` and ``vloxei32`` forms over 128 pages (``dr06_indexed``) also run.
    * - DR-07
      - ``dr07_flush``: flush pulsed in the trap report's own cycle and at random other times, forwarded CSR writes behind illegal instructions
      - run
@@ -439,7 +443,7 @@ Design-review findings
      - run, measured
    * - DR-11
      - ``perf_strided_load``, ``perf_indexed_load``, ``perf_strided_store`` and ``perf_indexed_store``
-     - known failures (strided and indexed accesses)
+     - run, measured. The loads meet their target, and the stores miss theirs by 0.05 points (see Measurements)
    * - DR-12
      - ``dr12_lmul8_banks``: back-to-back LMUL=8 ``vfmacc.vv`` on v0, v8, v16 and v24, FMA micro-ops per cycle
      - run, measured without a target
@@ -451,7 +455,7 @@ Design-review findings
      - run
    * - R2-2
      - ``indexed_self_overlap``: ``vluxei32.v v8,(a0),v8`` at e8 faulting at element 5 and resumed, which must read its remaining indices correctly
-     - known failure (indexed loads)
+     - known failure. Elements 16 to 38, whose indices lie in v9 and v10, load wrong data. The test passes with ``+locate``, so the failure depends on overlap with older instructions
    * - R2-3
      - ``ordered_store``: ``vsoxei32.v`` writing data to one block and a flag to another, with the AXI model completing writes out of order, where the flag must never land first
      - known failure (indexed accesses)
@@ -654,12 +658,41 @@ as known failures, and the four access rates read 0% because every strided
 and indexed access is reported illegal. All 53 tests that passed before pass
 with the AXI model's overlapping-write check on.
 
-The element-wise memory tests (``segment_trap_hold`` to ``index_buffer_full``
-in the test table) were run only against the design before the element-wise
-LSU, which reports every strided, indexed and segment access illegal, so each
-of them fails there at its first such instruction. There ``fault_only_first``,
-``mem_traps`` and ``random_mem`` (seed 31) still pass with the changed test
-package. ``make test-ref_mem`` passes its 3,314 checks.
+The memory tests were also run, one by one from a ``tb_top`` build, on the
+element-wise LSU (translation, load and store pipelines) merged with the
+sequencer's segment order, without a full ``make test-top``. These pass:
+``segment_resume``, ``segment_trap_hold``, ``fault_only_first_segment``,
+``model_ordered_load``, ``model_ordered_store``, ``model_fof_hold``,
+``elem_traps``, ``dr06_indexed``, the four access-rate tests,
+``spike_memory``, and of the earlier tests ``fault_only_first``, ``smoke``,
+``mem_traps``, ``random_mem`` (seed 31) and ``perf_copy``. The failures are
+listed under Known issues. ``index_buffer_full`` and ``strided_resume_far``
+were written after that build and have not been run. ``make test-ref_mem``
+passes its 3,314 checks.
+
+.. list-table:: Access rates
+   :header-rows: 1
+
+   * - Test
+     - Measured
+     - Target
+     - Verdict
+   * - ``perf_strided_load``
+     - 1,024 elements in 1,116 cycles, 91.8%
+     - at least 85%
+     - met
+   * - ``perf_indexed_load``
+     - 1,024 elements in 1,116 cycles, 91.8%
+     - at least 85%
+     - met
+   * - ``perf_strided_store``
+     - 1,024 elements in 2,278 cycles, 44.95%
+     - at least 45%
+     - missed
+   * - ``perf_indexed_store``
+     - 1,024 elements in 2,278 cycles, 44.95%
+     - at least 45%
+     - missed
 
 Run time
 ~~~~~~~~
@@ -696,8 +729,16 @@ failures and does not fail on them.
      - ``random_intmul``, ``vxsat_order``, ``int_div_edges``, ``spike_intmul``
    * - The block reports slides, gathers, compress, ``viota``, ``vcpop.m``, ``vfirst.m``, ``vmsbf``, ``vmsif``, ``vmsof`` and reductions illegal
      - ``random_permute``, ``vfredosum_nan``, ``vrgather_past_vlmax``, ``spike_permute``
-   * - Strided, indexed and segment accesses are not yet built in the load and store pipelines
-     - ``random_mem_ext``, ``segment_resume``, ``segment_trap_hold``, ``fault_only_first_segment``, ``model_fof_hold``, ``model_ordered_load``, ``model_ordered_store``, ``elem_order_hold``, ``elem_traps``, ``index_buffer_full``, ``dr06_indexed``, ``indexed_self_overlap``, ``ordered_store``, the four access-rate tests, ``spike_memory``
+   * - The element walker's ``item_stable`` assertion fires in random element-wise streams
+     - ``random_mem_ext`` (seeds 231 and 232)
+   * - An indexed load resumed after a fault loads wrong data for the elements whose indices lie past the first index register
+     - ``indexed_self_overlap``
+   * - Ordered indexed stores, and element-wise accesses meeting page accesses on shared blocks, give no result within 420 s of simulation
+     - ``ordered_store``, ``elem_order_hold``
+   * - Element-wise stores reach 44.95% of one element per cycle against the 45% target (DR-11)
+     - ``perf_strided_store``, ``perf_indexed_store`` (missed target, the tests pass)
+   * - Written after the last build and not yet run
+     - ``index_buffer_full``, ``strided_resume_far``
 
 Finding the first difference
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

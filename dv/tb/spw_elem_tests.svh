@@ -344,10 +344,6 @@
     stream.push_back(v_op("vmseq.vi", 0, 20, 0));
     stream.push_back(vstrided(1'b0, 32, 21, DataBase + 14 * 4096, 6, 1'b1));
     stream.push_back(vstrided(1'b1, 32, 21, DataBase + 14 * 4096 + 512, 6, 1'b1));
-
-    // Negative stride resumed at element 400, so the restart address needs every vstart bit
-    stream.push_back(gen.set_vtype(512, 8, 3));
-    stream.push_back(vstrided(1'b0, 8, 24, DataBase + 40 * 4096 + 1199, -3));
     add_dump(stream);
     u_tlb.set_fault(fault_page[0] >> PAGE_BITS, 1);
     u_tlb.set_fault(fault_page[1] >> PAGE_BITS, 2, 1'b1);
@@ -357,7 +353,21 @@
     u_tlb.set_fault(fault_page[5] >> PAGE_BITS, 2);
     u_tlb.set_fault((masked_base >> PAGE_BITS) - 1, 1);
     for (int k = 1; k < 8; k++) u_tlb.set_fault((masked_base >> PAGE_BITS) + 2 * k, 1);
+    run_program(stream);
+  endtask
+
+  // The walker builds base + vstart * stride bit by bit, so resume at a vstart with many bits set
+  task automatic test_strided_resume_far();
+    tb_program_t stream;
+    $display("  vlse8.v and vsse8.v at m8 with a stride of -3, faulting at element 400 and resumed");
+    setup_random_env();
+    add_prologue(stream);
+    stream.push_back(gen.set_vtype(512, 8, 3));
+    stream.push_back(vstrided(1'b0, 8, 24, DataBase + 40 * 4096 + 1199, -3));
+    stream.push_back(vstrided(1'b1, 8, 24, DataBase + 44 * 4096 + 1199, -3));
+    add_dump(stream);
     u_tlb.set_fault((DataBase >> PAGE_BITS) + 39, 1);
+    u_tlb.set_fault((DataBase >> PAGE_BITS) + 43, 2, 1'b1);
     run_program(stream);
   endtask
 
@@ -398,6 +408,7 @@
       "elem_order_hold": test_elem_order_hold();
       "elem_traps": test_elem_traps();
       "index_buffer_full": test_index_buffer_full();
+      "strided_resume_far": test_strided_resume_far();
       default: found = 1'b0;
     endcase
   endtask
