@@ -364,7 +364,7 @@ legality rule.
    * - ``elem_order_hold``
      - Unit-stride, strided (also negative and zero strides) and indexed loads and stores meeting on the same bytes and blocks in every order (store then load, load then store, two stores), three rounds with random latency up to 80 cycles and reordering, seeds 257 and 258
      - the order-hold rules between element-wise and page accesses
-     - known failure
+     - known failure, no result within 420 s of simulation
    * - ``elem_traps``
      - Strided and indexed loads and stores with a page fault or store-only access fault at a chosen element (resumed), a misaligned element ahead of a later page fault, a page fault ahead of a later misaligned element, misaligned elements of stores, masked-off elements on faulting pages and masked-off misaligned elements
      - precise traps of element-wise accesses, trap priority by element order, a negative-stride ``vlse8.v`` at m8 resumed at element 400
@@ -392,7 +392,7 @@ legality rule.
    * - ``ordered_store``
      - ``vsoxei32.v`` of data and flag elements on different blocks and pages, ``vloxei32.v``, and ``vsoxei32.v`` and ``vsoxei8.v`` with several elements on one address, with random latency and reordering and the AXI model's serial check on
      - R2-3, last element wins on one address
-     - known failure
+     - known failure, no result within 420 s of simulation
    * - ``perf_strided_load``, ``perf_indexed_load``, ``perf_strided_store``, ``perf_indexed_store``
      - Rates of strided and indexed accesses (see Measurements)
      - DR-11
@@ -458,7 +458,7 @@ Design-review findings
      - known failure. Elements 16 to 38, whose indices lie in v9 and v10, load wrong data. The test passes with ``+locate``, so the failure depends on overlap with older instructions
    * - R2-3
      - ``ordered_store``: ``vsoxei32.v`` writing data to one block and a flag to another, with the AXI model completing writes out of order, where the flag must never land first
-     - known failure (indexed accesses)
+     - known failure, no result within 420 s of simulation. The ordering-model tests ``model_ordered_store`` and ``model_ordered_load`` pass
    * - R2-4
      - Two loads of one block with another agent's write between their returns (``test-lsu``, ``model_same_block_loads``)
      - run
