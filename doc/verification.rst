@@ -749,7 +749,9 @@ time. After each report the testbench raises ``drain_req_i`` until
 ``drain_ack_o`` and waits another 100 cycles so that the lanes finish their
 writes. It then compares every byte that either memory has written, stores
 every register with four ``vs8r.v`` into an area of its own and compares that
-area with the model's registers. At the first difference it prints
+area with the model's registers. These dumps are left out of the AXI model's
+serial check, which a test of ordered accesses may have switched on. At the
+first difference it prints
 ``LOCATE`` lines and stops the stream:
 
 * the instruction, its scalar operands and the model's ``vtype`` and ``vl``

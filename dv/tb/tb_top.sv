@@ -336,11 +336,17 @@ module tb_top;
 
     // Dump the registers only at vstart 0, so a pending resume is not disturbed
     if (model.vstart == 0) begin
+      bit serial;
+
+      // Keep the dump bursts out of the ordered-request count
+      serial = u_mem.serial_check;
+      u_mem.set_serial_check(1'b0);
       for (int group = 0; group < 4; group++) begin
         u_core.injected.push_back(vsr(8, group * 8, LocateBase + group * 8 * VLENB));
       end
       wait_core_quiet(ok);
       if (ok) settle(ok);
+      u_mem.set_serial_check(serial);
       if (!ok) begin
         mismatch($sformatf("locator: register dump after step %0d did not finish", step));
         same = 1'b0;
