@@ -364,7 +364,7 @@ legality rule.
    * - ``elem_order_hold``
      - Unit-stride, strided (also negative and zero strides) and indexed loads and stores meeting on the same bytes and blocks in every order (store then load, load then store, two stores), three rounds with random latency up to 80 cycles and reordering, seeds 257 and 258
      - the order-hold rules between element-wise and page accesses
-     - known failure, no result within 420 s of simulation
+     - known failure, a hang once several element-wise accesses are in flight
    * - ``elem_traps``
      - Strided and indexed loads and stores with a page fault or store-only access fault at a chosen element (resumed), a misaligned element ahead of a later page fault, a page fault ahead of a later misaligned element, misaligned elements of stores, masked-off elements on faulting pages and masked-off misaligned elements
      - precise traps of element-wise accesses, trap priority by element order, a negative-stride ``vlse8.v`` at m8 resumed at element 400
@@ -392,7 +392,7 @@ legality rule.
    * - ``ordered_store``
      - ``vsoxei32.v`` of data and flag elements on different blocks and pages, ``vloxei32.v``, and ``vsoxei32.v`` and ``vsoxei8.v`` with several elements on one address, with random latency and reordering and the AXI model's serial check on
      - R2-3, last element wins on one address
-     - known failure, no result within 420 s of simulation
+     - known failure, a hang once several element-wise accesses are in flight
    * - ``perf_strided_load``, ``perf_indexed_load``, ``perf_strided_store``, ``perf_indexed_store``
      - Rates of strided and indexed accesses (see Measurements)
      - DR-11
@@ -458,7 +458,7 @@ Design-review findings
      - known failure. Elements 16 to 38, whose indices lie in v9 and v10, load wrong data. The test passes with ``+locate``, so the failure depends on overlap with older instructions
    * - R2-3
      - ``ordered_store``: ``vsoxei32.v`` writing data to one block and a flag to another, with the AXI model completing writes out of order, where the flag must never land first
-     - known failure, no result within 420 s of simulation. The ordering-model tests ``model_ordered_store`` and ``model_ordered_load`` pass
+     - known failure, a hang once several ordered accesses are in flight. The ordering-model tests ``model_ordered_store`` and ``model_ordered_load`` pass
    * - R2-4
      - Two loads of one block with another agent's write between their returns (``test-lsu``, ``model_same_block_loads``)
      - run
@@ -733,7 +733,7 @@ failures and does not fail on them.
      - ``random_mem_ext`` (seeds 231 and 232)
    * - An indexed load resumed after a fault loads wrong data for the elements whose indices lie past the first index register
      - ``indexed_self_overlap``
-   * - Ordered indexed stores, and element-wise accesses meeting page accesses on shared blocks, give no result within 420 s of simulation
+   * - Back-to-back element-wise accesses hang: no report for 20,000 cycles once several are in flight, while one instruction at a time (``+locate``) completes with correct data
      - ``ordered_store``, ``elem_order_hold``
    * - Element-wise stores reach 44.95% of one element per cycle against the 45% target (DR-11)
      - ``perf_strided_store``, ``perf_indexed_store`` (missed target, the tests pass)
