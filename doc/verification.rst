@@ -367,7 +367,7 @@ legality rule.
      - known failure, a hang once several element-wise accesses are in flight
    * - ``elem_traps``
      - Strided and indexed loads and stores with a page fault or store-only access fault at a chosen element (resumed), a misaligned element ahead of a later page fault, a page fault ahead of a later misaligned element, misaligned elements of stores, masked-off elements on faulting pages and masked-off misaligned elements
-     - precise traps of element-wise accesses, trap priority by element order, a negative-stride ``vlse8.v`` at m8 resumed at element 400
+     - precise traps of element-wise accesses, trap priority by element order
      - run
    * - ``index_buffer_full``
      - ``vsuxei64.v``, ``vsoxei64.v``, ``vluxei64.v`` and ``vloxei64.v`` at e8, each with 64-bit indices in sixteen element groups (the size of the index buffer), back to back in two rounds
