@@ -733,7 +733,7 @@ failures and does not fail on them.
      - ``random_mem_ext`` (seeds 231 and 232)
    * - An indexed load resumed after a fault loads wrong data for the elements whose indices lie past the first index register
      - ``indexed_self_overlap``
-   * - Back-to-back element-wise accesses hang: no report for 20,000 cycles once several are in flight, while one instruction at a time (``+locate``) completes with correct data
+   * - Back-to-back element-wise accesses hang: no report for 20,000 cycles once several are in flight, while one instruction at a time (``+locate``) completes with correct data. The smallest case found is a ``vsuxei32.v`` followed by a ``vluxei32.v`` of the same bytes
      - ``ordered_store``, ``elem_order_hold``
    * - Element-wise stores reach 44.95% of one element per cycle against the 45% target (DR-11)
      - ``perf_strided_store``, ``perf_indexed_store`` (missed target, the tests pass)
