@@ -62,6 +62,34 @@ pnr:
 	  $(MAKE) --no-print-directory flow-finish FLOW_DESIGN=$$design || exit 1; \
 	done
 
+# Full design bottom-up: each unit synthesized alone, the top with the units as black boxes, and
+# the stitched netlist timed at both corners. Run it with -j2 at most, because the lane alone
+# needs about 7 GB in Yosys.
+FULL_UNITS := spw_dispatch spw_sequencer spw_lsu spw_trap_ctrl spw_permute_unit spw_lane
+FULL_WORK := $(SPW_ROOT)/$(BUILD)/flow/spw_vpu_full
+full_netlist = $(SPW_ROOT)/$(BUILD)/flow/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+top_netlist := $(FULL_WORK)/results/asap7/spw_vpu/base/1_2_yosys.v
+top_args = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SPW_ROOT)/syn/config.mk SPW_ROOT=$(SPW_ROOT) \
+	DESIGN_NAME=spw_vpu WORK_HOME=$(FULL_WORK) NUM_CORES=$(JOBS) SPW_BLACKBOX_UNITS="$(FULL_UNITS)"
+.PHONY: synth-full synth-top $(addprefix synth-unit-,$(FULL_UNITS))
+
+$(addprefix synth-unit-,$(FULL_UNITS)): synth-unit-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth-full: FLOW_HOME is not set"; exit 1; }
+	@echo "synth-full: $* through synthesis"
+	$(MAKE) --no-print-directory flow-finish FLOW_DESIGN=$* FLOW_STEPS=synth FLOW_STAGE=1_synth
+
+synth-top:
+	@test -n "$(FLOW_HOME)" || { echo "synth-full: FLOW_HOME is not set"; exit 1; }
+	@echo "synth-full: spw_vpu with the units as black boxes"
+	$(MAKE) $(top_args) $(top_netlist)
+
+synth-full: synth-top $(addprefix synth-unit-,$(FULL_UNITS))
+	@echo "synth-full: timing the stitched netlist at both corners"
+	$(MAKE) $(top_args) run RUN_SCRIPT=$(SPW_ROOT)/syn/stitch.tcl SPW_STAGE=stitched \
+		SPW_PATH_COUNT=200 SPW_NETLISTS="$(top_netlist) \
+		$(foreach unit,$(FULL_UNITS),$(call full_netlist,$(unit)))"
+	syn/full_report.sh $(SPW_ROOT)/$(BUILD)/flow $(FULL_UNITS)
+
 # Generic synthesis that keeps the hierarchy, to see which module is large
 SIZE_TOP ?= spw_lsu
 .PHONY: size

@@ -26,3 +26,24 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Keep the units of a lane and the reduction unit as modules of their own, so the cell table can
+# list them. The names are the ones slang gives each instance.
+lane_units = spw_lane_vrf spw_fma_unit spw_fp_add_unit spw_fdiv_unit spw_fcvt_unit \
+	spw_int_unit spw_lane_writeback
+lane_collectors = g_fu_collector[0] g_fu_collector[1] g_fu_collector[2] \
+	g_raw_collector[0] g_raw_collector[1]
+ifeq ($(DESIGN_NAME),spw_lane)
+export SYNTH_KEEP_MODULES = \
+	$(foreach unit,$(lane_units),$(unit)$$spw_lane.u_$(patsubst spw_%_unit,%,$(patsubst spw_lane_%,%,$(unit)))) \
+	$(foreach group,$(lane_collectors),spw_operand_collector$$spw_lane.$(group).u_collector)
+endif
+ifeq ($(DESIGN_NAME),spw_permute_unit)
+export SYNTH_KEEP_MODULES = spw_reduce_unit$$spw_permute_unit.u_reduce
+endif
+
+# Empty the units of the top when they are synthesized in runs of their own
+ifneq ($(SPW_BLACKBOX_UNITS),)
+export SPW_BLACKBOX_UNITS
+export SYNTH_CANONICALIZE_TCL = $(SPW_ROOT)/syn/blackbox.tcl
+endif

@@ -2,7 +2,8 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
 set stage $::env(SPW_STAGE)
-set placed [expr { $stage ni { 1_synth 2_floorplan } }]
+set placed [expr { $stage ni { 1_synth 2_floorplan stitched } }]
+set path_count [expr { [info exists ::env(SPW_PATH_COUNT)] ? $::env(SPW_PATH_COUNT) : 10 }]
 load_design $stage.odb $stage.sdc
 
 # Estimate wires from placement once cells have positions
@@ -61,7 +62,7 @@ if { !$placed } {
 foreach scene $::env(CORNERS) {
   foreach delay $delays {
     set path_ends [find_timing_paths -path_delay $delay -scenes $scene {*}$endpoint_args \
-      -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
+      -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
     set worst "none"
     if { [llength $path_ends] > 0 } {
       set worst [format %.1f [sta::time_sta_ui [[lindex $path_ends 0] slack]]]
