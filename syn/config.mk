@@ -27,8 +27,8 @@ export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Keep the units of a lane and the reduction unit as modules of their own, so the cell table can
-# list them. The names are the ones slang gives each instance.
+# Keep the units of a lane, the sequencer and the permute unit as modules of their own, so the cell
+# table can list them and ABC maps each one alone. The names are the ones slang gives each instance.
 lane_units = spw_lane_vrf spw_fma_unit spw_fp_add_unit spw_fdiv_unit spw_fcvt_unit \
 	spw_int_unit spw_lane_writeback
 lane_collectors = g_fu_collector[0] g_fu_collector[1] g_fu_collector[2] \
@@ -37,6 +37,14 @@ ifeq ($(DESIGN_NAME),spw_lane)
 export SYNTH_KEEP_MODULES = \
 	$(foreach unit,$(lane_units),$(unit)$$spw_lane.u_$(patsubst spw_%_unit,%,$(patsubst spw_lane_%,%,$(unit)))) \
 	$(foreach group,$(lane_collectors),spw_operand_collector$$spw_lane.$(group).u_collector)
+endif
+ifeq ($(DESIGN_NAME),spw_sequencer)
+export SYNTH_KEEP_MODULES = spw_scoreboard$$spw_sequencer.u_scoreboard \
+	spw_seq_xlane_stream$$spw_sequencer.u_xlane spw_seq_mem_stream$$spw_sequencer.u_mem \
+	$(foreach stream,0 1 2,spw_seq_vec_stream$$spw_sequencer.g_vec[$(stream)].u_stream)
+endif
+ifeq ($(DESIGN_NAME),spw_lsu)
+export SYNTH_KEEP_MODULES = $(foreach part,xlate load store lane_rd,spw_lsu_$(part)$$spw_lsu.u_$(part))
 endif
 ifeq ($(DESIGN_NAME),spw_permute_unit)
 export SYNTH_KEEP_MODULES = spw_reduce_unit$$spw_permute_unit.u_reduce
