@@ -71,7 +71,7 @@ full_netlist = $(SPW_ROOT)/$(BUILD)/flow/$(1)/results/asap7/$(1)/base/1_2_yosys.
 top_netlist := $(FULL_WORK)/results/asap7/spw_vpu/base/1_2_yosys.v
 top_args = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SPW_ROOT)/syn/config.mk SPW_ROOT=$(SPW_ROOT) \
 	DESIGN_NAME=spw_vpu WORK_HOME=$(FULL_WORK) NUM_CORES=$(JOBS) SPW_BLACKBOX_UNITS="$(FULL_UNITS)"
-.PHONY: synth-full synth-top $(addprefix synth-unit-,$(FULL_UNITS))
+.PHONY: synth-full synth-top synth-stitch $(addprefix synth-unit-,$(FULL_UNITS))
 
 $(addprefix synth-unit-,$(FULL_UNITS)): synth-unit-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth-full: FLOW_HOME is not set"; exit 1; }
@@ -84,6 +84,9 @@ synth-top:
 	$(MAKE) $(top_args) $(top_netlist)
 
 synth-full: synth-top $(addprefix synth-unit-,$(FULL_UNITS))
+	$(MAKE) --no-print-directory synth-stitch
+
+synth-stitch:
 	@echo "synth-full: timing the stitched netlist at both corners"
 	$(MAKE) $(top_args) run RUN_SCRIPT=$(SPW_ROOT)/syn/stitch.tcl SPW_STAGE=stitched \
 		SPW_PATH_COUNT=200 SPW_NETLISTS="$(top_netlist) \

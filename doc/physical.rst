@@ -35,6 +35,39 @@ times the floorplan database at both corners and writes
 slack at each corner, and the five worst paths with their start, end and
 logic depth. The target fails if any of these reports is missing.
 
+To synthesize the full design bottom-up and time it as one netlist, run::
+
+   make -j2 synth-full JOBS=2
+
+The target runs these steps:
+
+1. Each unit is synthesized in its own flow run (``synth-unit-spw_dispatch``,
+   ``-spw_sequencer``, ``-spw_lsu``, ``-spw_trap_ctrl``,
+   ``-spw_permute_unit`` and ``-spw_lane``) and timed alone at stage
+   ``1_synth`` like ``make synth`` does.
+2. ``spw_vpu`` is synthesized by the flow with these six units as black
+   boxes (``synth-top``, work folder ``$(BUILD)/flow/spw_vpu_full``).
+3. ``syn/stitch.tcl`` links the top netlist and the six unit netlists into
+   one design in OpenROAD, reads ``syn/constraint.sdc`` and runs
+   ``syn/timing.tcl`` on it at WC and BC. The report is
+   ``spw_timing_stitched.rpt`` in the top's report folder, with up to 200
+   endpoints per corner.
+4. ``syn/full_report.sh`` prints the cell table and the stitched slack.
+
+``-j2`` runs two unit syntheses at once, which is the most a shared machine
+with 24 GiB can hold. The units keep their large submodules as modules of
+their own (``SYNTH_KEEP_MODULES`` in ``syn/config.mk``), so the cell table can
+list them and ABC maps each one alone. Without this, ABC spent over an hour
+on the flat sequencer.
+
+slang cannot black-box a module with type parameters, which ``spw_lsu``
+has, so ``syn/blackbox.tcl`` empties the six units after elaboration in the
+top run and renames them to the module names of their own runs. The four
+lanes differ only in ``LaneId``, which sets two constant bits of the element
+index in the lane and in its integer unit. One lane is synthesized with
+``LaneId`` 0 and stands for all four in the stitched netlist, so the element
+index logic of lanes 1 to 3 is timed with the constants of lane 0.
+
 To place and route, run::
 
    make pnr JOBS=4

@@ -25,7 +25,7 @@ cell_table() {
       area[name] = $NF
     }
     /Chip area for top module/ { total_area = $NF }
-    /^ +[0-9]+ +([0-9.]+ +)?cells$/ {
+    /^ +[0-9]+ +([0-9.Ee+-]+ +)?cells$/ {
       if (hierarchy) { if (total == "") total = $1 }
       else if (!(module in cells)) { cells[module] = $1; order[++count] = module }
     }
