@@ -19,8 +19,12 @@ need() {
 # Print cell count and area after synthesis
 need "$reports/synth_stat.txt"
 awk -v design="$design" '
+  /^=== design hierarchy ===/ { hierarchy = 1 }
   /Chip area for (top )?module/ { area = $NF }
-  /^ *[0-9]+ +[0-9.E+e-]* *cells$/ && cells == "" { cells = $1 }
+  /^ *[0-9]+ +[0-9.E+e-]* *cells$/ && (cells == "" || (hierarchy && !total)) {
+    cells = $1
+    total = hierarchy
+  }
   /Number of cells:/ && cells == "" { cells = $NF }
   END {
     if (cells == "" || area == "") { print "report: no cell count or area for " design > "/dev/stderr"; exit 1 }
