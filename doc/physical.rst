@@ -54,6 +54,10 @@ The target runs these steps:
    endpoints per corner.
 4. ``syn/full_report.sh`` prints the cell table and the stitched slack.
 
+Steps 3 and 4 alone are ``make synth-stitch``, which you can run again once
+the netlists exist. A unit that is up to date is not synthesized again, but
+it is timed again.
+
 ``-j2`` runs two unit syntheses at once, which is the most a shared machine
 with 24 GiB can hold. The units keep their large submodules as modules of
 their own (``SYNTH_KEEP_MODULES`` in ``syn/config.mk``), so the cell table can
@@ -152,23 +156,182 @@ because cells have no position yet. Expect the placed figures to be lower.
 Results
 -------
 
-Each figure below was measured on the unit's own RTL as it stands in this
-repository, except ``spw_dispatch`` and ``spw_trap_ctrl``, whose figures
-predate their latest changes. Slack is in picoseconds against the 2500 ps
-clock. The units' own sections after this one give their worst paths.
+Slack is in picoseconds against the 2500 ps clock. The full-design figures
+come first. The unit figures after them are earlier runs of ``make synth``,
+each on the unit's RTL of its time, and the units' own sections give their
+worst paths.
 
-Synthesis and timing
-~~~~~~~~~~~~~~~~~~~~
+Full design
+~~~~~~~~~~~
 
-The full design (``spw_vpu``) was not synthesized as one block. The lane
-alone has about 327,000 cells and took 43 minutes in Yosys on the shared
-machine, and the LSU has about 301,000, so the four lanes with the central
-units would be near 1,700,000 cells, which is far beyond the 40 minutes
-available for a run. Each unit was
-synthesized and timed on its own instead, from the same configuration and
-SDC. Each block was run through the steps of ``make synth`` one at a time
-(the flow's synth and floorplan targets, then ``syn/timing.tcl`` and
-``syn/report.sh``).
+The figures of this section were produced by ``make -j2 synth-full JOBS=2``
+on the RTL of commit 2595ed8, every unit from the same commit. They are
+taken after synthesis, without wire parasitics, and cover setup to data pins
+and outputs only.
+
+The table lists the ASAP7 cells and area of every unit after synthesis. Each
+unit keeps its large submodules as modules of their own, and the indented
+rows give them. The remainder row of a unit is what lies outside those
+modules. The full design contains four lanes, and ``spw_vpu`` adds five
+cells of its own (the reset synchronizer and a tie cell).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block or module
+     - Cells
+     - Area (um\ :sup:`2`)
+   * - ``spw_dispatch``
+     - 43,556
+     - 5,472
+   * - ``spw_sequencer``
+     - 349,736
+     - 40,784
+   * - |ind| ``u_scoreboard`` (``spw_scoreboard``)
+     - 131,611
+     - 15,967
+   * - |ind| three vector streams (``spw_seq_vec_stream``)
+     - 141,154
+     - 15,215
+   * - |ind| ``u_mem`` (``spw_seq_mem_stream``)
+     - 21,254
+     - 2,205
+   * - |ind| ``u_xlane`` (``spw_seq_xlane_stream``)
+     - 18,047
+     - 1,854
+   * - |ind| remainder (window, mask turn, LSU read counts)
+     - 37,670
+     - 5,543
+   * - ``spw_lane`` (each of four)
+     - 370,293
+     - 45,453
+   * - |ind| ``u_vrf`` (``spw_lane_vrf``)
+     - 34,413
+     - 4,932
+   * - |ind| operand collector of the FMA port
+     - 25,583
+     - 3,134
+   * - |ind| operand collector of the FP port
+     - 32,291
+     - 3,940
+   * - |ind| operand collector of the integer port
+     - 31,768
+     - 3,919
+   * - |ind| two read collectors of the LSU and cross-lane ports
+     - 15,382
+     - 1,848
+   * - |ind| ``u_fma`` (``spw_fma_unit``)
+     - 43,446
+     - 5,264
+   * - |ind| ``u_fp_add`` (``spw_fp_add_unit``)
+     - 20,877
+     - 2,319
+   * - |ind| ``u_fdiv`` (``spw_fdiv_unit``)
+     - 29,942
+     - 3,448
+   * - |ind| ``u_fcvt`` (``spw_fcvt_unit``)
+     - 26,887
+     - 3,082
+   * - |ind| ``u_int`` (``spw_int_unit``)
+     - 62,202
+     - 7,147
+   * - |ind| ``u_writeback`` (``spw_lane_writeback``)
+     - 4,052
+     - 415
+   * - |ind| remainder (arbiters, ports, queues, report)
+     - 43,450
+     - 6,005
+   * - ``spw_lsu``
+     - 250,998
+     - 32,203
+   * - |ind| ``u_xlate`` (``spw_lsu_xlate``)
+     - 21,043
+     - 2,258
+   * - |ind| ``u_load`` (``spw_lsu_load``)
+     - 105,441
+     - 13,091
+   * - |ind| ``u_store`` (``spw_lsu_store``)
+     - 88,823
+     - 11,472
+   * - |ind| ``u_lane_rd`` (``spw_lsu_lane_rd``)
+     - 14,153
+     - 1,886
+   * - |ind| remainder (instruction queue and masks)
+     - 21,538
+     - 3,496
+   * - ``spw_trap_ctrl``
+     - 676
+     - 112
+   * - ``spw_permute_unit``
+     - not finished
+     -
+   * - ``spw_vpu`` (four lanes and every unit)
+     - not finished
+     -
+
+.. |ind| unicode:: U+2003
+
+Each unit run of ``make synth-full`` also times the unit alone, with the
+750 ps port budgets of the SDC. These figures come from the same runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - WC setup slack
+     - BC setup slack
+     - Worst WC path
+   * - ``spw_dispatch``
+     - +101
+     - +692
+     - ``exe_q[48]`` to output ``insn_o[133]``, 32 cells
+   * - ``spw_sequencer``
+     - -249
+     - +754
+     - input ``lane_report_i[12]`` to ``reads_out_q[144]``, 45 cells
+   * - ``spw_lane``
+     - +699
+     - +1620
+     - ``u_fp_add/u_add_f64.u_far.shift_q[3]`` to ``u_fp_add/result_o[32]``,
+       29 cells
+   * - ``spw_lsu``
+     - +176
+     - +732
+     - ``ent_q[75]`` to output ``rd_ready_o``, 36 cells
+   * - ``spw_trap_ctrl``
+     - +927
+     - +939
+     - input ``drain_req_i`` to output ``drain_ack_o``, 1 cell
+   * - ``spw_permute_unit``
+     - not finished
+     -
+     -
+
+The sequencer misses setup at WC on its own. Its ten worst paths all run
+from the lane report input through the report decoding of a vector stream,
+the scoreboard clear and query and the memory stream's issue decision into
+the outstanding LSU read counts (``reads_out_q``). This is the chaining path,
+on which a lane report clears the scoreboard and the same cycle's query lets
+a dependent micro-op issue. It has 1,915 ps of logic behind the 750 ps input
+budget. In the full design the report comes from a register in each lane,
+so the stitched figure below replaces the budget with the real launch.
+
+Stitched timing
+^^^^^^^^^^^^^^^
+
+The stitched timing of this commit was started after the last unit run and
+had not finished when this section was written, so no stitched figure is
+given yet.
+
+Unit synthesis and timing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before ``make synth-full`` existed, each unit was synthesized and timed on
+its own from the same configuration and SDC, through the steps of
+``make synth`` one at a time (the flow's synth and floorplan targets, then
+``syn/timing.tcl`` and ``syn/report.sh``). The table below keeps those
+figures. ``spw_dispatch`` and ``spw_trap_ctrl`` were measured before their
+latest changes at the time.
 
 .. list-table::
    :header-rows: 1

@@ -24,3 +24,6 @@ foreach unit $units {
     puts "blackbox: $module is now $unit"
   }
 }
+
+# Drop the modules inside the units
+hierarchy -top $::env(DESIGN_NAME)

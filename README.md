@@ -146,24 +146,24 @@ minutes on 8 cores. The reduction unit's four rows (M58, M59, M61, M62),
 drawn after that run, were run on their own and are killed by
 `test-permute`.
 
-Timing, from `make synth` run unit by unit on ASAP7 at the slow (WC) and fast
-(BC) corners, before placement and without wire parasitics (doc/physical.rst):
+ASAP7 cells and timing of the full design, from `make -j2 synth-full JOBS=2`
+on commit 2595ed8 (doc/physical.rst, Full design). Each unit is synthesized
+by the flow on its own and timed alone with the SDC's 750 ps port budgets,
+after synthesis and without wire parasitics. The four lanes are identical
+but for their `LaneId` constant, so one lane is synthesized for all four.
 
-| Block | Cells | WC setup slack | BC setup slack |
+| Block | Cells | WC setup slack alone | BC setup slack alone |
 |---|---|---|---|
-| `spw_lane` (with every lane unit, timed after synthesis) | 326,698 | +387 ps | +1456 ps |
-| `spw_fp_add_unit` | 20,676 | +338 ps | +1052 ps |
-| `spw_fcvt_unit` | 26,730 | +917 ps | +1333 ps |
-| `spw_fdiv_unit` | 29,276 | +903 ps | +1539 ps |
-| `spw_int_unit` | 62,965 | +113 ps | +933 ps |
-| `spw_dispatch` | 42,105 | +300 ps | +824 ps |
-| `spw_permute_unit` with `spw_reduce_unit` | 117,231 | +620 ps | +1403 ps |
-| `spw_reduce_unit` alone | 36,419 | +335 ps | +858 ps |
-| `spw_trap_ctrl` | 659 | +1459 ps | +1587 ps |
-| `spw_lsu` (timed after synthesis) | 241,814 | +143 ps | +572 ps |
+| `spw_dispatch` | 43,556 | +101 ps | +692 ps |
+| `spw_sequencer` | 349,736 | -249 ps | +754 ps |
+| `spw_lane` (each of four, with every lane unit) | 370,293 | +699 ps | +1620 ps |
+| `spw_lsu` | 250,998 | +176 ps | +732 ps |
+| `spw_trap_ctrl` | 676 | +927 ps | +939 ps |
+| `spw_permute_unit` with `spw_reduce_unit` | not finished | | |
+| `spw_vpu` (four lanes and every unit) | not finished | | |
 
-The dispatch and trap control figures predate their latest changes, and the
-sequencer has no figure.
+The cells of every lane unit, the sequencer's scoreboard and streams and the
+LSU's pipelines are listed in doc/physical.rst. The stitched timing of the whole design had not finished when this was written.
 
 ## Known issues
 
