@@ -506,7 +506,9 @@ no routed figures and no router DRC count.
 Timing misses
 ~~~~~~~~~~~~~
 
-No block missed setup at either corner in the runs above. The only negative
+The sequencer alone misses setup at WC by 249 ps on the chaining path, as
+described under Full design. No other unit missed setup at either corner in
+the runs of that section or the earlier unit runs. The only other negative
 slack was the 0.2 ps hold miss of ``spw_fp_add_unit`` at BC after CTS, which
 the flow's hold repair no longer found after global route. The
 requirement of a routed block with no negative setup or hold slack at WC and
