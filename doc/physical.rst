@@ -263,11 +263,17 @@ cells of its own (the reset synchronizer and a tie cell).
      - 676
      - 112
    * - ``spw_permute_unit``
-     - not finished
-     -
+     - 123,686
+     - 14,800
+   * - |ind| ``u_reduce`` (``spw_reduce_unit``)
+     - 36,049
+     - 4,236
+   * - |ind| remainder (data queues, engine, move network)
+     - 87,637
+     - 10,564
    * - ``spw_vpu`` (four lanes and every unit)
-     - not finished
-     -
+     - 2,249,829
+     - 275,184
 
 .. |ind| unicode:: U+2003
 
@@ -303,9 +309,10 @@ Each unit run of ``make synth-full`` also times the unit alone, with the
      - +939
      - input ``drain_req_i`` to output ``drain_ack_o``, 1 cell
    * - ``spw_permute_unit``
-     - not finished
-     -
-     -
+     - +552
+     - +1398
+     - ``g_data[3].u_data_fifo.read_ptr_q[1]`` to
+       ``u_reduce/u_fp_add.u_add_f64.u_close.shift_limit_q[9]``, 41 cells
 
 The sequencer misses setup at WC on its own. Its ten worst paths all run
 from the lane report input through the report decoding of a vector stream,
@@ -319,9 +326,11 @@ so the stitched figure below replaces the budget with the real launch.
 Stitched timing
 ^^^^^^^^^^^^^^^
 
-The stitched timing of this commit was started after the last unit run and
-had not finished when this section was written, so no stitched figure is
-given yet.
+The stitched timing of this commit (``make synth-stitch`` on the netlists
+above, 2,249,829 cells) was started after the last unit run and had not
+finished when this section was written, so no stitched figure is given yet.
+Until it is, the paths between central units, which have no register slice,
+are timed only against the 750 ps port budgets of the unit runs above.
 
 Unit synthesis and timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~

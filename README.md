@@ -159,11 +159,15 @@ but for their `LaneId` constant, so one lane is synthesized for all four.
 | `spw_lane` (each of four, with every lane unit) | 370,293 | +699 ps | +1620 ps |
 | `spw_lsu` | 250,998 | +176 ps | +732 ps |
 | `spw_trap_ctrl` | 676 | +927 ps | +939 ps |
-| `spw_permute_unit` with `spw_reduce_unit` | not finished | | |
-| `spw_vpu` (four lanes and every unit) | not finished | | |
+| `spw_permute_unit` with `spw_reduce_unit` | 123,686 | +552 ps | +1398 ps |
+| `spw_vpu` (four lanes and every unit) | 2,249,829 | stitched run not finished | stitched run not finished |
 
 The cells of every lane unit, the sequencer's scoreboard and streams and the
-LSU's pipelines are listed in doc/physical.rst. The stitched timing of the whole design had not finished when this was written.
+LSU's pipelines are listed in doc/physical.rst. The sequencer alone misses
+setup at WC on the chaining path, where a lane report clears the scoreboard
+and lets a dependent micro-op issue in the same cycle. The stitched timing of
+the whole design (`make synth-stitch`) had not finished when this was
+written.
 
 ## Known issues
 
