@@ -1,7 +1,7 @@
 # Units as black boxes in the top
-# Each unit is synthesized in a run of its own, so the top run keeps only the glue between them.
-# slang cannot black-box a module with type parameters (spw_lsu), so the units are emptied here,
-# after elaboration, and given back the module names of their own runs.
+
+# Empty the units after elaboration and give them the module names of their own runs, because
+# slang cannot black-box a module with type parameters (spw_lsu)
 set units [split $::env(SPW_BLACKBOX_UNITS)]
 set modules [split [string trim [tee -q -s result.string select -list-mod *]] "\n"]
 
