@@ -35,6 +35,43 @@ times the floorplan database at both corners and writes
 slack at each corner, and the five worst paths with their start, end and
 logic depth. The target fails if any of these reports is missing.
 
+To synthesize the full design bottom-up and time it as one netlist, run::
+
+   make -j2 synth-full JOBS=2
+
+The target runs these steps:
+
+1. Each unit is synthesized in its own flow run (``synth-unit-spw_dispatch``,
+   ``-spw_sequencer``, ``-spw_lsu``, ``-spw_trap_ctrl``,
+   ``-spw_permute_unit`` and ``-spw_lane``) and timed alone at stage
+   ``1_synth`` like ``make synth`` does.
+2. ``spw_vpu`` is synthesized by the flow with these six units as black
+   boxes (``synth-top``, work folder ``$(BUILD)/flow/spw_vpu_full``).
+3. ``syn/stitch.tcl`` links the top netlist and the six unit netlists into
+   one design in OpenROAD, reads ``syn/constraint.sdc`` and runs
+   ``syn/timing.tcl`` on it at WC and BC. The report is
+   ``spw_timing_stitched.rpt`` in the top's report folder, with up to 200
+   endpoints per corner.
+4. ``syn/full_report.sh`` prints the cell table and the stitched slack.
+
+Steps 3 and 4 alone are ``make synth-stitch``, which you can run again once
+the netlists exist. A unit that is up to date is not synthesized again, but
+it is timed again.
+
+``-j2`` runs two unit syntheses at once, which is the most a shared machine
+with 24 GiB can hold. The units keep their large submodules as modules of
+their own (``SYNTH_KEEP_MODULES`` in ``syn/config.mk``), so the cell table can
+list them and ABC maps each one alone. Without this, ABC spent over an hour
+on the flat sequencer.
+
+slang cannot black-box a module with type parameters, which ``spw_lsu``
+has, so ``syn/blackbox.tcl`` empties the six units after elaboration in the
+top run and renames them to the module names of their own runs. The four
+lanes differ only in ``LaneId``, which sets two constant bits of the element
+index in the lane and in its integer unit. One lane is synthesized with
+``LaneId`` 0 and stands for all four in the stitched netlist, so the element
+index logic of lanes 1 to 3 is timed with the constants of lane 0.
+
 To place and route, run::
 
    make pnr JOBS=4
@@ -119,23 +156,191 @@ because cells have no position yet. Expect the placed figures to be lower.
 Results
 -------
 
-Each figure below was measured on the unit's own RTL as it stands in this
-repository, except ``spw_dispatch`` and ``spw_trap_ctrl``, whose figures
-predate their latest changes. Slack is in picoseconds against the 2500 ps
-clock. The units' own sections after this one give their worst paths.
+Slack is in picoseconds against the 2500 ps clock. The full-design figures
+come first. The unit figures after them are earlier runs of ``make synth``,
+each on the unit's RTL of its time, and the units' own sections give their
+worst paths.
 
-Synthesis and timing
-~~~~~~~~~~~~~~~~~~~~
+Full design
+~~~~~~~~~~~
 
-The full design (``spw_vpu``) was not synthesized as one block. The lane
-alone has about 327,000 cells and took 43 minutes in Yosys on the shared
-machine, and the LSU has about 301,000, so the four lanes with the central
-units would be near 1,700,000 cells, which is far beyond the 40 minutes
-available for a run. Each unit was
-synthesized and timed on its own instead, from the same configuration and
-SDC. Each block was run through the steps of ``make synth`` one at a time
-(the flow's synth and floorplan targets, then ``syn/timing.tcl`` and
-``syn/report.sh``).
+The figures of this section were produced by ``make -j2 synth-full JOBS=2``
+on the RTL of commit 2595ed8, every unit from the same commit. They are
+taken after synthesis, without wire parasitics, and cover setup to data pins
+and outputs only.
+
+The table lists the ASAP7 cells and area of every unit after synthesis. Each
+unit keeps its large submodules as modules of their own, and the indented
+rows give them. The remainder row of a unit is what lies outside those
+modules. The full design contains four lanes, and ``spw_vpu`` adds five
+cells of its own (the reset synchronizer and a tie cell).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block or module
+     - Cells
+     - Area (um\ :sup:`2`)
+   * - ``spw_dispatch``
+     - 43,556
+     - 5,472
+   * - ``spw_sequencer``
+     - 349,736
+     - 40,784
+   * - |ind| ``u_scoreboard`` (``spw_scoreboard``)
+     - 131,611
+     - 15,967
+   * - |ind| three vector streams (``spw_seq_vec_stream``)
+     - 141,154
+     - 15,215
+   * - |ind| ``u_mem`` (``spw_seq_mem_stream``)
+     - 21,254
+     - 2,205
+   * - |ind| ``u_xlane`` (``spw_seq_xlane_stream``)
+     - 18,047
+     - 1,854
+   * - |ind| remainder (window, mask turn, LSU read counts)
+     - 37,670
+     - 5,543
+   * - ``spw_lane`` (each of four)
+     - 370,293
+     - 45,453
+   * - |ind| ``u_vrf`` (``spw_lane_vrf``)
+     - 34,413
+     - 4,932
+   * - |ind| operand collector of the FMA port
+     - 25,583
+     - 3,134
+   * - |ind| operand collector of the FP port
+     - 32,291
+     - 3,940
+   * - |ind| operand collector of the integer port
+     - 31,768
+     - 3,919
+   * - |ind| two read collectors of the LSU and cross-lane ports
+     - 15,382
+     - 1,848
+   * - |ind| ``u_fma`` (``spw_fma_unit``)
+     - 43,446
+     - 5,264
+   * - |ind| ``u_fp_add`` (``spw_fp_add_unit``)
+     - 20,877
+     - 2,319
+   * - |ind| ``u_fdiv`` (``spw_fdiv_unit``)
+     - 29,942
+     - 3,448
+   * - |ind| ``u_fcvt`` (``spw_fcvt_unit``)
+     - 26,887
+     - 3,082
+   * - |ind| ``u_int`` (``spw_int_unit``)
+     - 62,202
+     - 7,147
+   * - |ind| ``u_writeback`` (``spw_lane_writeback``)
+     - 4,052
+     - 415
+   * - |ind| remainder (arbiters, ports, queues, report)
+     - 43,450
+     - 6,005
+   * - ``spw_lsu``
+     - 250,998
+     - 32,203
+   * - |ind| ``u_xlate`` (``spw_lsu_xlate``)
+     - 21,043
+     - 2,258
+   * - |ind| ``u_load`` (``spw_lsu_load``)
+     - 105,441
+     - 13,091
+   * - |ind| ``u_store`` (``spw_lsu_store``)
+     - 88,823
+     - 11,472
+   * - |ind| ``u_lane_rd`` (``spw_lsu_lane_rd``)
+     - 14,153
+     - 1,886
+   * - |ind| remainder (instruction queue and masks)
+     - 21,538
+     - 3,496
+   * - ``spw_trap_ctrl``
+     - 676
+     - 112
+   * - ``spw_permute_unit``
+     - 123,686
+     - 14,800
+   * - |ind| ``u_reduce`` (``spw_reduce_unit``)
+     - 36,049
+     - 4,236
+   * - |ind| remainder (data queues, engine, move network)
+     - 87,637
+     - 10,564
+   * - ``spw_vpu`` (four lanes and every unit)
+     - 2,249,829
+     - 275,184
+
+.. |ind| unicode:: U+2003
+
+Each unit run of ``make synth-full`` also times the unit alone, with the
+750 ps port budgets of the SDC. These figures come from the same runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - WC setup slack
+     - BC setup slack
+     - Worst WC path
+   * - ``spw_dispatch``
+     - +101
+     - +692
+     - ``exe_q[48]`` to output ``insn_o[133]``, 32 cells
+   * - ``spw_sequencer``
+     - -249
+     - +754
+     - input ``lane_report_i[12]`` to ``reads_out_q[144]``, 45 cells
+   * - ``spw_lane``
+     - +699
+     - +1620
+     - ``u_fp_add/u_add_f64.u_far.shift_q[3]`` to ``u_fp_add/result_o[32]``,
+       29 cells
+   * - ``spw_lsu``
+     - +176
+     - +732
+     - ``ent_q[75]`` to output ``rd_ready_o``, 36 cells
+   * - ``spw_trap_ctrl``
+     - +927
+     - +939
+     - input ``drain_req_i`` to output ``drain_ack_o``, 1 cell
+   * - ``spw_permute_unit``
+     - +552
+     - +1398
+     - ``g_data[3].u_data_fifo.read_ptr_q[1]`` to
+       ``u_reduce/u_fp_add.u_add_f64.u_close.shift_limit_q[9]``, 41 cells
+
+The sequencer misses setup at WC on its own. Its ten worst paths all run
+from the lane report input through the report decoding of a vector stream,
+the scoreboard clear and query and the memory stream's issue decision into
+the outstanding LSU read counts (``reads_out_q``). This is the chaining path,
+on which a lane report clears the scoreboard and the same cycle's query lets
+a dependent micro-op issue. It has 1,915 ps of logic behind the 750 ps input
+budget. In the full design the report comes from a register in each lane,
+so the stitched figure below replaces the budget with the real launch.
+
+Stitched timing
+^^^^^^^^^^^^^^^
+
+The stitched timing of this commit (``make synth-stitch`` on the netlists
+above, 2,249,829 cells) was started after the last unit run and had not
+finished when this section was written, so no stitched figure is given yet.
+Until it is, the paths between central units, which have no register slice,
+are timed only against the 750 ps port budgets of the unit runs above.
+
+Unit synthesis and timing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before ``make synth-full`` existed, each unit was synthesized and timed on
+its own from the same configuration and SDC, through the steps of
+``make synth`` one at a time (the flow's synth and floorplan targets, then
+``syn/timing.tcl`` and ``syn/report.sh``). The table below keeps those
+figures. ``spw_dispatch`` and ``spw_trap_ctrl`` were measured before their
+latest changes at the time.
 
 .. list-table::
    :header-rows: 1
@@ -310,7 +515,9 @@ no routed figures and no router DRC count.
 Timing misses
 ~~~~~~~~~~~~~
 
-No block missed setup at either corner in the runs above. The only negative
+The sequencer alone misses setup at WC by 249 ps on the chaining path, as
+described under Full design. No other unit missed setup at either corner in
+the runs of that section or the earlier unit runs. The only other negative
 slack was the 0.2 ps hold miss of ``spw_fp_add_unit`` at BC after CTS, which
 the flow's hold repair no longer found after global route. The
 requirement of a routed block with no negative setup or hold slack at WC and
