@@ -326,11 +326,56 @@ so the stitched figure below replaces the budget with the real launch.
 Stitched timing
 ^^^^^^^^^^^^^^^
 
-The stitched timing of this commit (``make synth-stitch`` on the netlists
-above, 2,249,829 cells) was started after the last unit run and had not
-finished when this section was written, so no stitched figure is given yet.
-Until it is, the paths between central units, which have no register slice,
-are timed only against the 750 ps port budgets of the unit runs above.
+``make synth-stitch`` links the netlists above (2,249,829 cells) into one
+design and times it at both corners with the project's SDC, so the paths
+between the units are timed from their real launch registers instead of the
+750 ps port budgets. No endpoint has negative setup slack at either corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Worst setup slack
+     - Worst path
+     - Logic depth
+   * - WC
+     - +49.2
+     - ``u_dispatch/exe_q[48]`` to ``u_sequencer/in_entry_q[15]``
+     - 52
+   * - BC
+     - +938.8
+     - input ``drain_req_i`` to output ``drain_ack_o``
+     - 1
+
+The ten worst paths at WC all lie between or inside the central units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - WC slack
+     - Logic depth
+   * - Dispatch execute stage (``exe_q``) through decode and ``insn_o`` into the
+       sequencer's input register (``in_entry_q``)
+     - +49 to +88
+     - 51 to 52
+   * - Vector stream read pointer to the sequencer's issue flags (``issue_fin_q``)
+     - +54
+     - 49
+   * - Chaining path, from a vector stream's report pointer through the
+       scoreboard clear and query and the memory stream's issue into the
+       outstanding LSU read counts (``reads_out_q``)
+     - +73 to +93
+     - 49 to 51
+
+Note that these paths have no wire parasitics yet and cross from one unit to
+the next without a register slice, so they have too little margin for
+placement. The chaining path is the one the sequencer misses on its own
+above. The lane's report register now launches it, which removes the 750 ps
+input budget. Moving the count of issued LSU reads one cycle later, so that
+the clear, the query, the issue and the count are no longer in one cycle,
+would restore the margin without changing the chaining latency of vector
+micro-ops.
 
 Unit synthesis and timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -401,7 +446,7 @@ latest changes at the time.
      - +143
      - +572
    * - ``spw_sequencer``
-     - not finished
+     - not finished here, see Full design
      -
      -
      -

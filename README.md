@@ -73,6 +73,14 @@ What the block executes today:
   unit-stride fault-only-first loads, whole-register loads and stores, and
   `vlm.v` and `vsm.v`, with precise traps, decoupled reads, 32 read slots, 16
   write slots and eight-beat write bursts.
+- Strided, unordered and ordered indexed, and segment loads and stores
+  (`nf` 2 to 8, unit-stride, strided and indexed), and segment
+  fault-only-first loads. They run element by element: one 32-byte read or
+  one single-beat write with byte strobes per active element, an element
+  walker that translates at one element per cycle, an index buffer of 16
+  element groups and an assembly buffer that builds each field's element
+  group (doc/lsu.rst). A fault inside a segment reports the segment as
+  `vstart` and leaves every field of it unwritten.
 - `vmv.x.s`, `vmv.s.x`, `vfmv.f.s`, `vfmv.s.f` and `vmv<nr>r.v`.
 - Chaining at per-word granularity, AXI error recording with `err_irq_o`,
   the drain handshake and the store count, which also cover memory
@@ -160,14 +168,19 @@ but for their `LaneId` constant, so one lane is synthesized for all four.
 | `spw_lsu` | 250,998 | +176 ps | +732 ps |
 | `spw_trap_ctrl` | 676 | +927 ps | +939 ps |
 | `spw_permute_unit` with `spw_reduce_unit` | 123,686 | +552 ps | +1398 ps |
-| `spw_vpu` (four lanes and every unit) | 2,249,829 | stitched run not finished | stitched run not finished |
+| `spw_vpu` (four lanes and every unit, stitched, `make synth-stitch`) | 2,249,829 | +49 ps | +939 ps |
 
 The cells of every lane unit, the sequencer's scoreboard and streams and the
 LSU's pipelines are listed in doc/physical.rst. The sequencer alone misses
 setup at WC on the chaining path, where a lane report clears the scoreboard
-and lets a dependent micro-op issue in the same cycle. The stitched timing of
-the whole design (`make synth-stitch`) had not finished when this was
-written.
+and lets a dependent micro-op issue in the same cycle, but only behind the
+750 ps input budget of a unit run. Timed as one design with every unit's
+netlist linked (`make synth-stitch`), no endpoint has negative setup slack
+at either corner. The worst paths (+49 ps to +93 ps at WC) run from
+dispatch's execute stage into the sequencer's input register and along the
+chaining path into the sequencer's LSU read counts. These figures predate
+the element-wise LSU and the smaller sequencer, which were not synthesized
+again.
 
 ## Known issues
 
