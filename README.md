@@ -132,11 +132,11 @@ in two cycles and the core model keeping up to 32 instructions unreported.
 | Same with `vfwmacc.vf`, FP16 to FP32 | 95.9% | at least 85% | yes |
 | Single-register SGEMM form, FMA busy | 58.6% | none | reported |
 | LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first bank write | 1 cycle | at most 2 | yes |
-| LMUL=8 `vle32`/`vse32` copy | 82.5% of 32 bytes per cycle | at least 80% | yes |
+| LMUL=8 `vle32`/`vse32` copy | 80.4% of 32 bytes per cycle | at least 80% | yes |
 | LMUL=8 `vle32`/`vse32` copy in the LSU testbench (`test-lsu`) | 91.7% of 32 bytes per cycle | at least 80% | yes |
 | LMUL=8 `vfmacc.vv` with two accumulators, FMA busy at e16, e32 and e64 (`perf_fmacc_vv`) | 99.6% at each SEW | at least 90% | yes |
-| Strided and indexed loads at e32, elements per cycle | not built | about 1 (test threshold 0.85) | no |
-| Strided and indexed stores at e32, elements per cycle | not built | about 0.5 (test threshold 0.45) | no |
+| Strided and indexed loads at e32, elements per cycle (`perf_strided_load`, `perf_indexed_load`) | 0.918 | about 1 (test threshold 0.85) | yes |
+| Strided and indexed stores at e32, elements per cycle (`perf_strided_store`, `perf_indexed_store`) | 0.463 | about 0.5 (test threshold 0.45) | yes |
 
 Test results of the last clean-clone `.ci/run` before this README was
 written: `test-dispatch` 413561 passed, `test-sequencer` 18, `test-lsu` 26,
@@ -186,34 +186,44 @@ again.
 
 Features not yet built:
 
-- Strided, indexed and segment loads and stores and segment fault-only-first
-  loads (reported as illegal instructions, the LSU also traps them with an
-  access fault). The sequencer already covers every field of a segment
-  access in its hazards, but the memory streams grant and read field 0 only.
-- No unit is placed and routed, the full design was not synthesized in one
-  run, and the netlist test and the reset-from-X run in Icarus were not run.
+- No unit is placed and routed, and the netlist test and the reset-from-X run
+  in Icarus were not run.
 
-Failing tests:
+Failing tests (listed in `dv/tests/cases/known_failures.txt`, so they do not
+fail `make test-top`):
 
-- The ten top-level tests (eleven runs) of the memory classes not yet built (the
-  extended random memory stream, the resumed segment load, the indexed
-  cases of DR-06 and R2-2, the ordered indexed store, the four access-rate
-  measurements and the memory Spike program) fail because the block reports
-  those classes illegal. They are listed in
-  `dv/tests/cases/known_failures.txt` and do not fail `make test-top`.
+- `ordered_store` hangs. Back-to-back ordered indexed stores stop getting
+  reports after the third one, which crosses a page. One instruction at a
+  time (`+locate`) it passes.
+- `elem_order_hold` (seeds 257 and 258) hangs when element-wise and
+  page-mode accesses meet on the same bytes, at 45 of 68 instructions.
+- `index_buffer_full` hangs when indexed accesses at e8 with sixteen index
+  groups fill the index buffer.
+
+These three are hangs of the element-wise LSU under load, so the block must
+not be released with them. The LSU unit testbench (`test-lsu`, 62 cases
+including random element-wise mixes) passes.
 
 Missed targets:
 
-- The strided and indexed load and store rates (not built, see above).
-- `spw_lsu` has 241,814 ASAP7 cells against its budget of 150,000, before
-  the strided, indexed and segment logic is added. Its two 32-entry buffers
-  alone take about a quarter of it (doc/physical.rst, LSU size).
-- `spw_sequencer` has no synthesis figure, and a generic synthesis of the
-  earlier sequencer reached about 330,000 gates against its budget of
-  120,000 ASAP7 cells.
+- `spw_lsu` has 250,998 ASAP7 cells (`make synth-full`, before the
+  element-wise accesses) against its budget of 150,000. The element-wise
+  accesses raised its generic count (`make size SIZE_TOP=spw_lsu`) from
+  146,097 to about 164,000, even though the store data buffer was halved to
+  16 element groups. Its two data buffers alone take about a quarter of it,
+  and only the PDK's register-file macros behind a RAM wrapper, which the
+  architecture does not plan, would shrink them (doc/physical.rst, LSU size).
+  This was the second attempt at this budget.
+- `spw_sequencer` had 349,736 ASAP7 cells (`make synth-full`) against its
+  budget of 120,000. The restructured sequencer now on main (age-ordered
+  scoreboard queries, stream heads that carry only iids, word lookups
+  instead of word masks) has 267,630 generic cells against 430,370 before
+  (`make size SIZE_TOP=spw_sequencer`), which is still far above the budget.
+  Most of it is the scoreboard's twelve unions over 32 entries of 100 words
+  (doc/physical.rst, Sequencer size).
 - The block is far above the architecture's estimate of 400,000 to 500,000
-  cells: one lane alone has 326,698.
-- The permute unit (117,231 cells with the reduction unit) is not "well
+  cells: the full design has 2,249,829 and one lane 370,293.
+- The permute unit (123,686 cells with the reduction unit) is not "well
   below a lane" as the architecture asks of central control. Most of it is
   its 4,096-bit source group buffer and the selects around it.
 - Mutants M11, M37 and M53 survive and are listed open (`make mutants` does
@@ -228,9 +238,21 @@ Missed targets:
 
 Other weaknesses:
 
-- The published load counts of the registered load-write grant add two
-  cycles between a beat's arrival and its grant, so SGEMM `vfmacc.vf` keeps
-  only a small margin over its 90% target.
+- Timing: the full design was synthesized and timed before the element-wise
+  LSU and the smaller sequencer landed, and neither was synthesized again.
+  The stitched timing has +49 ps at WC on the path from dispatch's execute
+  stage into the sequencer's input register and +73 ps on the chaining path
+  into the sequencer's LSU read counts, both without wire parasitics, so they
+  will need a register or a one-cycle-later count after placement. The
+  element walker's 64-bit address add in one stage and the other new LSU
+  paths are not timed.
+- The copy target is met with little margin (80.4% against 80%) since the
+  store data buffer was halved to 16 element groups, and SGEMM `vfmacc.vf`
+  keeps only a small margin (90.6% against 90%).
+- The order holds of element-wise accesses are conservative: an element-wise
+  load waits for every older store, and an element-wise store for every older
+  load's reads and every older store. While an ordered indexed load waits for
+  its response, younger loads wait behind it.
 - A source needed in a second layout is copied into hidden scratch
   registers through the permute unit, and the cross-lane stream sends one
   instruction at a time and waits for it to finish, so reshuffles run about
@@ -245,12 +267,8 @@ Other weaknesses:
 - `test-lane` takes about four CPU-minutes, which lengthens the lane's mutant
   runs, and `test-sw`, `test-top` and `make coverage` each build the whole
   design.
-- Seven of the test plan's 74 cover points are not hit (doc/coverage.rst):
-  the addressing modes and memory events of `random_mem_ext` and the resumed
-  nf=8 segment load of `segment_resume` (classes not built), a reset of
-  `reset_mid_traffic` with an AXI write or a TLB request outstanding,
-  `random_permute` at LMUL 1/8, and the single-width multiply cross of
-  `random_intmul` at every SEW.
+- Cover points of the test plan that are not hit are listed in
+  doc/coverage.rst.
 
 ## Documents
 
