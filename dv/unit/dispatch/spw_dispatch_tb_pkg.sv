@@ -79,22 +79,12 @@ package spw_dispatch_tb_pkg;
     logic [2:0] f3;
     logic [5:0] f6;
     logic [4:0] vs1;
-    logic [4:0] vs2;
-    logic [2:0] nf;
-    logic [1:0] mop;
     opcode = insn[6:0];
     f3 = insn[14:12];
     f6 = insn[31:26];
     vs1 = insn[19:15];
-    vs2 = insn[24:20];
-    nf = insn[31:29];
-    mop = insn[27:26];
-    if (opcode == LOAD_FP || opcode == STORE_FP) begin
-      if (mop != 2'b00) return 0;
-      if (vs2 == 5'b00000) return nf == 3'd0;
-      if (vs2 == 5'b10000) return opcode == LOAD_FP && nf == 3'd0;
-      return vs2 == 5'b01000 || vs2 == 5'b01011;
-    end
+    // Every vector load and store class is executed
+    if (opcode == LOAD_FP || opcode == STORE_FP) return 1;
     if (opcode == SYSTEM) return 1;
     if (opcode != OP_V) return 0;
     if (f3 == 3'b111) return 1;

@@ -209,7 +209,7 @@ Missed targets:
 - `spw_lsu` has 250,998 ASAP7 cells (`make synth-full`, before the
   element-wise accesses) against its budget of 150,000. The element-wise
   accesses raised its generic count (`make size SIZE_TOP=spw_lsu`) from
-  146,097 to about 164,000, even though the store data buffer was halved to
+  146,097 to 160,103, even though the store data buffer was halved to
   16 element groups. Its two data buffers alone take about a quarter of it,
   and only the PDK's register-file macros behind a RAM wrapper, which the
   architecture does not plan, would shrink them (doc/physical.rst, LSU size).
