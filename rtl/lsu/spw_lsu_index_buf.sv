@@ -37,20 +37,47 @@ module spw_lsu_index_buf
   logic [INDEX_SLOTS-1:0] used_q;
   lane_word_t [NUM_LANES-1:0] words_q[INDEX_SLOTS];
   index_slot_t head_slot;
-  logic head_filled;
-  logic head_drop;
-  logic head_pop;
+  logic [INDEX_SLOTS-1:0] filled;
+  logic [INDEX_SLOTS-1:0] drop;
+  logic walk_found;
+  index_slot_t walk_slot;
+  logic head_free;
+  logic [PtrW-1:0] fill_count;
 
   assign head_slot = index_slot_t'(head_ptr_q);
-  assign head_filled = (fill_ptr_q != head_ptr_q);
+  assign fill_count = fill_ptr_q - head_ptr_q;
   assign room_o = (alloc_ptr_q - head_ptr_q) < PtrW'(INDEX_SLOTS);
 
-  // Slots of an instruction that the walker has left are thrown away in order
-  assign head_drop = head_filled && drop_i[owner_q[head_slot]];
-  assign head_valid_o = head_filled && !drop_i[owner_q[head_slot]]
-      && (owner_q[head_slot] == walk_qidx_i);
-  assign head_pop = head_drop || (pop_i && head_valid_o);
-  assign head_word_o = words_q[head_slot][word_sel_i];
+  // Mark filled slots and those of instructions that the walker has left
+  always_comb begin
+    for (int s = 0; s < INDEX_SLOTS; s++) begin
+      filled[s] = PtrW'(index_slot_t'(index_slot_t'(s) - head_slot)) < fill_count;
+      drop[s]   = used_q[s] && filled[s] && drop_i[owner_q[s]];
+    end
+  end
+
+  // Find the oldest slot of the walked instruction
+  // Loads may send their index reads ahead of an older store's, so the slots of the walked
+  // instruction can sit behind those of a younger one. The walker takes its own slots in ring
+  // order and the younger slots stay until their turn.
+  always_comb begin
+    walk_found = 1'b0;
+    walk_slot  = head_slot;
+    for (int k = 0; k < INDEX_SLOTS; k++) begin
+      index_slot_t slot;
+      slot = head_slot + index_slot_t'(k);
+      if (!walk_found && used_q[slot] && (owner_q[slot] == walk_qidx_i)) begin
+        walk_found = 1'b1;
+        walk_slot  = slot;
+      end
+    end
+  end
+
+  assign head_valid_o = walk_found && filled[walk_slot] && !drop_i[walk_qidx_i];
+  assign head_word_o = words_q[walk_slot][word_sel_i];
+
+  // Advance the head over slots already taken
+  assign head_free = (fill_ptr_q != head_ptr_q) && !used_q[head_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -61,14 +88,23 @@ module spw_lsu_index_buf
     end else begin
       if (alloc_i) begin
         alloc_ptr_q <= alloc_ptr_q + PtrW'(1);
-        used_q[index_slot_t'(alloc_ptr_q)] <= 1'b1;
       end
       if (fill_i) begin
         fill_ptr_q <= fill_ptr_q + PtrW'(1);
       end
-      if (head_pop) begin
+      if (head_free) begin
         head_ptr_q <= head_ptr_q + PtrW'(1);
-        used_q[head_slot] <= 1'b0;
+      end
+      for (int s = 0; s < INDEX_SLOTS; s++) begin
+        if (drop[s]) begin
+          used_q[s] <= 1'b0;
+        end
+      end
+      if (pop_i && head_valid_o) begin
+        used_q[walk_slot] <= 1'b0;
+      end
+      if (alloc_i) begin
+        used_q[index_slot_t'(alloc_ptr_q)] <= 1'b1;
       end
     end
   end
@@ -100,6 +136,16 @@ module spw_lsu_index_buf
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_i |-> fill_ptr_q != alloc_ptr_q);
   pop_when_filled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o);
+
+  logic [INDEX_SLOTS-1:0] used_outside;
+  always_comb begin
+    for (int s = 0; s < INDEX_SLOTS; s++) begin
+      used_outside[s] = used_q[s]
+          && !(PtrW'(index_slot_t'(index_slot_t'(s) - head_slot)) < (alloc_ptr_q - head_ptr_q));
+    end
+  end
+  used_slots_in_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) used_outside == '0);
 `endif
 
 endmodule
