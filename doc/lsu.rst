@@ -238,17 +238,24 @@ stays low for index reads while the ring is full. Slots are filled in the same
 order as they were allocated, because the lane words come back in request
 order.
 
-The walker reads the oldest slot, picks the 64-bit word and the bytes of the
-next index, and zero-extends it. It frees the slot once it has taken the last
-index of the group, or the last index of the access. Slots of an instruction
-that the walker has left, after a trap or a discard, are freed in order as
-they reach the head. While the walker finishes one access, the index reads of
-the next one fill the freed slots.
+The walker reads the oldest slot of the instruction it is walking, picks the
+64-bit word and the bytes of the next index, and zero-extends it. It frees the
+slot once it has taken the last index of the group, or the last index of the
+access. The sequencer lets the index reads of a load pass those of an older
+store, so slots of a younger load can sit ahead of the walked instruction's
+slots, and the walker takes its own slots past them. Slots of an instruction
+that the walker has left, after a trap or a discard, are freed wherever they
+sit, and the head moves over freed slots. While the walker finishes one
+access, the index reads of the next one fill the freed slots.
 
 The ring holds 16 groups, the most one access can have, because a store reads
 all of its index groups before its first data group. A smaller ring could fill
 with the first indices of a store whose records then wait for data that the
-sequencer sends only after the last index read.
+sequencer sends only after the last index read. The ring does not yet reserve
+that room against younger loads. A younger load's index reads can take slots
+while an older store with sixteen index groups still waits for its last ones,
+and the store then never gets its data. The ``index_buffer_full`` test hangs
+on this case, which is listed as a known failure.
 
 Order holds
 -----------
