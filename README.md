@@ -192,17 +192,13 @@ Features not yet built:
 Failing tests (listed in `dv/tests/cases/known_failures.txt`, so they do not
 fail `make test-top`):
 
-- `ordered_store` hangs. Back-to-back ordered indexed stores stop getting
-  reports after the third one, which crosses a page. One instruction at a
-  time (`+locate`) it passes.
-- `elem_order_hold` (seeds 257 and 258) hangs when element-wise and
-  page-mode accesses meet on the same bytes, at 45 of 68 instructions.
-- `index_buffer_full` hangs when indexed accesses at e8 with sixteen index
-  groups fill the index buffer.
-
-These three are hangs of the element-wise LSU under load, so the block must
-not be released with them. The LSU unit testbench (`test-lsu`, 62 cases
-including random element-wise mixes) passes.
+- `index_buffer_full` hangs. An ordered indexed store with sixteen index
+  groups waits for index buffer room that a younger load's index reads took
+  (the sequencer lets a load's reads pass an older store's), and the store's
+  data reads queue behind its own index reads. This is a hang of the
+  element-wise LSU, so the block must not be released with it. Reserving the
+  ring's room for the walked access, or holding a load's index reads behind
+  an older store's in the sequencer, would remove it.
 
 Missed targets:
 
