@@ -138,21 +138,23 @@ in two cycles and the core model keeping up to 32 instructions unreported.
 | Strided and indexed loads at e32, elements per cycle (`perf_strided_load`, `perf_indexed_load`) | 0.918 | about 1 (test threshold 0.85) | yes |
 | Strided and indexed stores at e32, elements per cycle (`perf_strided_store`, `perf_indexed_store`) | 0.463 | about 0.5 (test threshold 0.45) | yes |
 
-Test results of the last clean-clone `.ci/run` before this README was
-written: `test-dispatch` 413561 passed, `test-sequencer` 18, `test-lsu` 26,
+Test results of the last clean-clone `.ci/run` rehearsal before this README
+was written (on the tree before the index buffer's slot-search fix):
+`test-dispatch` 404481 passed, `test-sequencer` 19, `test-lsu` 62,
 `test-fp_add` 141027, `test-fma` 132636, `test-fdiv` 36000, `test-fcvt`
 93765, `test-int` 28324, `test-lane` 23197, `test-permute` 2842,
-`test-ref_fp` 259, `test-sw` 6 and `test-top` 71, each with none failed, and
-the 11 known failures of `test-top` listed below. `make formal` proves both
-property sets (`abc pdr`, unbounded). `make coverage` measured 99.6% of the
-RTL's line points and 97.6% of its branch points (target 90%, met) and hit 67
-of the test plan's 74 cover points (doc/coverage.rst). `make mutants` ran the 50 rows of that
-table: 39 killed, 4 proved equivalent by eqy, 2 waived, 3 listed open, and
-two rows (M07, M31) whose lines are gone, which have since left the table as
-the mutant rule prescribes (`dv/mutants/README.rst`). The whole run took 26
-minutes on 8 cores. The reduction unit's four rows (M58, M59, M61, M62),
-drawn after that run, were run on their own and are killed by
-`test-permute`.
+`test-ref_fp` 259, `test-ref_mem` 3314, `test-sw` 6 and `test-top` 88, each
+with none failed, and 4 known failures of `test-top`. The slot-search fix
+then made `ordered_store` and `elem_order_hold` pass (a run of the 40
+memory, reset and performance tests of `test-top` on the final tree), which
+leaves the one known failure listed below. `make formal` proves both
+property sets (`abc pdr`, unbounded). `make coverage` stopped in that
+rehearsal, because `ordered_store` still hung without reaching the
+testbench's cycle watchdog and timed out, so no coverage figure of this tree
+was measured. The last measured figures, before the element-wise accesses,
+are in doc/coverage.rst. The mutant rows of the LSU, the sequencer and
+dispatch were rerun on the final tree outside the rehearsal (see the mutant
+notes in `dv/mutants/README.rst`).
 
 ASAP7 cells and timing of the full design, from `make -j2 synth-full JOBS=2`
 on commit 2595ed8 (doc/physical.rst, Full design). Each unit is synthesized
