@@ -153,8 +153,10 @@ rehearsal, because `ordered_store` still hung without reaching the
 testbench's cycle watchdog and timed out, so no coverage figure of this tree
 was measured. The last measured figures, before the element-wise accesses,
 are in doc/coverage.rst. The mutant rows of the LSU, the sequencer and
-dispatch were rerun on the final tree outside the rehearsal (see the mutant
-notes in `dv/mutants/README.rst`).
+dispatch were rerun on the final tree outside the rehearsal
+(`dv/mutants/run.py` on those units): every one is killed except M09
+(waived) and M11 (listed open), as before, and the six new LSU rows M63 to
+M68 are killed by `test-lsu`. The rows of the other units were not rerun.
 
 ASAP7 cells and timing of the full design, from `make -j2 synth-full JOBS=2`
 on commit 2595ed8 (doc/physical.rst, Full design). Each unit is synthesized
