@@ -39,13 +39,15 @@ module spw_lsu_index_buf
   index_slot_t head_slot;
   logic [INDEX_SLOTS-1:0] filled;
   logic [INDEX_SLOTS-1:0] drop;
-  logic walk_found;
-  index_slot_t walk_slot;
+  logic head_filled;
+  logic [INDEX_SLOTS-1:0] walker_owns_q;
   logic head_free;
+  logic head_advance;
   logic [PtrW-1:0] fill_count;
 
   assign head_slot = index_slot_t'(head_ptr_q);
   assign fill_count = fill_ptr_q - head_ptr_q;
+  assign head_filled = (fill_ptr_q != head_ptr_q);
   assign room_o = (alloc_ptr_q - head_ptr_q) < PtrW'(INDEX_SLOTS);
 
   // Mark filled slots and those of instructions that the walker has left
@@ -56,28 +58,28 @@ module spw_lsu_index_buf
     end
   end
 
-  // Find the oldest slot of the walked instruction
-  // Loads may send their index reads ahead of an older store's, so the slots of the walked
-  // instruction can sit behind those of a younger one. The walker takes its own slots in ring
-  // order and the younger slots stay until their turn.
-  always_comb begin
-    walk_found = 1'b0;
-    walk_slot  = head_slot;
-    for (int k = 0; k < INDEX_SLOTS; k++) begin
-      index_slot_t slot;
-      slot = head_slot + index_slot_t'(k);
-      if (!walk_found && used_q[slot] && (owner_q[slot] == walk_qidx_i)) begin
-        walk_found = 1'b1;
-        walk_slot  = slot;
+  // Register which slots belong to the walked instruction
+  // The match is one cycle old, which is safe because the walker starts at least one cycle after
+  // walk_qidx_i moves, and a slot is filled at least one cycle after it is allocated.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walker_owns_q <= '0;
+    end else begin
+      for (int s = 0; s < INDEX_SLOTS; s++) begin
+        walker_owns_q[s] <= (owner_q[s] == walk_qidx_i);
       end
     end
   end
 
-  assign head_valid_o = walk_found && filled[walk_slot] && !drop_i[walk_qidx_i];
-  assign head_word_o = words_q[walk_slot][word_sel_i];
+  // Serve the walker from the head slot
+  // Index reads arrive in program order, and slots of older instructions are dropped once the
+  // walker leaves them, so the walked instruction always owns the head.
+  assign head_valid_o = head_filled && used_q[head_slot] && walker_owns_q[head_slot];
+  assign head_word_o = words_q[head_slot][word_sel_i];
 
-  // Advance the head over slots already taken
-  assign head_free = (fill_ptr_q != head_ptr_q) && !used_q[head_slot];
+  // Advance the head on a pop or over a slot already dropped
+  assign head_free = head_filled && !used_q[head_slot];
+  assign head_advance = head_free || (pop_i && head_valid_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,7 +94,7 @@ module spw_lsu_index_buf
       if (fill_i) begin
         fill_ptr_q <= fill_ptr_q + PtrW'(1);
       end
-      if (head_free) begin
+      if (head_advance) begin
         head_ptr_q <= head_ptr_q + PtrW'(1);
       end
       for (int s = 0; s < INDEX_SLOTS; s++) begin
@@ -101,7 +103,7 @@ module spw_lsu_index_buf
         end
       end
       if (pop_i && head_valid_o) begin
-        used_q[walk_slot] <= 1'b0;
+        used_q[head_slot] <= 1'b0;
       end
       if (alloc_i) begin
         used_q[index_slot_t'(alloc_ptr_q)] <= 1'b1;
@@ -136,6 +138,9 @@ module spw_lsu_index_buf
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_i |-> fill_ptr_q != alloc_ptr_q);
   pop_when_filled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o);
+  pop_own_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_i |-> (owner_q[head_slot] == walk_qidx_i) && !drop_i[walk_qidx_i]);
 
   logic [INDEX_SLOTS-1:0] used_outside;
   always_comb begin
@@ -146,6 +151,12 @@ module spw_lsu_index_buf
   end
   used_slots_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni) used_outside == '0);
+
+  // A filled head slot of another live instruction must not hide slots of the walked one
+  head_owned_by_walker :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_filled && used_q[head_slot] && (owner_q[head_slot] != walk_qidx_i)
+        && !drop_i[owner_q[head_slot]] |-> !busy_o[walk_qidx_i]);
 `endif
 
 endmodule

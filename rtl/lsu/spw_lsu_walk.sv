@@ -44,11 +44,33 @@ module spw_lsu_walk
   walk_state_e state_q;
   logic [InitStepW-1:0] init_step_q;
   logic indexed;
-  logic [2:0] eew_mask;
   xlen_t stride;
 
-  assign indexed  = (ent_i.mode == MEM_INDEXED) || (ent_i.mode == MEM_INDEXED_ORD);
-  assign eew_mask = (3'(1) << ent_i.eew) - 3'(1);
+  assign indexed = (ent_i.mode == MEM_INDEXED) || (ent_i.mode == MEM_INDEXED_ORD);
+
+  // Hold the entry fields of the running walk
+  // The element stage reads them every cycle, and taking them from the queue multiplexer would put
+  // the queue index and its fanout tree in front of the index pop.
+  vl_t evl_q;
+  logic masked_q;
+  logic indexed_q;
+  ew_e index_eew_q;
+  ew_e eew_q;
+  logic [2:0] nf_q;
+  logic [2:0] eew_mask;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      evl_q <= ent_i.evl;
+      masked_q <= ent_i.masked;
+      indexed_q <= indexed;
+      index_eew_q <= ent_i.index_eew;
+      eew_q <= ent_i.eew;
+      nf_q <= ent_i.nf;
+    end
+  end
+
+  assign eew_mask = (3'(1) << eew_q) - 3'(1);
 
   // Unit-stride segments step over every field of a segment
   always_comb begin
@@ -76,18 +98,18 @@ module spw_lsu_walk
   lane_word_t index_shifted;
   xlen_t index_value;
 
-  assign index_byte = EgElemW'(next_elem_q << ent_i.index_eew);
+  assign index_byte = EgElemW'(next_elem_q << index_eew_q);
   assign index_word_sel_o = index_byte[EgElemW-1:3];
 
   // Last element of an index group, or of the access
   always_comb begin
-    unique case (ent_i.index_eew)
+    unique case (index_eew_q)
       EW8: index_group_end = &next_elem_q[4:0];
       EW16: index_group_end = &next_elem_q[3:0];
       EW32: index_group_end = &next_elem_q[2:0];
       default: index_group_end = &next_elem_q[1:0];
     endcase
-    if ((next_elem_q + vl_t'(1)) == ent_i.evl) begin
+    if ((next_elem_q + vl_t'(1)) == evl_q) begin
       index_group_end = 1'b1;
     end
   end
@@ -95,7 +117,7 @@ module spw_lsu_walk
   // Extract and zero-extend one index
   always_comb begin
     index_shifted = index_word_i >> {index_byte[2:0], 3'b000};
-    unique case (ent_i.index_eew)
+    unique case (index_eew_q)
       EW8: index_value = XLEN'(index_shifted[7:0]);
       EW16: index_value = XLEN'(index_shifted[15:0]);
       EW32: index_value = XLEN'(index_shifted[31:0]);
@@ -103,10 +125,10 @@ module spw_lsu_walk
     endcase
   end
 
-  assign a_can_load = (state_q == WALK_RUN) && !abort_i && (next_elem_q < ent_i.evl)
-      && (!ent_i.masked || mask_ready_i) && (!indexed || index_valid_i);
+  assign a_can_load = (state_q == WALK_RUN) && !abort_i && (next_elem_q < evl_q)
+      && (!masked_q || mask_ready_i) && (!indexed_q || index_valid_i);
   assign a_load = a_can_load && (!a_valid_q || a_take);
-  assign index_pop_o = a_load && indexed && index_group_end;
+  assign index_pop_o = a_load && indexed_q && index_group_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,7 +152,7 @@ module spw_lsu_walk
   always_ff @(posedge clk_i) begin
     if (a_load) begin
       a_elem_q   <= next_elem_q;
-      a_active_q <= !ent_i.masked || mask_i[$clog2(MASK_BITS)'(next_elem_q)];
+      a_active_q <= !masked_q || mask_i[$clog2(MASK_BITS)'(next_elem_q)];
       a_index_q  <= index_value;
     end
   end
@@ -156,7 +178,7 @@ module spw_lsu_walk
 
   assign handshake = item_valid_o && item_ready_i;
   assign b_advance = (state_q == WALK_RUN) && !abort_i && (!b_valid_q || handshake);
-  assign b_next_field = b_valid_q && (b_field_q != ent_i.nf);
+  assign b_next_field = b_valid_q && (b_field_q != nf_q);
   assign b_load = b_advance && !b_next_field && a_valid_q;
   assign a_take = b_load;
 
@@ -175,8 +197,8 @@ module spw_lsu_walk
       end
     end else if (b_next_field) begin
       sum_a = addr_q;
-      sum_b = XLEN'(1) << ent_i.eew;
-    end else if (indexed) begin
+      sum_b = XLEN'(1) << eew_q;
+    end else if (indexed_q) begin
       sum_a = ent_i.base;
       sum_b = a_index_q;
     end else if (!first_q) begin
@@ -254,8 +276,8 @@ module spw_lsu_walk
     item_o.misaligned = misaligned;
     item_o.lookup = b_active_q && !misaligned
         && !(last_vpn_valid_q && (addr_q[VADDR_W-1:PAGE_BITS] == last_vpn_q));
-    item_o.seg_last = (b_field_q == ent_i.nf);
-    item_o.last = misaligned || ((b_field_q == ent_i.nf) && ((b_elem_q + vl_t'(1)) == ent_i.evl));
+    item_o.seg_last = (b_field_q == nf_q);
+    item_o.last = misaligned || ((b_field_q == nf_q) && ((b_elem_q + vl_t'(1)) == evl_q));
   end
 
   assign item_valid_o = (state_q == WALK_RUN) && b_valid_q && !abort_i;
@@ -288,7 +310,7 @@ module spw_lsu_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
   elements_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    item_valid_o |-> b_elem_q < ent_i.evl && b_elem_q >= ent_i.vstart);
+    item_valid_o |-> b_elem_q < evl_q && b_elem_q >= ent_i.vstart);
   index_before_use :
   assert property (@(posedge clk_i) disable iff (!rst_ni) index_pop_o |-> index_valid_i);
 `endif

@@ -98,6 +98,7 @@ module spw_lsu_xlate
   // ---------------------------------------------------------------------------
 
   qidx_t walk_qidx_q;
+  qidx_t walk_sel_q;
   logic walk_active_q;
   logic walk_elem_q;
   logic [VPN_W-1:0] walk_vpn_q;
@@ -150,7 +151,12 @@ module spw_lsu_xlate
   logic [ElemW-1:0] page_elem;
   logic [ElemW-1:0] page_end_elem;
 
-  assign start_ent = ent_i[walk_qidx_q];
+  // Select the walked entry with a copy of the queue index
+  // The entry multiplexer loads this copy with thousands of inputs. Keeping it apart from
+  // walk_qidx_q keeps that fanout tree off the walker's stall and index pop paths, which use the
+  // original. Both registers step together, and synthesis does not merge them because each one
+  // increments itself.
+  assign start_ent = ent_i[walk_sel_q];
   assign walk_ent = start_ent;
   assign start_valid = !walk_active_q && ent_valid_i[walk_qidx_q] && !walked_q[walk_qidx_q]
       && !ent_discarded_i[walk_qidx_q];
@@ -275,6 +281,7 @@ module spw_lsu_xlate
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_qidx_q <= '0;
+      walk_sel_q <= '0;
       walk_active_q <= 1'b0;
       walk_elem_q <= 1'b0;
       walk_vpn_q <= '0;
@@ -291,8 +298,10 @@ module spw_lsu_xlate
       if (!walk_active_q && ent_valid_i[walk_qidx_q] && !walked_q[walk_qidx_q]) begin
         if (ent_discarded_i[walk_qidx_q]) begin
           walk_qidx_q <= walk_qidx_q + 1'b1;
+          walk_sel_q  <= walk_sel_q + 1'b1;
         end else if (special_issue) begin
           walk_qidx_q <= walk_qidx_q + 1'b1;
+          walk_sel_q  <= walk_sel_q + 1'b1;
         end else if (!start_special) begin
           walk_active_q <= 1'b1;
           walk_elem_q <= start_ent.elem;
@@ -306,8 +315,9 @@ module spw_lsu_xlate
       if (walk_active_q && walk_elem_q) begin
         if (elem_end) begin
           walk_active_q <= 1'b0;
-          walk_elem_q   <= 1'b0;
-          walk_qidx_q   <= walk_qidx_q + 1'b1;
+          walk_elem_q <= 1'b0;
+          walk_qidx_q <= walk_qidx_q + 1'b1;
+          walk_sel_q <= walk_sel_q + 1'b1;
         end
         if (elem_issue && elem_item.lookup) begin
           tlb_req_valid_o <= 1'b1;
@@ -317,7 +327,8 @@ module spw_lsu_xlate
         end
       end else if (walk_active_q && ent_discarded_i[walk_qidx_q]) begin
         walk_active_q <= 1'b0;
-        walk_qidx_q   <= walk_qidx_q + 1'b1;
+        walk_qidx_q <= walk_qidx_q + 1'b1;
+        walk_sel_q <= walk_sel_q + 1'b1;
       end else if (lookup_issue) begin
         tlb_req_valid_o <= 1'b1;
         tlb_req_o <= '0;
@@ -327,7 +338,8 @@ module spw_lsu_xlate
         walk_delta_q <= walk_delta_q + 1'b1;
         if (item_in.last) begin
           walk_active_q <= 1'b0;
-          walk_qidx_q   <= walk_qidx_q + 1'b1;
+          walk_qidx_q <= walk_qidx_q + 1'b1;
+          walk_sel_q <= walk_sel_q + 1'b1;
         end
       end
     end
@@ -764,6 +776,9 @@ module spw_lsu_xlate
   end
 
 `ifndef SYNTHESIS
+  walk_select_copy_equal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_sel_q == walk_qidx_q);
+
   tlb_request_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tlb_req_valid_o && !tlb_req_ready_i |=> tlb_req_valid_o && $stable(
