@@ -104,7 +104,7 @@ the reviews was simulated, so the last column is the only evidence.
    * - R2-5
      - A collector that reads a later micro-op's operand first lets the sequencer count the earlier word as read, and a younger load overwrites it.
      - major
-     - Collectors report reads in micro-op order, and the scoreboard clears exactly the words each report names, so an early read of a later word never stands for an earlier one.
+     - Collectors report reads in micro-op order, and a report moves the low bound of the entry's read span only to the source word of the next micro-op, so an early read of a later word never stands for an earlier one.
      - ``test-sequencer`` (random streams with lane skew), ``formal`` (scoreboard)
    * - R2-6
      - One cross-lane port carries both load writes and store reads, so the LMUL=8 copy reaches only 50% of 32 bytes per cycle.

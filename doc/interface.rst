@@ -589,6 +589,9 @@ holding the last element, in ascending order. A masked access (``vm`` = 0)
 first gets ``LSU_RD_MASK`` reads of both v0 words. The sequencer serves the
 LSU read requests of loads and stores oldest first, so the mask reads of a
 masked access never wait behind the data reads of a younger store.
+The index reads (``LSU_RD_INDEX``) of a load wait while an older store still
+has reads to send. The index buffer is then filled in program order, and the
+access that the LSU walks always owns its oldest slot.
 
 ``store_done`` comes after the store's report, while it holds permission.
 Every store that is not discarded gets exactly one, including a store with no

@@ -183,56 +183,110 @@ Hazard rule
 Progress is kept in absolute register words, where word ``2r + w`` is EG
 ``w`` of physical register ``r``. Registers 32 to 47 are the scratch copies
 that dispatch inserts and registers 48 and 49 the reduction accumulators, so
-every word mask has 100 bits and copies and folds are ordered like any other
-entry. For every live entry the scoreboard keeps two word
-masks.
+there are 100 words, and copies and folds are ordered like any other entry.
+
+For every live entry the scoreboard keeps three spans of words, each a valid
+bit and a lowest and highest word, and one bit for a read of v0. A span holds
+every word from its low bound to its high bound. The high bound is fixed when
+the entry enters, and the low bound moves up as the entry makes progress.
 
 .. list-table::
    :header-rows: 1
 
-   * - Mask
-     - Set when the entry enters
-     - Cleared
-   * - Pending writes
-     - Every destination word that one of its micro-ops, grants or the
-       permute unit will write
-     - Word by word as all four lanes report the write, and completely with
-       the last write. A mask destination, a fold's accumulator and a
-       cross-lane destination clear only with the last write.
-   * - Pending reads
-     - Every source word it will read, including v0 words 0 and 1 for a
-       masked instruction and the data words of a store. The masks are worked
-       out once, in the input stage.
-     - For lane micro-ops, a source word once the lanes have reported the
-       read of the last micro-op that reads it. For store data, word by word.
-       Mask and index words, and everything else, with the last read.
+   * - Span
+     - Lane instruction
+     - Load or store
+     - Cross-lane instruction
+   * - Write
+     - Destination words from the first to the last micro-op (both
+       accumulator words for a fold)
+     - Destination words of a load, from EG ``first_eg`` of field 0 to
+       ``seg_last_eg``
+     - The ``vd`` group
+   * - Read A
+     - ``vs1`` words (the source group of a widening fold)
+     - Index words
+     - The ``vs1`` group
+   * - Read B
+     - ``vs2`` words (the source group of a single-width fold)
+     - Data words of a store, laid out like the destination of a load
+     - The ``vs2`` group
+   * - v0
+     - ``vm = 0``
+     - ``vm = 0``
+     - ``vm = 0``
 
-Each stream head queries the scoreboard with its iid and gets back the union
-of the pending writes and the union of the pending reads of every entry older
-than it. The scoreboard finds the older entries by age, counted from the
-window's oldest position (``start``), because the iids are taken in circular
-order. A dropped or free entry holds no pending word, so it adds nothing to
-the unions. The stream only looks at the words its own micro-op reads and
-writes, and on those words the unions hold exactly the pending accesses of
-older instructions. Reports that arrive in the same cycle are already applied
-to the unions. The load and store read streams only wait for writes, so the
-scoreboard leaves out the read union of their two queries. A micro-op then
-issues when:
+The spans cover only the micro-op range, so a word below ``vstart`` or past
+the tail is never pending. A cross-lane instruction that reads ``vd`` needs
+no read span for it, because its write span holds the same words for as long.
 
-* none of the words it reads has a pending older write,
-* the word it writes has neither a pending older write nor a pending older
-  read,
+The spans shrink as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - A lane write retires (not a mask destination or a fold)
+     - The write span starts at the word after the one written.
+   * - A load grant of field 0 retires
+     - The write span starts at the word after the one granted.
+   * - A lane micro-op's reads retire
+     - Read span A starts at the ``vs1`` word of the next micro-op, and read
+       span B at its ``vs2`` word.
+   * - A store data read of field 0 retires
+     - Read span B starts at the word after the one read.
+   * - The last write of an entry retires
+     - The write span is cleared.
+   * - The last read of an entry retires
+     - Both read spans and the v0 bit are cleared.
+   * - The entry finishes, is discarded or is free
+     - Everything is cleared.
+
+Because every unit writes and reads each operand in ascending word order,
+every word below a low bound is done. A segment access works through every
+field of one EG before the next EG, so only field 0 moves its span, and the
+words of the later fields that are already done stay in the span until the
+last grant or read. They only hold back younger instructions. Reads are
+counted from the lanes' reports of the bank reads, not from issue, so a
+younger writer never passes a read that is still waiting in an operand
+collector.
+
+Each stream head queries the scoreboard with its iid, the words its next
+micro-op reads (up to two spans and v0) and the word it writes. The answer is
+a single block bit. It is set when an entry older than the querying one has a
+write span that overlaps a word read or written, or a read span or v0 bit
+that overlaps the word written. The scoreboard finds the older entries by age,
+counted from the window's oldest position (``start``), because the iids are
+taken in circular order. Reports that arrive in the same cycle are already
+applied to the spans. The queries are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Reads
+     - Writes
+   * - FMA, FPU, INT
+     - ``vs1_word``, ``vs2_word`` (and the next word when narrowing), v0
+     - ``vd_word``
+   * - Load read, store read
+     - The word of the request
+     - none
+   * - Load write
+     - none
+     - The word of the grant
+   * - Cross-lane
+     - The ``vs1`` and ``vs2`` groups, v0
+     - The ``vd`` group
+
+A micro-op then issues when:
+
+* the query is not blocked,
 * the entry holds ``permit_i`` (for every micro-op that writes),
 * the port has a credit and an in-flight slot free,
 * for a mask destination, the mask accumulator is free or already held by
   the entry.
-
-Because every unit writes and reads each source in ascending word order, a
-word that is no longer pending will not be touched again by the older entry.
-Reads are counted from the lanes' reports of the bank reads, not from issue,
-so a younger writer never passes a read that is still waiting in an operand
-collector. A word that lies inside an older group but outside its micro-op
-range (below ``vstart`` or past the tail) is never pending.
 
 Micro-op expansion
 ------------------
@@ -464,30 +518,26 @@ Chaining and timing
 -------------------
 
 A lane writes its bank in cycle W and its ``write_done`` reaches the
-sequencer in cycle W+1. In that cycle the report clears the word in the
-scoreboard's query result, the stream head sees its operands ready, and the
-micro-op is loaded into the output register, so it leaves in cycle W+2. This
-path, from ``lane_report_i`` through the query union and the issue decision,
-is the longest in the unit. The age masks of the queries, the candidate heads
-and the next micro-op are all prepared in earlier cycles, so only the
-retirement of the report, the clear of the pending words, the union over the
-older entries and the look-up of the micro-op's own words lie on it. In
-order, the path is:
+sequencer in cycle W+1. In that cycle the report moves the producer's write
+span, the stream head's query sees its operand word leave the span, and the
+micro-op is loaded into the output register, so it leaves in cycle W+2. The
+query words, the candidate heads and the next micro-op are all prepared in
+earlier cycles. In order, the path is:
 
 #. the lane's registered report and the counter check of each lane, ANDed
    over the four lanes into the retirement of the oldest record,
-#. the retirement ANDed with the record's iid match (decoded from a
-   register) for each of the 32 entries, each driving 100 word clears,
-#. the pending word cleared by up to four report sources, then ANDed with the
-   query's age mask and ORed over the 32 entries,
-#. the 100-to-1 selection of each word the micro-op reads or writes, whose
-   select comes from a register,
-#. the AND of the hazard terms with permission, credit and the mask
+#. the retirement ANDed with the record's iid match for each of the 32
+   entries, selecting the new 7-bit low bound of one span,
+#. the comparison of that bound with the query's words, ANDed with the
+   entry's age comparison (prepared from registers) and ORed over the 32
+   entries into the block bit,
+#. the AND of the block bit with permission, credit and the mask
    accumulator, which enables about 250 flops of the output and the stream.
 
-The two wide fanouts (each retirement to 3,200 clear gates, and the issue
-decision to the output register) need buffer trees. This path has not been
-through a timed synthesis yet.
+A memory read that issues is added to its entry's count of reads in flight
+(``reads_out_q``) one cycle later, so the count is not at the end of this
+path. Until then the read counts as outstanding, so the entry can neither
+finish nor leave ``ENTRY_DRAIN`` in that cycle.
 
 Verification
 ------------
@@ -571,34 +621,57 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
        different delays, backpressure, permission rates, discards and
        stores cut short.
 
-The last run passed all 19 tests. The chaining latency was 2 cycles and both
-SGEMM loops kept the FMA port busy in 100% of the cycles. These figures come
-from the unit testbench with ideal lanes and LSU, and the top-level targets
-are measured separately.
+``make formal`` proves the scoreboard with SymbiYosys (``abc pdr``, so the
+proof is unbounded) at two registers and two lanes, which gives four words,
+four entries, two report sources and one query. The harness keeps the exact
+pending words of every entry, removed by free per-word done inputs, and
+assumes only what the streams promise: a span moves up only past words that
+are done, and a whole kind is cleared only when all of its words are done.
+It proves that a query is blocked whenever an older live entry still has a
+pending write on a word the query reads, or a pending write or read on a word
+it writes. This is the scoreboard's share of the rule that a chained read
+never sees an element group before its producer writes it, and that no group
+is overwritten before every older reader has it. The proof does not show that
+a query is never blocked without cause. The tests show progress instead,
+because a wrong block would hang them or slow ``chaining`` down. The same two
+properties run as concurrent SVA in ``dv/sva/spw_scoreboard_sva.sv``, bound
+into the scoreboard in the unit and top-level testbenches, where the done
+words are taken from the spans' own moves. Whether the streams keep their
+promise is checked by the register file versions of the unit testbench.
 
-At the top level (``perf_sgemm``, seed 91) the FMA port is busy in 93.2% of
-the cycles. The table accounts for every cycle between the first and the
-last ``vfmacc`` micro-op.
+The last run passed all 19 tests, and so did eight runs with
+``+seed_offset`` 1 to 8. The chaining latency was 2 cycles and both SGEMM
+loops kept the FMA port busy in 100% of the cycles. These figures come from
+the unit testbench with ideal lanes and LSU, and the top-level targets are
+measured separately.
+
+The top-level perf tests with the span scoreboard measured the figures below,
+the same as with the union scoreboard before it.
 
 .. list-table::
    :header-rows: 1
 
-   * - Cycles
-     - Count
-   * - FMA micro-op issued
-     - 4,096
-   * - First ``vfmacc`` after a load waits for the lane write of its B row
-     - 298
-   * - FMA port out of credits
-     - 0
-   * - Total
-     - 4,394
+   * - Test
+     - Result
+     - Target
+   * - ``perf_chain``, from the producer's first write report to the first
+       dependent micro-op
+     - 1 cycle
+     - at most 2 cycles
+   * - ``perf_sgemm`` (4,096 FMA micro-ops in 4,519 cycles)
+     - 90.6%
+     - at least 90%
+   * - ``perf_sgemm_wide`` (``vfwmacc.vf``)
+     - 95.9%
+     - at least 85%
+   * - ``perf_copy``
+     - 80.4% of 32 bytes per cycle
+     - at least 80%
 
-A later top-level run, after the scoreboard restructure, measured 90.6%
-(4,096 FMA micro-ops in 4,519 cycles). A build of the LSU branches without
-that restructure measured the same figure, so the drop from 93.2% does not
-come from the restructure. The same run measured a chaining latency of 1 cycle
-(``perf_chain``) and a copy rate of 82.5% (``perf_copy``).
+An earlier top-level run (``perf_sgemm``, seed 91) measured 93.2%, with the
+LSU branches of that time, and 298 cycles in which the first ``vfmacc`` after
+a load waited for the lane write of its B row. The FMA port never ran out of
+credits.
 
 The waits come from the window, not from the FMA. A load can enter the window
 only once the instruction 32 places before it has completed, and a ``vfmacc``
@@ -617,4 +690,12 @@ Limitations
   one lane round trip per two source EGs.
 * A masked micro-op counts as reading both v0 words, so it waits for both
   to be written.
-* The unit has been elaborated with Yosys but not synthesized for timing.
+* In a segment access only field 0 moves the span, so a younger instruction
+  that touches any later field waits for the last grant or data read. The
+  ``segment_order`` test checks the order of such readers, not their
+  latency.
+* Each entry has two read spans. A cross-lane instruction that reads ``vd``
+  relies on its write span for those words.
+* The unit is above its budget of ASAP7 cells, and its chaining path misses
+  timing behind the 750 ps input budget of a unit run. The figures are in
+  the physical design document, section Sequencer size.

@@ -7,16 +7,34 @@ module spw_scoreboard_formal
   input logic rst_ni,
   input logic alloc_valid_i,
   input logic [1:0] alloc_id_i,
-  input logic [3:0] alloc_write_i,
-  input logic [3:0] alloc_read_i,
+  input logic [2:0] alloc_span_valid_i,
+  input logic [2:0][1:0] alloc_span_lo_i,
+  input logic [2:0][1:0] alloc_span_hi_i,
+  input logic alloc_v0_i,
   input logic [1:0] write_clear_valid_i,
   input logic [1:0][1:0] write_clear_id_i,
-  input logic [1:0][3:0] write_clear_words_i,
+  input logic [1:0] write_clear_last_i,
+  input logic [1:0] write_clear_set_i,
+  input logic [1:0][1:0] write_clear_lo_i,
   input logic [1:0] read_clear_valid_i,
   input logic [1:0][1:0] read_clear_id_i,
-  input logic [1:0][3:0] read_clear_words_i,
+  input logic [1:0] read_clear_last_i,
+  input logic [1:0][1:0] read_clear_set_i,
+  input logic [1:0][1:0][1:0] read_clear_lo_i,
   input logic [3:0] drop_i,
-  input logic [3:0] query_i
+  input logic query_valid_i,
+  input logic [1:0] query_id_i,
+  input logic [1:0] query_read_valid_i,
+  input logic [1:0][1:0] query_read_lo_i,
+  input logic [1:0][1:0] query_read_hi_i,
+  input logic query_v0_i,
+  input logic query_write_valid_i,
+  input logic [1:0] query_write_lo_i,
+  input logic [1:0] query_write_hi_i,
+  input logic [3:0][3:0] write_done_i,
+  input logic [3:0][3:0] read_a_done_i,
+  input logic [3:0][3:0] read_b_done_i,
+  input logic [3:0][3:0] read_v0_done_i
 );
 
   localparam spw_cfg_t SmallCfg = '{
@@ -40,9 +58,9 @@ module spw_scoreboard_formal
   };
   localparam int unsigned Entries = 4;
   localparam int unsigned Words = 4;
+  localparam logic [Words-1:0] V0Words = 4'b0011;
 
-  logic [3:0] query_write;
-  logic [3:0] query_read;
+  logic query_block;
   logic [1:0] last_alloc_q;
   logic [1:0] start;
   logic [1:0] next_start;
@@ -69,18 +87,31 @@ module spw_scoreboard_formal
     .start_i (start),
     .alloc_valid_i (alloc_valid_i),
     .alloc_id_i (alloc_id_i),
-    .alloc_write_i (alloc_write_i),
-    .alloc_read_i (alloc_read_i),
+    .alloc_span_valid_i (alloc_span_valid_i),
+    .alloc_span_lo_i (alloc_span_lo_i),
+    .alloc_span_hi_i (alloc_span_hi_i),
+    .alloc_v0_i (alloc_v0_i),
     .write_clear_valid_i (write_clear_valid_i),
     .write_clear_id_i (write_clear_id_i),
-    .write_clear_words_i (write_clear_words_i),
+    .write_clear_last_i (write_clear_last_i),
+    .write_clear_set_i (write_clear_set_i),
+    .write_clear_lo_i (write_clear_lo_i),
     .read_clear_valid_i (read_clear_valid_i),
     .read_clear_id_i (read_clear_id_i),
-    .read_clear_words_i (read_clear_words_i),
+    .read_clear_last_i (read_clear_last_i),
+    .read_clear_set_i (read_clear_set_i),
+    .read_clear_lo_i (read_clear_lo_i),
     .drop_i (drop_i),
-    .query_i (query_i),
-    .query_write_o (query_write),
-    .query_read_o (query_read)
+    .query_valid_i (query_valid_i),
+    .query_id_i (query_id_i),
+    .query_read_valid_i (query_read_valid_i),
+    .query_read_lo_i (query_read_lo_i),
+    .query_read_hi_i (query_read_hi_i),
+    .query_v0_i (query_v0_i),
+    .query_write_valid_i (query_write_valid_i),
+    .query_write_lo_i (query_write_lo_i),
+    .query_write_hi_i (query_write_hi_i),
+    .query_block_o (query_block)
   );
 
   // Start in reset
@@ -96,51 +127,65 @@ module spw_scoreboard_formal
     end
   end
 
-  // Shadow window: liveness, age order and pending words
+  // Words of a span
+  function automatic logic [Words-1:0] span_words(input logic valid, input logic [1:0] lo,
+                                                  input logic [1:0] hi);
+    logic [Words-1:0] words;
+    words = '0;
+    for (int w = 0; w < Words; w++) begin
+      words[w] = valid && (2'(w) >= lo) && (2'(w) <= hi);
+    end
+    return words;
+  endfunction
+
+  function automatic logic [Words-1:0] below(input logic [1:0] lo);
+    logic [Words-1:0] words;
+    for (int w = 0; w < Words; w++) begin
+      words[w] = (2'(w) < lo);
+    end
+    return words;
+  endfunction
+
+  // Shadow window: liveness, age order and exactly the pending words
   logic [Entries-1:0] live_q;
   logic [Entries-1:0][Entries-1:0] older_q;
-  logic [Entries-1:0][Words-1:0] access_q;
-  logic [Entries-1:0][Words-1:0] write_q;
-  logic [Entries-1:0][Words-1:0] wpend_now;
-  logic [Entries-1:0][Words-1:0] rpend_now;
+  logic [Entries-1:0][Words-1:0] write_pending;
+  logic [Entries-1:0][Words-1:0] read_pending;
+  logic [Entries-1:0][Words-1:0] write_next;
+  logic [Entries-1:0][Words-1:0] read_a_next;
+  logic [Entries-1:0][Words-1:0] read_b_next;
+  logic [Entries-1:0][Words-1:0] read_v0_next;
 
   spw_scoreboard_window #(
     .Entries (Entries),
-    .Words (Words),
-    .NumClear (2)
+    .Words (Words)
   ) u_window (
     .clk_i (clk_i),
     .rst_ni (rst_ni),
     .alloc_valid_i (alloc_valid_i),
     .alloc_id_i (alloc_id_i),
-    .alloc_access_i (alloc_write_i | alloc_read_i),
-    .alloc_write_i (alloc_write_i),
-    .alloc_read_i (alloc_read_i),
-    .write_clear_valid_i (write_clear_valid_i),
-    .write_clear_id_i (write_clear_id_i),
-    .write_clear_words_i (write_clear_words_i),
-    .read_clear_valid_i (read_clear_valid_i),
-    .read_clear_id_i (read_clear_id_i),
-    .read_clear_words_i (read_clear_words_i),
+    .alloc_write_i (span_words(alloc_span_valid_i[0], alloc_span_lo_i[0], alloc_span_hi_i[0])),
+    .alloc_read_a_i (span_words(alloc_span_valid_i[1], alloc_span_lo_i[1], alloc_span_hi_i[1])),
+    .alloc_read_b_i (span_words(alloc_span_valid_i[2], alloc_span_lo_i[2], alloc_span_hi_i[2])),
+    .alloc_read_v0_i (alloc_v0_i ? V0Words : '0),
+    .write_done_i (write_done_i),
+    .read_a_done_i (read_a_done_i),
+    .read_b_done_i (read_b_done_i),
+    .read_v0_done_i (read_v0_done_i),
     .drop_i (drop_i),
     .live_o (live_q),
     .older_o (older_q),
-    .access_o (access_q),
-    .write_o (write_q),
-    .write_pending_o (wpend_now),
-    .read_pending_o (rpend_now)
+    .write_pending_o (write_pending),
+    .read_pending_o (read_pending),
+    .write_next_o (write_next),
+    .read_a_next_o (read_a_next),
+    .read_b_next_o (read_b_next),
+    .read_v0_next_o (read_v0_next)
   );
 
-  // Environment of the sequencer
-  logic [1:0] query_id;
-
+  // Environment of the sequencer. A stream moves a span only past words that are done, and
+  // clears a whole kind only when all of its words are done.
   always_comb begin
-    query_id = '0;
-    for (int e = 0; e < Entries; e++) begin
-      if (query_i[e]) begin
-        query_id = 2'(e);
-      end
-    end
     if (rst_ni) begin
       assume (!alloc_valid_i || !live_q[alloc_id_i] || drop_i[alloc_id_i]);
 
@@ -154,34 +199,49 @@ module spw_scoreboard_formal
         end
       end
       assume ((drop_i & ~live_q) == '0);
-      assume ((query_i & (query_i - 4'd1)) == '0);
-      assume ((query_i & ~live_q) == '0);
-      assume ((query_i & drop_i) == '0);
-      assume (!(alloc_valid_i && query_i[alloc_id_i]));
       for (int c = 0; c < 2; c++) begin
-        assume (!write_clear_valid_i[c] || live_q[write_clear_id_i[c]]);
-        assume (!read_clear_valid_i[c] || live_q[read_clear_id_i[c]]);
+        if (write_clear_valid_i[c] && live_q[write_clear_id_i[c]] && !drop_i[write_clear_id_i[c]]) begin
+          if (write_clear_last_i[c]) begin
+            assume (write_next[write_clear_id_i[c]] == '0);
+          end
+          if (write_clear_set_i[c]) begin
+            assume ((write_next[write_clear_id_i[c]] & below(write_clear_lo_i[c])) == '0);
+          end
+        end
+        if (read_clear_valid_i[c] && live_q[read_clear_id_i[c]] && !drop_i[read_clear_id_i[c]]) begin
+          if (read_clear_last_i[c]) begin
+            assume (read_a_next[read_clear_id_i[c]] == '0);
+            assume (read_b_next[read_clear_id_i[c]] == '0);
+            assume (read_v0_next[read_clear_id_i[c]] == '0);
+          end
+          if (read_clear_set_i[c][0]) begin
+            assume ((read_a_next[read_clear_id_i[c]] & below(read_clear_lo_i[c][0])) == '0);
+          end
+          if (read_clear_set_i[c][1]) begin
+            assume ((read_b_next[read_clear_id_i[c]] & below(read_clear_lo_i[c][1])) == '0);
+          end
+        end
       end
     end
   end
 
-  // Every pending older write or read of a word the entry touches shows up, and nothing else does
+  // Block on every older write still pending after this cycle's progress on a word the query
+  // reads, and on every such write or read of a word it writes
   always_comb begin
-    logic [Words-1:0] older_writes;
-    logic [Words-1:0] older_reads;
-    older_writes = '0;
-    older_reads = '0;
-    if (rst_ni && init_done_q && (query_i != '0)) begin
+    logic [Words-1:0] reads;
+    logic [Words-1:0] writes;
+    reads = span_words(query_read_valid_i[0], query_read_lo_i[0], query_read_hi_i[0])
+        | span_words(query_read_valid_i[1], query_read_lo_i[1], query_read_hi_i[1])
+        | (query_v0_i ? V0Words : '0);
+    writes = span_words(query_write_valid_i, query_write_lo_i, query_write_hi_i);
+    if (rst_ni && init_done_q && query_valid_i && live_q[query_id_i]) begin
       for (int e = 0; e < Entries; e++) begin
-        if (older_q[e][query_id] && live_q[e] && !drop_i[e]) begin
-          assert (((access_q[query_id] & wpend_now[e]) & ~query_write) == '0);
-          assert (((write_q[query_id] & rpend_now[e]) & ~query_read) == '0);
-          older_writes |= wpend_now[e];
-          older_reads |= rpend_now[e];
+        if (older_q[e][query_id_i] && live_q[e] && !drop_i[e]) begin
+          assert (((reads & write_next[e]) == '0) || query_block);
+          assert (((writes & (write_next[e] | read_a_next[e] | read_b_next[e] | read_v0_next[e]))
+              == '0) || query_block);
         end
       end
-      assert ((query_write & ~older_writes) == '0);
-      assert ((query_read & ~older_reads) == '0);
     end
   end
 

@@ -15,13 +15,14 @@ module spw_seq_mem_read
     input iid_mask_t stop_i,
 
     // Scoreboard
-    output iid_mask_t  query_o,
-    input  word_mask_t pend_write_i,
+    output sb_query_t query_o,
+    input  logic      block_i,
 
     // Request towards the arbiter
     output logic req_valid_o,
     output lsu_rd_req_t req_o,
     output logic req_last_o,
+    output logic req_first_field_o,
     input logic req_take_i
 );
 
@@ -67,13 +68,20 @@ module spw_seq_mem_read
   assign read_word = mem_read_word(gen_entry_q, gen_read_q);
 
   // Wait for every older writer of the word
-  assign req_valid_o = gen_valid_q && !stop_i[gen_iid_q] && !pend_write_i[read_word];
+  assign req_valid_o = gen_valid_q && !stop_i[gen_iid_q] && !block_i;
   assign req_o.iid = gen_iid_q;
   assign req_o.kind = gen_read_q.kind;
   assign req_o.eg = mem_read_eg(gen_entry_q, gen_read_q);
   assign req_o.word = read_word;
   assign req_last_o = !next_read.valid;
-  assign query_o = gen_valid_q ? (iid_mask_t'(1) << gen_iid_q) : '0;
+  assign req_first_field_o = (gen_read_q.field == '0);
+
+  always_comb begin
+    query_o = '0;
+    query_o.valid = gen_valid_q;
+    query_o.iid = gen_iid_q;
+    query_o.read[0] = span(1'b1, read_word, read_word);
+  end
 
   // Advance the generator
   always_comb begin

@@ -23,9 +23,8 @@ module spw_seq_mem_stream
     input iid_mask_t load_reads_done_i,
 
     // Scoreboard: load reads, store reads, load writes
-    output iid_mask_t [2:0] query_o,
-    input word_mask_t [2:0] pend_write_i,
-    input word_mask_t grant_pend_read_i,
+    output sb_query_t [2:0] query_o,
+    input logic [2:0] block_i,
 
     // Load-store unit
     input ldw_count_t [WINDOW_DEPTH-1:0] ldw_count_i,
@@ -51,11 +50,14 @@ module spw_seq_mem_stream
     output logic write_issue_last_o,
     output logic read_retire_o,
     output iid_t read_retire_iid_o,
-    output word_mask_t read_clear_o,
+    output logic read_retire_last_o,
+    output logic read_clear_set_o,
+    output word_idx_t read_clear_lo_o,
     output logic write_retire_o,
     output iid_t write_retire_iid_o,
     output logic write_retire_last_o,
-    output word_mask_t write_clear_o
+    output logic write_clear_set_o,
+    output word_idx_t write_clear_lo_o
 );
 
   localparam int unsigned NumHeads = 2;
@@ -77,8 +79,10 @@ module spw_seq_mem_stream
   lsu_rd_req_t store_req;
   logic store_req_last;
   logic store_take;
+  logic store_req_first_field;
   logic load_older;
   logic store_behind_load;
+  logic load_behind_store;
   logic read_slot_free;
   localparam int unsigned ReadCountW = $clog2(ReadDepth + 1);
 
@@ -93,33 +97,38 @@ module spw_seq_mem_stream
   logic read_retire;
 
   spw_seq_mem_read u_load_read (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cand_i      (load_read_cand_i),
-      .start_i     (start_i),
-      .entry_i     (entry_i),
-      .stop_i      (discard_i),
-      .query_o     (query_o[0]),
-      .pend_write_i(pend_write_i[0]),
-      .req_valid_o (load_req_valid),
-      .req_o       (load_req),
-      .req_last_o  (load_req_last),
-      .req_take_i  (load_take)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cand_i           (load_read_cand_i),
+      .start_i          (start_i),
+      .entry_i          (entry_i),
+      .stop_i           (discard_i),
+      .query_o          (query_o[0]),
+      .block_i          (block_i[0]),
+      .req_valid_o      (load_req_valid),
+      .req_o            (load_req),
+      .req_last_o       (load_req_last),
+      // Load reads clear nothing before their last
+      // verilator lint_off PINCONNECTEMPTY
+      .req_first_field_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .req_take_i       (load_take)
   );
 
   spw_seq_mem_read u_store_read (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cand_i      (store_read_cand_i),
-      .start_i     (start_i),
-      .entry_i     (entry_i),
-      .stop_i      (discard_i | store_stop_i),
-      .query_o     (query_o[1]),
-      .pend_write_i(pend_write_i[1]),
-      .req_valid_o (store_req_valid),
-      .req_o       (store_req),
-      .req_last_o  (store_req_last),
-      .req_take_i  (store_take)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cand_i           (store_read_cand_i),
+      .start_i          (start_i),
+      .entry_i          (entry_i),
+      .stop_i           (discard_i | store_stop_i),
+      .query_o          (query_o[1]),
+      .block_i          (block_i[1]),
+      .req_valid_o      (store_req_valid),
+      .req_o            (store_req),
+      .req_last_o       (store_req_last),
+      .req_first_field_o(store_req_first_field),
+      .req_take_i       (store_take)
   );
 
   // Hold store reads while an older load still has reads to send. The LSU may keep store data
@@ -133,12 +142,24 @@ module spw_seq_mem_stream
     end
   end
 
+  // Hold a load's index reads while an older store still has reads to send. A refused index
+  // read stays in the port, and the LSU gives index buffer room in program order.
+  always_comb begin
+    load_behind_store = 1'b0;
+    for (int e = 0; e < WINDOW_DEPTH; e++) begin
+      if (store_read_cand_i[e] && ((iid_t'(e) - start_i) < (load_req.iid - start_i))) begin
+        load_behind_store = 1'b1;
+      end
+    end
+  end
+
   // Give the read port to the older request, keeping a FIFO place for the one in the port
   assign load_older = (load_req.iid - start_i) < (store_req.iid - start_i);
   assign read_accept = lsu_rd_valid_o && lsu_rd_ready_i;
   assign read_slot_free = (!lsu_rd_valid_o || lsu_rd_ready_i) && !read_fifo_full
       && (read_fifo_count < ReadCountW'(ReadDepth - 1));
-  assign load_take = read_slot_free && load_req_valid && (!store_req_valid || load_older);
+  assign load_take = read_slot_free && load_req_valid && (!store_req_valid || load_older)
+      && !(load_behind_store && (load_req.kind == LSU_RD_INDEX));
   assign store_take = read_slot_free && store_req_valid && !store_behind_load && !load_take;
 
   // Withdraw a waiting request of a discarded instruction. Its iid may soon name a new
@@ -155,11 +176,12 @@ module spw_seq_mem_stream
     end
   end
 
-  // Only store data reads clear words one by one
+  // Only store data reads clear words one by one. In a segment store only the first field moves
+  // the data span, because the later fields lie above the first field's next word.
   always_comb begin
     read_record_in.iid   = load_take ? load_req.iid : store_req.iid;
     read_record_in.last  = load_take ? load_req_last : store_req_last;
-    read_record_in.clear = store_take && (store_req.kind == LSU_RD_DATA);
+    read_record_in.clear = store_take && (store_req.kind == LSU_RD_DATA) && store_req_first_field;
     read_record_in.word  = store_req.word;
   end
 
@@ -212,14 +234,9 @@ module spw_seq_mem_stream
   assign read_retire_o = read_retire;
   assign read_retire_iid_o = read_record.iid;
 
-  always_comb begin
-    read_clear_o = '0;
-    if (read_record.last) begin
-      read_clear_o = '1;
-    end else if (read_record.clear) begin
-      read_clear_o = word_bit(read_record.word);
-    end
-  end
+  assign read_retire_last_o = read_record.last;
+  assign read_clear_set_o = read_record.clear;
+  assign read_clear_lo_o = read_record.word + 1'b1;
 
   // Load write grants
   logic next_valid;
@@ -274,14 +291,20 @@ module spw_seq_mem_stream
   assign grant_word = base_word(grant_entry_q.insn.vd.base) + word_idx_t'(grant_seg_eg);
   assign grant_field_last = (grant_field_q == grant_entry_q.insn.nf);
   assign grant_last = grant_field_last && (grant_eg_q == grant_entry_q.last_eg);
-  assign query_o[2] = grant_valid_q ? (iid_mask_t'(1) << grant_iid_q) : '0;
+
+  always_comb begin
+    query_o[2] = '0;
+    query_o[2].valid = grant_valid_q;
+    query_o[2].iid = grant_iid_q;
+    query_o[2].write = span(1'b1, grant_word, grant_word);
+  end
 
   // Grant once older readers and writers of the word are done and the LSU holds the data. A
   // load also waits for its own mask and index reads, because its destination may overlap its
   // index register.
   assign grant_issue = grant_valid_q && permit_i[grant_iid_q] && !discard_i[grant_iid_q]
       && load_reads_done_i[grant_iid_q] && (grant_count_q < ldw_count_i[grant_iid_q])
-      && !pend_write_i[2][grant_word] && !grant_pend_read_i[grant_word]
+      && !block_i[2]
       && (!ldw_valid_o || ldw_ready_i) && !grant_fifo_full;
 
   always_comb begin
@@ -343,7 +366,7 @@ module spw_seq_mem_stream
 
   assign grant_record_in.iid   = grant_iid_q;
   assign grant_record_in.last  = grant_last;
-  assign grant_record_in.clear = 1'b1;
+  assign grant_record_in.clear = (grant_field_q == '0);
   assign grant_record_in.word  = grant_word;
 
   spw_fifo #(
@@ -385,14 +408,8 @@ module spw_seq_mem_stream
   assign write_retire_o = write_retire;
   assign write_retire_iid_o = grant_record.iid;
   assign write_retire_last_o = grant_record.last;
-  always_comb begin
-    write_clear_o = '0;
-    if (grant_record.last) begin
-      write_clear_o = '1;
-    end else if (grant_record.clear) begin
-      write_clear_o = word_bit(grant_record.word);
-    end
-  end
+  assign write_clear_set_o = grant_record.clear;
+  assign write_clear_lo_o = grant_record.word + 1'b1;
 
 `ifndef SYNTHESIS
   grant_with_permission :

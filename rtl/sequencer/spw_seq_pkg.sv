@@ -5,8 +5,6 @@ package spw_seq_pkg;
   import spw_pkg::*;
   import spw_if_pkg::*;
 
-  typedef logic [NUM_WORDS-1:0] word_mask_t;
-
   // Helpers take whole instruction structs and read only a few fields of each
   /* verilator lint_off UNUSEDSIGNAL */
 
@@ -56,28 +54,26 @@ package spw_seq_pkg;
     return word_idx_t'(r) << WORD_SHIFT;
   endfunction
 
-  function automatic word_mask_t word_range(input word_idx_t lo, input word_idx_t hi);
-    word_mask_t from_lo;
-    word_mask_t to_hi;
-    from_lo = '1 << lo;
-    to_hi   = '1 >> (word_idx_t'(NUM_WORDS - 1) - hi);
-    return from_lo & to_hi;
-  endfunction
-
-  function automatic word_mask_t word_bit(input word_idx_t w);
-    return word_mask_t'(1) << w;
-  endfunction
-
-  function automatic word_mask_t group_words(input vopnd_t opnd);
+  // Words from lo to hi of one register operand
+  typedef struct packed {
+    logic valid;
     word_idx_t lo;
     word_idx_t hi;
-    lo = base_word(opnd.base);
-    hi = lo + ((word_idx_t'(WORDS_PER_REG) << opnd.emul_log2) - 1'b1);
-    return opnd.valid ? word_range(lo, hi) : '0;
+  } word_span_t;
+
+  function automatic word_span_t span(input logic valid, input word_idx_t lo, input word_idx_t hi);
+    word_span_t result;
+    result.valid = valid;
+    result.lo = lo;
+    result.hi = hi;
+    return result;
   endfunction
 
-  // Mask words read by masked operations
-  localparam word_mask_t V0_WORDS = word_mask_t'((1 << WORDS_PER_REG) - 1);
+  function automatic word_span_t group_span(input vopnd_t opnd);
+    word_idx_t lo;
+    lo = base_word(opnd.base);
+    return span(opnd.valid, lo, lo + ((word_idx_t'(WORDS_PER_REG) << opnd.emul_log2) - 1'b1));
+  endfunction
 
   // EG index of element i
   function automatic eg_idx_t elem_eg(input vl_t i, input logic [3:0] shift);
@@ -202,82 +198,82 @@ package spw_seq_pkg;
     return u;
   endfunction
 
-  // Pending words of a new entry
+  // Pending spans of a new entry. Read span A holds vs1 of lane and cross-lane instructions and
+  // the index group of memory accesses, span B holds vs2 and the data of stores.
   typedef struct packed {
-    word_mask_t write;
-    word_mask_t read;
-  } alloc_words_t;
+    word_span_t write;
+    word_span_t read_a;
+    word_span_t read_b;
+    logic read_v0;
+  } entry_spans_t;
 
-  function automatic alloc_words_t entry_words(input entry_t entry);
-    alloc_words_t words;
+  function automatic entry_spans_t entry_spans(input entry_t entry);
+    entry_spans_t spans;
     vinsn_t insn;
-    word_idx_t lo;
-    word_idx_t hi;
     uop_eg_t first;
+    word_idx_t lo;
     insn  = entry.insn;
-    words = '0;
+    spans = '0;
     first = uop_eg_t'(entry.first_eg);
     unique case (insn.unit)
       UNIT_FMA, UNIT_FPU, UNIT_INT: begin
         if (!entry.empty && insn.fold) begin
-          words.write = word_range(base_word(insn.vd.base), base_word(insn.vd.base) + 1'b1);
+          lo = base_word(insn.vd.base);
+          spans.write = span(1'b1, lo, lo + 1'b1);
           if (insn.wide_dst) begin
-            words.read = word_range(vs1_word(insn, first), entry.vs1_last_word);
+            spans.read_a = span(1'b1, vs1_word(insn, first), entry.vs1_last_word);
           end else begin
-            words.read = word_range(vs2_word(insn, first), entry.vs2_last_word);
+            spans.read_b = span(1'b1, vs2_word(insn, first), entry.vs2_last_word);
           end
-          if (!insn.vm) begin
-            words.read |= V0_WORDS;
-          end
+          spans.read_v0 = !insn.vm;
         end else if (!entry.empty) begin
-          words.write = word_range(dst_word(insn, first), dst_word(insn, entry.last_step));
-          if (insn.vs1.valid && !insn.scalar_op) begin
-            words.read |= word_range(vs1_word(insn, first), entry.vs1_last_word);
-          end
-          if (insn.vs2.valid) begin
-            words.read |= word_range(vs2_word(insn, first), entry.vs2_last_word);
-          end
-          if (!insn.vm) begin
-            words.read |= V0_WORDS;
-          end
+          spans.write = span(1'b1, dst_word(insn, first), dst_word(insn, entry.last_step));
+          spans.read_a =
+              span(insn.vs1.valid && !insn.scalar_op, vs1_word(insn, first), entry.vs1_last_word);
+          spans.read_b = span(insn.vs2.valid, vs2_word(insn, first), entry.vs2_last_word);
+          spans.read_v0 = !insn.vm;
         end
       end
       UNIT_LOAD, UNIT_STORE: begin
         if (!entry.empty) begin
-          lo = base_word(insn.vd.base) + word_idx_t'(entry.first_eg);
-          hi = base_word(insn.vd.base) + word_idx_t'(entry.seg_last_eg);
+          lo = base_word(insn.vd.base);
           if (insn.unit == UNIT_LOAD) begin
-            words.write = word_range(lo, hi);
+            spans.write =
+                span(1'b1, lo + word_idx_t'(entry.first_eg), lo + word_idx_t'(entry.seg_last_eg));
           end else begin
-            words.read = word_range(lo, hi);
+            spans.read_b =
+                span(1'b1, lo + word_idx_t'(entry.first_eg), lo + word_idx_t'(entry.seg_last_eg));
           end
-          if (insn.vs2.valid) begin
-            lo = base_word(insn.vs2.base) + word_idx_t'(entry.index_first_eg);
-            hi = base_word(insn.vs2.base) + word_idx_t'(entry.index_last_eg);
-            words.read |= word_range(lo, hi);
-          end
-          if (!insn.vm) begin
-            words.read |= V0_WORDS;
-          end
+          lo = base_word(insn.vs2.base);
+          spans.read_a = span(
+              insn.vs2.valid,
+              lo + word_idx_t'(entry.index_first_eg),
+              lo + word_idx_t'(entry.index_last_eg)
+          );
+          spans.read_v0 = !insn.vm;
         end
       end
       UNIT_XLANE: begin
-        words.write = group_words(insn.vd);
-        if (!insn.scalar_op) begin
-          words.read |= group_words(insn.vs1);
-        end
-        words.read |= group_words(insn.vs2);
-        if (insn.vd_is_src) begin
-          words.read |= group_words(insn.vd);
-        end
-        if (!insn.vm) begin
-          words.read |= V0_WORDS;
-        end
+        // A read of vd is covered by the write span, which is held just as long
+        spans.write = group_span(insn.vd);
+        spans.read_a = group_span(insn.vs1);
+        spans.read_a.valid = insn.vs1.valid && !insn.scalar_op;
+        spans.read_b = group_span(insn.vs2);
+        spans.read_v0 = !insn.vm;
       end
       default: ;
     endcase
-    return words;
+    return spans;
   endfunction
+
+  // Scoreboard query of one stream head
+  typedef struct packed {
+    logic valid;
+    iid_t iid;
+    word_span_t [1:0] read;
+    logic read_v0;
+    word_span_t write;
+  } sb_query_t;
 
   // Micro-op range of a new instruction
   function automatic entry_t make_entry(input vinsn_t insn);

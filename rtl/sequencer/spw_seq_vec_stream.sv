@@ -26,9 +26,8 @@ module spw_seq_vec_stream
     input  iid_t mask_owner_i,
 
     // Scoreboard
-    output iid_mask_t  query_o,
-    input  word_mask_t pend_write_i,
-    input  word_mask_t pend_read_i,
+    output sb_query_t query_o,
+    input  logic      block_i,
 
     // Lanes
     output logic uop_valid_o,
@@ -45,11 +44,13 @@ module spw_seq_vec_stream
     output logic read_retire_o,
     output iid_t read_retire_iid_o,
     output logic read_retire_last_o,
-    output word_mask_t read_clear_o,
+    output logic [1:0] read_clear_set_o,
+    output word_idx_t [1:0] read_clear_lo_o,
     output logic write_retire_o,
     output iid_t write_retire_iid_o,
     output logic write_retire_last_o,
-    output word_mask_t write_clear_o,
+    output logic write_clear_set_o,
+    output word_idx_t write_clear_lo_o,
     output fflags_t write_fflags_o,
     output logic write_vxsat_o
 );
@@ -65,11 +66,8 @@ module spw_seq_vec_stream
     logic last;
     logic rd_vs1;
     word_idx_t vs1_next;
-    word_idx_t vs1_last;
     logic rd_vs2;
     word_idx_t vs2_next;
-    word_idx_t vs2_last;
-    logic masked;
   } read_record_t;
 
   typedef struct packed {
@@ -157,12 +155,21 @@ module spw_seq_vec_stream
   assign mask_ok = !gen_entry_q.insn.mask_dst || owned || (!mask_owner_valid_i && mask_grant_i);
   assign mask_want_o = gen_valid_q && gen_entry_q.insn.mask_dst && !owned;
 
-  // Look up each word of the micro-op in the query result
-  assign hazard_ok = !(gen_uop_q.rd_vs1 && pend_write_i[gen_uop_q.vs1_word])
-      && !(gen_uop_q.rd_vs2 && pend_write_i[gen_uop_q.vs2_word])
-      && !(gen_uop_q.rd_vs2 && gen_entry_q.insn.narrow && pend_write_i[gen_uop_q.vs2_word+1'b1])
-      && !(gen_uop_q.rd_v0 && (|(pend_write_i & V0_WORDS)))
-      && !pend_write_i[gen_uop_q.vd_word] && !pend_read_i[gen_uop_q.vd_word];
+  // Ask for older writers of the sources and older accesses of the destination
+  always_comb begin
+    query_o.valid = gen_valid_q;
+    query_o.iid = gen_iid_q;
+    query_o.read[0] = span(gen_uop_q.rd_vs1, gen_uop_q.vs1_word, gen_uop_q.vs1_word);
+    query_o.read[1] = span(
+      gen_uop_q.rd_vs2,
+      gen_uop_q.vs2_word,
+      gen_uop_q.vs2_word + word_idx_t'(gen_entry_q.insn.narrow)
+    );
+    query_o.read_v0 = gen_uop_q.rd_v0;
+    query_o.write = span(1'b1, gen_uop_q.vd_word, gen_uop_q.vd_word);
+  end
+
+  assign hazard_ok = !block_i;
   assign reads_in_flight = tail_q - read_ptr_q;
   assign uops_in_flight = tail_q - write_ptr_q;
   assign credit_ok = (reads_in_flight < RingPtrW'(Credits)) && (uops_in_flight < RingPtrW'(RingDepth));
@@ -173,7 +180,6 @@ module spw_seq_vec_stream
   assign fold_ok = !gen_entry_q.insn.fold || gen_uop_q.init || (uops_in_flight <= RingPtrW'(1));
   assign issue = gen_valid_q && permit_i[gen_iid_q] && !discard_i[gen_iid_q] && hazard_ok
       && credit_ok && mask_ok && fold_ok;
-  assign query_o = gen_valid_q ? (iid_mask_t'(1) << gen_iid_q) : '0;
 
   // Advance the generator
   always_comb begin
@@ -278,10 +284,7 @@ module spw_seq_vec_stream
       new_read_record.rd_vs2 = !gen_entry_q.insn.wide_dst;
     end
     new_read_record.vs1_next = next_uop.vs1_word;
-    new_read_record.vs1_last = gen_entry_q.vs1_last_word;
     new_read_record.vs2_next = next_uop.vs2_word;
-    new_read_record.vs2_last = gen_entry_q.vs2_last_word;
-    new_read_record.masked = !gen_entry_q.insn.vm;
     new_write_record.iid = gen_iid_q;
     new_write_record.last = gen_uop_q.last;
     new_write_record.word_valid = !gen_entry_q.insn.mask_dst && !gen_entry_q.insn.fold;
@@ -377,31 +380,14 @@ module spw_seq_vec_stream
   assign read_record  = ring_read_q[read_ptr_q[RingIdxW-1:0]];
   assign write_record = ring_write_q[write_ptr_q[RingIdxW-1:0]];
 
-  // Report retirements
-  // Clear every word that no later micro-op of the instruction reads through any source
-  always_comb begin
-    word_mask_t still_read;
-    still_read = '0;
-    if (read_record.rd_vs1) begin
-      still_read |= word_range(read_record.vs1_next, read_record.vs1_last);
-    end
-    if (read_record.rd_vs2) begin
-      still_read |= word_range(read_record.vs2_next, read_record.vs2_last);
-    end
-    if (read_record.masked) begin
-      still_read |= V0_WORDS;
-    end
-    read_clear_o = read_record.last ? '1 : ~still_read;
-  end
-
-  always_comb begin
-    write_clear_o = '0;
-    if (write_record.last) begin
-      write_clear_o = '1;
-    end else if (write_record.word_valid) begin
-      write_clear_o = word_bit(write_record.word);
-    end
-  end
+  // Report retirements. A read retirement moves each source span up to the next micro-op's
+  // word, and a write retirement moves the destination span past the word written.
+  assign read_clear_set_o[0] = read_record.rd_vs1;
+  assign read_clear_lo_o[0]  = read_record.vs1_next;
+  assign read_clear_set_o[1] = read_record.rd_vs2;
+  assign read_clear_lo_o[1]  = read_record.vs2_next;
+  assign write_clear_set_o   = write_record.word_valid;
+  assign write_clear_lo_o    = write_record.word + 1'b1;
 
   always_comb begin
     write_fflags_o = ring_fflags_q[write_ptr_q[RingIdxW-1:0]];

@@ -16,9 +16,8 @@ module spw_seq_xlane_stream
     input iid_mask_t discard_i,
 
     // Scoreboard
-    output iid_mask_t  query_o,
-    input  word_mask_t pend_write_i,
-    input  word_mask_t pend_read_i,
+    output sb_query_t query_o,
+    input  logic      block_i,
 
     // Permute unit
     output logic xln_valid_o,
@@ -43,7 +42,7 @@ module spw_seq_xlane_stream
   logic head_ready;
   iid_t head_id;
   entry_t head_entry;
-  alloc_words_t head_words;
+  entry_spans_t head_spans;
   logic send;
 
   logic active_q;
@@ -74,11 +73,18 @@ module spw_seq_xlane_stream
   assign head_entry = entry_i[head_id];
 
   // Send once the whole instruction is free of hazards
-  assign head_words = entry_words(head_entry);
-  assign query_o = head_valid[0] ? (iid_mask_t'(1) << head_id) : '0;
-  assign send = head_ready && permit_i[head_id]
-      && !active_q && !xln_valid_o && !(|(pend_write_i & (head_words.write | head_words.read)))
-      && !(|(pend_read_i & head_words.write));
+  assign head_spans = entry_spans(head_entry);
+
+  always_comb begin
+    query_o.valid = head_valid[0];
+    query_o.iid = head_id;
+    query_o.read[0] = head_spans.read_a;
+    query_o.read[1] = head_spans.read_b;
+    query_o.read_v0 = head_spans.read_v0;
+    query_o.write = head_spans.write;
+  end
+
+  assign send = head_ready && permit_i[head_id] && !active_q && !xln_valid_o && !block_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

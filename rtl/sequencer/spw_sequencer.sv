@@ -58,9 +58,11 @@ module spw_sequencer
   localparam int unsigned ClearMem = 3;
   localparam int unsigned NumQuery = 7;
   localparam int unsigned QueryLoadRead = 3;
-  localparam int unsigned QueryLoadWrite = 5;
   localparam int unsigned QueryXlane = 6;
-  localparam logic [NumQuery-1:0] ReadQueries = 7'b110_0111;
+  localparam logic [NumQuery-1:0] QueryReadB = 7'b100_0111;
+  localparam logic [NumQuery-1:0] QueryV0 = 7'b100_0111;
+  localparam logic [NumQuery-1:0] QueryWrite = 7'b110_0111;
+  localparam int unsigned NumSpans = 3;
   localparam int unsigned OutW = 5;
 
   // Input stage
@@ -71,7 +73,7 @@ module spw_sequencer
   logic store_done_early;
   iid_t in_iid;
   logic alloc;
-  alloc_words_t alloc_words;
+  entry_spans_t alloc_spans;
 
   // Window
   entry_state_e state_q[WINDOW_DEPTH];
@@ -83,6 +85,9 @@ module spw_sequencer
   iid_mask_t store_done_q;
   iid_mask_t xlane_done_q;
   logic [WINDOW_DEPTH-1:0][OutW-1:0] reads_out_q;
+  logic read_count_q;
+  iid_t read_count_iid_q;
+  iid_mask_t reads_idle;
   fflags_t [WINDOW_DEPTH-1:0] fflags_q;
   iid_mask_t vxsat_q;
   iid_t last_alloc_q;
@@ -116,11 +121,13 @@ module spw_sequencer
   logic [NumVec-1:0] vec_read_retire;
   iid_t [NumVec-1:0] vec_read_retire_iid;
   logic [NumVec-1:0] vec_read_retire_last;
-  word_mask_t [NumVec-1:0] vec_read_clear;
+  logic [NumVec-1:0][1:0] vec_read_clear_set;
+  word_idx_t [NumVec-1:0][1:0] vec_read_clear_lo;
   logic [NumVec-1:0] vec_write_retire;
   iid_t [NumVec-1:0] vec_write_retire_iid;
   logic [NumVec-1:0] vec_write_retire_last;
-  word_mask_t [NumVec-1:0] vec_write_clear;
+  logic [NumVec-1:0] vec_write_clear_set;
+  word_idx_t [NumVec-1:0] vec_write_clear_lo;
   fflags_t [NumVec-1:0] vec_write_fflags;
   logic [NumVec-1:0] vec_write_vxsat;
 
@@ -134,11 +141,14 @@ module spw_sequencer
   logic mem_write_issue_last;
   logic mem_read_retire;
   iid_t mem_read_retire_iid;
-  word_mask_t mem_read_clear;
+  logic mem_read_retire_last;
+  logic mem_read_clear_set;
+  word_idx_t mem_read_clear_lo;
   logic mem_write_retire;
   iid_t mem_write_retire_iid;
   logic mem_write_retire_last;
-  word_mask_t mem_write_clear;
+  logic mem_write_clear_set;
+  word_idx_t mem_write_clear_lo;
   logic [NUM_LANES-1:0] lsu_read_done;
   logic [NUM_LANES-1:0] lsu_write_done;
   logic [NUM_LANES-1:0] xln_write_done;
@@ -149,16 +159,30 @@ module spw_sequencer
   iid_t xlane_finish_iid;
 
   // Scoreboard
+  logic [NumSpans-1:0] alloc_span_valid;
+  word_idx_t [NumSpans-1:0] alloc_span_lo;
+  word_idx_t [NumSpans-1:0] alloc_span_hi;
   logic [NumClear-1:0] write_clear_valid;
   iid_t [NumClear-1:0] write_clear_id;
-  word_mask_t [NumClear-1:0] write_clear_words;
+  logic [NumClear-1:0] write_clear_last;
+  logic [NumClear-1:0] write_clear_set;
+  word_idx_t [NumClear-1:0] write_clear_lo;
   logic [NumClear-1:0] read_clear_valid;
   iid_t [NumClear-1:0] read_clear_id;
-  word_mask_t [NumClear-1:0] read_clear_words;
-  iid_mask_t [NumQuery-1:0] query;
-  word_mask_t [NumQuery-1:0] pend_write;
-  word_mask_t [NumQuery-1:0] pend_read;
-  word_mask_t [1:0] unused_pend_read;
+  logic [NumClear-1:0] read_clear_last;
+  logic [NumClear-1:0][1:0] read_clear_set;
+  word_idx_t [NumClear-1:0][1:0] read_clear_lo;
+  sb_query_t [NumQuery-1:0] query;
+  logic [NumQuery-1:0] query_valid;
+  iid_t [NumQuery-1:0] query_id;
+  logic [NumQuery-1:0][1:0] query_read_valid;
+  word_idx_t [NumQuery-1:0][1:0] query_read_lo;
+  word_idx_t [NumQuery-1:0][1:0] query_read_hi;
+  logic [NumQuery-1:0] query_v0;
+  logic [NumQuery-1:0] query_write_valid;
+  word_idx_t [NumQuery-1:0] query_write_lo;
+  word_idx_t [NumQuery-1:0] query_write_hi;
+  logic [NumQuery-1:0] query_block;
 
   // Mask accumulator and completion
   logic mask_owner_valid_q;
@@ -211,7 +235,7 @@ module spw_sequencer
     end
   end
 
-  assign alloc_words = entry_words(in_entry_q);
+  assign alloc_spans = entry_spans(in_entry_q);
   assign start = last_alloc_q + 1'b1;
 
   // Classify the entries
@@ -229,8 +253,8 @@ module spw_sequencer
         finished[e] = live[e] && (entry_q[e].empty || (read_fin_q[e] && write_fin_q[e]));
         UNIT_LOAD:
         finished[e] = live[e] && (entry_q[e].empty
-            || (read_issue_fin_q[e] && (reads_out_q[e] == '0) && write_fin_q[e]));
-        UNIT_STORE: finished[e] = live[e] && store_done_q[e] && (reads_out_q[e] == '0);
+            || (read_issue_fin_q[e] && reads_idle[e] && write_fin_q[e]));
+        UNIT_STORE: finished[e] = live[e] && store_done_q[e] && reads_idle[e];
         UNIT_XLANE: finished[e] = live[e] && xlane_done_q[e];
         default: finished[e] = live[e];
       endcase
@@ -243,9 +267,22 @@ module spw_sequencer
   assign drop = ~live | finished | discard_i;
   assign store_stop = store_done_q;
 
+  // Count an issued LSU read one cycle later, which keeps the count off the scoreboard path.
+  // Until then the read is still outstanding.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_count_q <= 1'b0;
+      read_count_iid_q <= '0;
+    end else begin
+      read_count_q <= mem_read_issue_valid;
+      read_count_iid_q <= mem_read_issue_iid;
+    end
+  end
+
   always_comb begin
     for (int e = 0; e < WINDOW_DEPTH; e++) begin
-      load_reads_done[e] = read_issue_fin_q[e] && (reads_out_q[e] == '0);
+      reads_idle[e] = (reads_out_q[e] == '0) && !(read_count_q && (read_count_iid_q == iid_t'(e)));
+      load_reads_done[e] = read_issue_fin_q[e] && reads_idle[e];
     end
   end
 
@@ -320,8 +357,7 @@ module spw_sequencer
         .mask_owner_valid_i (mask_owner_valid_q),
         .mask_owner_i       (mask_owner_q),
         .query_o            (query[s]),
-        .pend_write_i       (pend_write[s]),
-        .pend_read_i        (pend_read[s]),
+        .block_i            (query_block[s]),
         .uop_valid_o        (vec_uop_valid[s]),
         .uop_o              (vec_uop[s]),
         .read_done_i        (vec_read_done[s]),
@@ -334,11 +370,13 @@ module spw_sequencer
         .read_retire_o      (vec_read_retire[s]),
         .read_retire_iid_o  (vec_read_retire_iid[s]),
         .read_retire_last_o (vec_read_retire_last[s]),
-        .read_clear_o       (vec_read_clear[s]),
+        .read_clear_set_o   (vec_read_clear_set[s]),
+        .read_clear_lo_o    (vec_read_clear_lo[s]),
         .write_retire_o     (vec_write_retire[s]),
         .write_retire_iid_o (vec_write_retire_iid[s]),
         .write_retire_last_o(vec_write_retire_last[s]),
-        .write_clear_o      (vec_write_clear[s]),
+        .write_clear_set_o  (vec_write_clear_set[s]),
+        .write_clear_lo_o   (vec_write_clear_lo[s]),
         .write_fflags_o     (vec_write_fflags[s]),
         .write_vxsat_o      (vec_write_vxsat[s])
     );
@@ -364,8 +402,7 @@ module spw_sequencer
       .store_stop_i       (store_stop),
       .load_reads_done_i  (load_reads_done),
       .query_o            (query[QueryLoadRead+:3]),
-      .pend_write_i       (pend_write[QueryLoadRead+:3]),
-      .grant_pend_read_i  (pend_read[QueryLoadWrite]),
+      .block_i            (query_block[QueryLoadRead+:3]),
       .ldw_count_i        (ldw_count_i),
       .ldw_valid_o        (ldw_valid_o),
       .ldw_ready_i        (ldw_ready_i),
@@ -385,11 +422,14 @@ module spw_sequencer
       .write_issue_last_o (mem_write_issue_last),
       .read_retire_o      (mem_read_retire),
       .read_retire_iid_o  (mem_read_retire_iid),
-      .read_clear_o       (mem_read_clear),
+      .read_retire_last_o (mem_read_retire_last),
+      .read_clear_set_o   (mem_read_clear_set),
+      .read_clear_lo_o    (mem_read_clear_lo),
       .write_retire_o     (mem_write_retire),
       .write_retire_iid_o (mem_write_retire_iid),
       .write_retire_last_o(mem_write_retire_last),
-      .write_clear_o      (mem_write_clear)
+      .write_clear_set_o  (mem_write_clear_set),
+      .write_clear_lo_o   (mem_write_clear_lo)
   );
 
   spw_seq_xlane_stream u_xlane (
@@ -401,8 +441,7 @@ module spw_sequencer
       .permit_i        (permit_i),
       .discard_i       (discard_i),
       .query_o         (query[QueryXlane]),
-      .pend_write_i    (pend_write[QueryXlane]),
-      .pend_read_i     (pend_read[QueryXlane]),
+      .block_i         (query_block[QueryXlane]),
       .xln_valid_o     (xln_valid_o),
       .xln_ready_i     (xln_ready_i),
       .xln_o           (xln_o),
@@ -421,46 +460,88 @@ module spw_sequencer
     for (int s = 0; s < NumVec; s++) begin
       write_clear_valid[s] = vec_write_retire[s];
       write_clear_id[s] = vec_write_retire_iid[s];
-      write_clear_words[s] = vec_write_clear[s];
+      write_clear_last[s] = vec_write_retire_last[s];
+      write_clear_set[s] = vec_write_clear_set[s];
+      write_clear_lo[s] = vec_write_clear_lo[s];
       read_clear_valid[s] = vec_read_retire[s];
       read_clear_id[s] = vec_read_retire_iid[s];
-      read_clear_words[s] = vec_read_clear[s];
+      read_clear_last[s] = vec_read_retire_last[s];
+      read_clear_set[s] = vec_read_clear_set[s];
+      read_clear_lo[s] = vec_read_clear_lo[s];
     end
     write_clear_valid[ClearMem] = mem_write_retire;
     write_clear_id[ClearMem] = mem_write_retire_iid;
-    write_clear_words[ClearMem] = mem_write_clear;
+    write_clear_last[ClearMem] = mem_write_retire_last;
+    write_clear_set[ClearMem] = mem_write_clear_set;
+    write_clear_lo[ClearMem] = mem_write_clear_lo;
     read_clear_valid[ClearMem] = mem_read_retire;
     read_clear_id[ClearMem] = mem_read_retire_iid;
-    read_clear_words[ClearMem] = mem_read_clear;
+    read_clear_last[ClearMem] = mem_read_retire_last;
+    read_clear_set[ClearMem] = {mem_read_clear_set, 1'b0};
+    read_clear_lo[ClearMem] = {mem_read_clear_lo, mem_read_clear_lo};
+  end
+
+  // Unpack the spans and queries
+  always_comb begin
+    alloc_span_valid = {
+      alloc_spans.read_b.valid, alloc_spans.read_a.valid, alloc_spans.write.valid
+    };
+    alloc_span_lo = {alloc_spans.read_b.lo, alloc_spans.read_a.lo, alloc_spans.write.lo};
+    alloc_span_hi = {alloc_spans.read_b.hi, alloc_spans.read_a.hi, alloc_spans.write.hi};
+    for (int q = 0; q < NumQuery; q++) begin
+      query_valid[q] = query[q].valid;
+      query_id[q] = query[q].iid;
+      for (int r = 0; r < 2; r++) begin
+        query_read_valid[q][r] = query[q].read[r].valid;
+        query_read_lo[q][r] = query[q].read[r].lo;
+        query_read_hi[q][r] = query[q].read[r].hi;
+      end
+      query_v0[q] = query[q].read_v0;
+      query_write_valid[q] = query[q].write.valid;
+      query_write_lo[q] = query[q].write.lo;
+      query_write_hi[q] = query[q].write.hi;
+    end
   end
 
   spw_scoreboard #(
-      .Cfg        (Cfg),
-      .NumClear   (NumClear),
-      .NumQuery   (NumQuery),
-      .ReadQueries(ReadQueries)
+      .Cfg       (Cfg),
+      .NumClear  (NumClear),
+      .NumQuery  (NumQuery),
+      .QueryReadB(QueryReadB),
+      .QueryV0   (QueryV0),
+      .QueryWrite(QueryWrite)
   ) u_scoreboard (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .start_i            (start),
       .alloc_valid_i      (alloc),
       .alloc_id_i         (in_iid),
-      .alloc_write_i      (alloc_words.write),
-      .alloc_read_i       (alloc_words.read),
+      .alloc_span_valid_i (alloc_span_valid),
+      .alloc_span_lo_i    (alloc_span_lo),
+      .alloc_span_hi_i    (alloc_span_hi),
+      .alloc_v0_i         (alloc_spans.read_v0),
       .write_clear_valid_i(write_clear_valid),
       .write_clear_id_i   (write_clear_id),
-      .write_clear_words_i(write_clear_words),
+      .write_clear_last_i (write_clear_last),
+      .write_clear_set_i  (write_clear_set),
+      .write_clear_lo_i   (write_clear_lo),
       .read_clear_valid_i (read_clear_valid),
       .read_clear_id_i    (read_clear_id),
-      .read_clear_words_i (read_clear_words),
+      .read_clear_last_i  (read_clear_last),
+      .read_clear_set_i   (read_clear_set),
+      .read_clear_lo_i    (read_clear_lo),
       .drop_i             (drop),
-      .query_i            (query),
-      .query_write_o      (pend_write),
-      .query_read_o       (pend_read)
+      .query_valid_i      (query_valid),
+      .query_id_i         (query_id),
+      .query_read_valid_i (query_read_valid),
+      .query_read_lo_i    (query_read_lo),
+      .query_read_hi_i    (query_read_hi),
+      .query_v0_i         (query_v0),
+      .query_write_valid_i(query_write_valid),
+      .query_write_lo_i   (query_write_lo),
+      .query_write_hi_i   (query_write_hi),
+      .query_block_o      (query_block)
   );
-
-  // Register reads wait only for older writers, so these queries leave out the reads
-  assign unused_pend_read = pend_read[QueryLoadRead+:2];
 
   // Pick one finished entry per cycle
   always_comb begin
@@ -567,7 +648,7 @@ module spw_sequencer
       // Progress of the memory streams
       for (int e = 0; e < WINDOW_DEPTH; e++) begin
         reads_out_q[e] <= reads_out_q[e]
-            + OutW'(mem_read_issue_valid && (mem_read_issue_iid == iid_t'(e)))
+            + OutW'(read_count_q && (read_count_iid_q == iid_t'(e)))
             - OutW'(mem_read_retire && (mem_read_retire_iid == iid_t'(e)))
             - OutW'(mem_read_cancel_valid && (mem_read_cancel_iid == iid_t'(e)));
       end
@@ -600,7 +681,7 @@ module spw_sequencer
       for (int e = 0; e < WINDOW_DEPTH; e++) begin
         if (discard_i[e] && live[e]) begin
           state_q[e] <= ENTRY_DRAIN;
-        end else if (state_q[e] == ENTRY_DRAIN && reads_out_q[e] == '0) begin
+        end else if (state_q[e] == ENTRY_DRAIN && reads_idle[e]) begin
           state_q[e] <= ENTRY_FREE;
         end
       end
@@ -642,10 +723,10 @@ module spw_sequencer
       || (alloc && in_iid == iid_t'(e)));
     reads_never_negative :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mem_read_retire && mem_read_retire_iid == iid_t'(e) |-> reads_out_q[e] != '0);
+      mem_read_retire && mem_read_retire_iid == iid_t'(e) |-> !reads_idle[e]);
     cancel_never_negative :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mem_read_cancel_valid && mem_read_cancel_iid == iid_t'(e) |-> reads_out_q[e] != '0);
+      mem_read_cancel_valid && mem_read_cancel_iid == iid_t'(e) |-> !reads_idle[e]);
     reads_in_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni) reads_out_q[e] != {OutW{1'b1}});
   end

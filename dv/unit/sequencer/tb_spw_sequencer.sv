@@ -878,7 +878,7 @@ module tb_spw_sequencer;
     want_grants = '{17, 21, 25, 18, 22, 26, 19, 23, 27};
     want_egs = '{1, 5, 9, 2, 6, 10, 3, 7, 11};
 
-    // Readers of field 1 and field 2 chain behind the load
+    // Readers of field 1 and field 2 wait for the load
     add(lane_op(UNIT_INT, 2, 1, 4, 10, 12, 32), "vadd v4,v10,v12 m2");
 
     // Eight fields of a fractional group, one register each, masked
