@@ -7,6 +7,7 @@ import fnmatch
 import os
 import re
 import sys
+import textwrap
 
 # First matching pattern names the unit of an RTL file
 UNITS = [
@@ -265,8 +266,9 @@ def cover_points(records, out):
             empty = [name for name, count in bins.items() if count == 0]
             if empty:
                 missed.append(f"{group}.{point}")
-                shown = " ".join(empty[:8]) + (" ..." if len(empty) > 8 else "")
-                out(f"  {point:<44} missed {len(empty)} of {len(bins)} bins: {shown}")
+                out(f"  {point:<44} missed {len(empty)} of {len(bins)} bins:")
+                for line in textwrap.wrap(" ".join(empty), 92):
+                    out(f"    {line}")
             else:
                 out(f"  {point:<44} hit")
     total = sum(len(points) for points in groups.values())

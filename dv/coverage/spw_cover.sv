@@ -627,6 +627,83 @@ module spw_cover
     widening_of_subnormal: coverpoint widening {bins fp16 = {1};}
   endgroup
 
+  covergroup elem_shapes with function sample (
+      logic [2:0] access,
+      logic [2:0] width,
+      logic [2:0] index_width,
+      logic [2:0] data_width,
+      logic [3:0] fields,
+      logic [1:0] mode,
+      logic [2:0] ordered,
+      logic [2:0] stride_kind
+  );
+    access_kind: coverpoint access {
+      bins strided_load = {1};
+      bins strided_store = {2};
+      bins unordered_load = {3};
+      bins unordered_store = {4};
+      bins ordered_load = {5};
+      bins ordered_store = {6};
+    }
+    instruction_eew: coverpoint width {
+      bins e8 = {0}; bins e16 = {1}; bins e32 = {2}; bins e64 = {3};
+    }
+    access_kind_by_eew: cross access_kind, instruction_eew;
+    index_eew: coverpoint index_width {
+      bins e8 = {0}; bins e16 = {1}; bins e32 = {2}; bins e64 = {3};
+    }
+    data_sew: coverpoint data_width {bins e8 = {0}; bins e16 = {1}; bins e32 = {2}; bins e64 = {3};}
+    index_eew_by_data_sew: cross index_eew, data_sew;
+    segment_fields: coverpoint fields {
+      bins nf2 = {2};
+      bins nf3 = {3};
+      bins nf4 = {4};
+      bins nf5 = {5};
+      bins nf6 = {6};
+      bins nf7 = {7};
+      bins nf8 = {8};
+    }
+    segment_mode: coverpoint mode {bins unit_stride = {1}; bins strided = {2}; bins indexed = {3};}
+    segment_fields_by_mode: cross segment_fields, segment_mode;
+    ordered_form: coverpoint ordered {
+      bins vloxei = {1}; bins vsoxei = {2}; bins vloxseg = {3}; bins vsoxseg = {4};
+    }
+    stride_sign: coverpoint stride_kind {
+      bins negative_load = {1};
+      bins negative_store = {2};
+      bins zero_load = {3};
+      bins zero_store = {4};
+    }
+  endgroup
+
+  covergroup elem_faults with function sample (
+      logic [1:0] segment_fault,
+      logic [2:0] misaligned,
+      logic [2:0] resumed,
+      bit trimmed,
+      logic [1:0] error_beat,
+      logic [1:0] masked_fault
+  );
+    fault_past_field_0: coverpoint segment_fault {
+      bins unit_stride = {1}; bins strided = {2}; bins indexed = {3};
+    }
+    misaligned_element: coverpoint misaligned {
+      bins strided_load = {1};
+      bins strided_store = {2};
+      bins indexed_load = {3};
+      bins indexed_store = {4};
+    }
+    segment_resumed_from_vstart: coverpoint resumed {
+      bins unit_stride_load = {1};
+      bins strided_load = {2};
+      bins indexed_load = {3};
+      bins segment_store = {4};
+    }
+    segment_vl_trim: coverpoint trimmed {bins seen = {1};}
+    error_response: coverpoint error_beat {bins read_beat = {1}; bins write_response = {2};}
+    masked_off_on_faulting_page: coverpoint masked_fault {bins load = {1}; bins store = {2};}
+  endgroup
+
   smoke smoke_cov = new();
   reset_first_cycle reset_first_cycle_cov = new();
   reset_mid_traffic reset_mid_traffic_cov = new();
@@ -655,6 +732,8 @@ module spw_cover
   random_permute random_permute_cov = new();
   random_mem_ext random_mem_ext_cov = new();
   subnormal_formats subnormal_formats_cov = new();
+  elem_shapes elem_shapes_cov = new();
+  elem_faults elem_faults_cov = new();
 
   // ---------------------------------------------------------------------------
   // Port tracking
@@ -669,6 +748,7 @@ module spw_cover
   bit trim_check = 1'b0;
   bit saturation_check = 1'b0;
   int unsigned trim_vl = 0;
+  int unsigned trim_fields = 0;
 
   wire issue_fire = issue_valid_i && issue_ready_o;
   wire report_fire = report_valid_o && report_ready_i;
@@ -800,6 +880,9 @@ module spw_cover
     if (trim_check) begin
       fault_only_first_cov.sample(model_vl() < trim_vl);
       if (model_vl() < trim_vl) random_mem_ext_cov.sample(3'd0, 2'd3);
+      if (model_vl() < trim_vl && trim_fields > 1) begin
+        elem_faults_cov.sample(2'd0, 3'd0, 3'd0, 1'b1, 2'd0, 2'd0);
+      end
       trim_check = 1'b0;
     end
 
@@ -813,10 +896,12 @@ module spw_cover
       vsetvl_forms_cov.sample(2'd3, 2'd3, 1'b1);
     end
     if (is_vector_mem(insn)) sample_memory(insn, report);
+    if (is_vector_mem(insn) && element_wise(insn)) sample_element_wise(issue, report);
     if (is_arith(insn)) sample_arith(issue, done, illegal);
     if (done && is_load(insn) && insn[27:26] == 2'b00 && insn[24:20] == 5'b10000) begin
       trim_check = 1'b1;
       trim_vl = model_vl();
+      trim_fields = int'(insn[31:29]) + 1;
     end
   endfunction
 
@@ -930,6 +1015,170 @@ module spw_cover
     if (!store && insn[31:29] == 3'd7 && memory_mode(insn) != 3'd0 && model_vstart() != 0) begin
       segment_resume_cov.sample(1'b1);
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Element-wise accesses
+  // ---------------------------------------------------------------------------
+
+  // Strided, indexed and every segment access, but no whole-register or mask access
+  function automatic bit element_wise(logic [31:0] insn);
+    if (insn[27:26] != 2'b00) return 1'b1;
+    return insn[31:29] != 3'd0 && (insn[24:20] == 5'b00000 || insn[24:20] == 5'b10000);
+  endfunction
+
+  function automatic int unsigned memory_eew(logic [31:0] insn);
+    case (funct3(
+        insn
+    ))
+      3'b101:  return 16;
+      3'b110:  return 32;
+      3'b111:  return 64;
+      default: return 8;
+    endcase
+  endfunction
+
+  function automatic bit is_indexed(logic [31:0] insn);
+    return insn[26];
+  endfunction
+
+  // Width of one field in bytes, the index EEW names only the offsets
+  function automatic int unsigned field_bytes(logic [31:0] insn);
+    return (is_indexed(insn) ? model_sew() : memory_eew(insn)) / 8;
+  endfunction
+
+  // Virtual address of one field of segment i, from the model's registers and the scalar operands
+  function automatic longint unsigned field_address(issue_t issue, int unsigned i,
+                                                    int unsigned field);
+    logic [31:0] insn;
+    int unsigned fields;
+    longint unsigned start;
+    insn   = issue.insn;
+    fields = int'(insn[31:29]) + 1;
+    case (insn[27:26])
+      2'b10: start = issue.rs1 + longint'(i) * issue.rs2;
+      2'b01, 2'b11: start = issue.rs1 + model_element(insn[24:20], memory_eew(insn), i);
+      default: start = issue.rs1 + longint'(i * fields * field_bytes(insn));
+    endcase
+    return start + longint'(field * field_bytes(insn));
+  endfunction
+
+  function automatic bit element_active(logic [31:0] insn, int unsigned i);
+    if (insn[25]) return 1'b1;
+    if (tb_top.model == null) return 1'b0;
+    return tb_top.model.vreg[0][i/8][i%8];
+  endfunction
+
+  // Addressing mode of a segment access: 1 unit stride, 2 strided, 3 indexed
+  function automatic logic [1:0] segment_addressing(logic [31:0] insn);
+    case (insn[27:26])
+      2'b00:   return 2'd1;
+      2'b10:   return 2'd2;
+      default: return 2'd3;
+    endcase
+  endfunction
+
+  function automatic void sample_element_wise(issue_t issue, report_t report);
+    logic [31:0] insn;
+    bit store;
+    bit done;
+    bit misaligned;
+    bit masked_fault;
+    bit error_seen;
+    int unsigned fields;
+    int unsigned last;
+    insn = issue.insn;
+    store = is_store(insn);
+    done = report.status == RPT_DONE;
+    fields = int'(insn[31:29]) + 1;
+    misaligned = report.cause == CAUSE_LOAD_MISALIGNED || report.cause == CAUSE_STORE_MISALIGNED;
+
+    if (done && model_vl() > model_vstart()) sample_element_shape(issue);
+
+    // Misaligned element of a strided or indexed access
+    if (report.status == RPT_MEM_TRAP && misaligned && insn[27:26] != 2'b00) begin
+      elem_faults_cov.sample(2'd0, (is_indexed(insn) ? 3'd3 : 3'd1) + 3'(store), 3'd0, 1'b0, 2'd0,
+                             2'd0);
+    end
+
+    // Fault in a later field of its segment
+    if (report.status == RPT_MEM_TRAP && !misaligned && fields > 1) begin
+      longint unsigned start;
+      longint unsigned size;
+      start = field_address(issue, int'(report.vstart), 0);
+      size  = longint'(field_bytes(insn));
+      if (report.tval >= start + size && report.tval < start + longint'(fields) * size) begin
+        elem_faults_cov.sample(segment_addressing(insn), 3'd0, 3'd0, 1'b0, 2'd0, 2'd0);
+      end
+    end
+
+    // Segment access resumed from a nonzero vstart
+    if (done && fields > 1 && model_vstart() != 0 && model_vstart() < model_vl()) begin
+      elem_faults_cov.sample(2'd0, 3'd0, store ? 3'd4 : 3'(segment_addressing(insn)), 1'b0, 2'd0,
+                             2'd0);
+    end
+
+    // Walk the elements up to the trap, or up to vl or the trim of a fault-only-first load
+    if (report.status == RPT_ILLEGAL || tb_top.model == null) return;
+    last = done ? model_vl() : int'(report.vstart);
+    masked_fault = 1'b0;
+    error_seen = 1'b0;
+    for (int unsigned i = model_vstart(); i < last; i++) begin
+      bit active_fault;
+      active_fault = 1'b0;
+      for (int unsigned field = 0; field < fields; field++) begin
+        longint unsigned physical;
+        int fault;
+        byte unsigned value;
+        fault = tb_top.model.mem.translate(field_address(issue, i, field), store, physical);
+        if (!element_active(insn, i)) masked_fault |= fault != 0;
+        else if (fault != 0) active_fault = 1'b1;
+        else if (done && tb_top.model.mem.read_byte(physical, value)) error_seen = 1'b1;
+      end
+      if (active_fault) break;
+    end
+    if (masked_fault) elem_faults_cov.sample(2'd0, 3'd0, 3'd0, 1'b0, 2'd0, store ? 2'd2 : 2'd1);
+    if (error_seen) elem_faults_cov.sample(2'd0, 3'd0, 3'd0, 1'b0, store ? 2'd2 : 2'd1, 2'd0);
+  endfunction
+
+  // Shape of a completed element-wise access
+  function automatic void sample_element_shape(issue_t issue);
+    logic [31:0] insn;
+    bit store;
+    logic [2:0] access;
+    logic [2:0] index_width;
+    logic [2:0] data_width;
+    logic [3:0] fields;
+    logic [2:0] ordered_form;
+    logic [2:0] stride_kind;
+    insn = issue.insn;
+    store = is_store(insn);
+    access = 3'd0;
+    index_width = 3'd4;
+    data_width = 3'd4;
+    ordered_form = 3'd0;
+    stride_kind = 3'd0;
+    fields = (insn[31:29] != 3'd0) ? 4'(insn[31:29]) + 4'd1 : 4'd0;
+    case (insn[27:26])
+      2'b10: begin
+        access = store ? 3'd2 : 3'd1;
+        if (issue.rs2[63]) stride_kind = store ? 3'd2 : 3'd1;
+        if (issue.rs2 == '0) stride_kind = store ? 3'd4 : 3'd3;
+      end
+      2'b01:   access = store ? 3'd4 : 3'd3;
+      2'b11: begin
+        access = store ? 3'd6 : 3'd5;
+        ordered_form = (fields != 4'd0) ? (store ? 3'd4 : 3'd3) : (store ? 3'd2 : 3'd1);
+      end
+      default: ;
+    endcase
+    if (is_indexed(insn)) begin
+      index_width = {1'b0, width_index(memory_eew(insn))};
+      data_width  = {1'b0, width_index(model_sew())};
+    end
+    elem_shapes_cov.sample(access, {1'b0, width_index(memory_eew(insn))}, index_width, data_width,
+                           fields, (fields != 4'd0) ? segment_addressing(insn) : 2'd0, ordered_form,
+                           stride_kind);
   endfunction
 
   // Name the addressing mode of the accesses beyond unit stride, zero for the rest

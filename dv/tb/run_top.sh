@@ -1,31 +1,91 @@
 #!/usr/bin/env bash
-# Build and run the top-level tests
+# Top-level build and tests
 
 set -u
 
 build=${1:-build/tb}
+mode=${2:-run}
 list=dv/tests/cases/top_tests.txt
 known=dv/tests/cases/known_failures.txt
 jobs=${JOBS:-$(nproc)}
-timeout_seconds=${TEST_TIMEOUT:-600}
+# Keep the wall-clock limit well above the longest test, because the cycle watchdog of the
+# testbench is what catches a hang and a loaded machine can double a run
+timeout_seconds=${TEST_TIMEOUT:-1800}
 verilator=${VERILATOR:-verilator}
-flatten=dv/scripts/flatten_f.awk
 opt=${TB_OPT:--O0}
 
-mkdir -p "$build/logs"
-rm -f "$build"/logs/*.log "$build"/results.txt
+# Start the slowest tests first, so that none of them is left running alone at the end
+slowest_first=(stress_mem_chain stress_drain_elem random_mem_ext random_mixed random_permute random_mem random_int random_fdiv
+  perf_sgemm_wide elem_order_hold vrgather_past_vlmax random_intmul ordered_store perf_sgemm_single)
+
+# List what the per-test data depend on, so that make coverage can tell whether they are current
+inputs() {
+  echo "verilator $("$verilator" --version) $opt timeout ${timeout_seconds}s"
+  find rtl dv/tb dv/ref dv/sva dv/formal dv/scripts dv/tests/cases/spike "$list" dv/sw/spike_trace.py \
+    dv/coverage/spw_cover.sv dv/coverage/coverage.vlt dv/coverage/coverage_main.cpp \
+    -type f ! -name '*.pyc' | LC_ALL=C sort | xargs sha256sum
+}
+
+if [ "$mode" = check ]; then
+  [ -f "$build/inputs.txt" ] && [ "$(inputs)" = "$(cat "$build/inputs.txt")" ]
+  exit
+fi
+
+mkdir -p "$build/logs" "$build/data"
+if [ "$mode" = run ]; then
+  rm -f "$build/inputs.txt"
+  inputs >"$build/inputs.next"
+fi
+
+# Build tb_top once, with line and user coverage and the cover points, for make test-top,
+# make test-sw and make coverage. Verilator skips the build when nothing changed.
+echo "test-top: building tb_top with the full design and coverage, log in $build/build.log"
+sources=$(awk -f dv/scripts/flatten_f.awk rtl/spw_vpu.f dv/ref/ref.f dv/tb/tb.f | awk '!seen[$0]++')
+started=$SECONDS
+
+# Run make apart and keep JOBS out of the Verilator arguments, because Verilator redoes the whole
+# build when they change. The optimization level stays in them for that reason.
+compile_jobs=(-j "$jobs")
+
+# Share the job slots of a calling make -j instead, to keep the compile within its limit
+[[ "${MAKEFLAGS:-}" == *jobserver-auth* ]] && compile_jobs=()
+
+# shellcheck disable=SC2086
+if ! { "$verilator" --cc --exe --timing --assert --coverage-line --coverage-user --top-module tb_top \
+  -Mdir "$build/obj" -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$opt" rtl/lint/verilator.vlt \
+  dv/coverage/coverage.vlt $sources dv/coverage/spw_cover.sv "$PWD/dv/coverage/coverage_main.cpp" &&
+  make -C "$build/obj" -f Vtb_top.mk "${compile_jobs[@]}" OPT_FAST="$opt" OPT_SLOW="$opt"
+} >"$build/build.log" 2>&1; then
+  echo "test-top: the top-level build failed, so no top-level test could run"
+  grep -E '^%(Error|Warning)' "$build/build.log" | sed -n 1,20p
+  [ "$mode" = build ] && exit 1
+  count=$(grep -cvE '^[[:space:]]*(#|$)' "$list")
+  echo "0 passed, $count failed"
+  exit 1
+fi
+echo "test-top: tb_top ready after $((SECONDS - started))s"
+[ "$mode" = build ] && exit 0
+
+rm -f "$build"/logs/*.log "$build"/data/*.dat "$build/results.txt"
 passed=0
 failed=0
 known_count=0
 
-# Collect test ids, "name:seed"
+# Collect test ids, "name:seed", slowest first
 mapfile -t tests < <(awk '!/^[[:space:]]*(#|$)/ { print $1 ":" $2 }' "$list")
+order=()
+for name in "${slowest_first[@]}"; do
+  for id in "${tests[@]}"; do [ "${id%%:*}" = "$name" ] && order+=("$id"); done
+done
+for id in "${tests[@]}"; do
+  [[ " ${slowest_first[*]} " == *" ${id%%:*} "* ]] || order+=("$id")
+done
 
-# Build the BFM self-test
+# Build and run the BFM self-test
 echo "test-top: building the BFM self-test"
 selftest_sources=(rtl/pkg/spw_pkg.sv rtl/pkg/spw_fp_pkg.sv rtl/pkg/spw_if_pkg.sv dv/tb/tb.vlt
   dv/tb/spw_tb_pkg.sv dv/tb/spw_axi_mem_bfm.sv dv/tb/spw_tlb_bfm.sv dv/tb/spw_bfm_selftest.sv)
-if "$verilator" --binary -j "${JOBS:-0}" --assert --top-module spw_bfm_selftest -Mdir "$build/selftest" \
+if "$verilator" --binary -j "$jobs" --assert --top-module spw_bfm_selftest -Mdir "$build/selftest" \
   "${selftest_sources[@]}" >"$build/selftest_build.log" 2>&1 &&
   "$build/selftest/Vspw_bfm_selftest" +verilator+rand+reset+2 +verilator+seed+7 \
     >"$build/logs/bfm_selftest.log" 2>&1 &&
@@ -35,19 +95,6 @@ if "$verilator" --binary -j "${JOBS:-0}" --assert --top-module spw_bfm_selftest 
 else
   echo "FAIL bfm_selftest (see $build/logs/bfm_selftest.log and $build/selftest_build.log)"
   failed=$((failed + 1))
-fi
-
-# Build the testbench around the whole design
-echo "test-top: building tb_top with the full design"
-sources=$(awk -f "$flatten" rtl/spw_vpu.f dv/ref/ref.f dv/tb/tb.f | awk '!seen[$0]++')
-if ! "$verilator" --binary -j "$jobs" --assert --top-module tb_top -Mdir "$build/obj" \
-  -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$opt" rtl/lint/verilator.vlt $sources >"$build/build.log" 2>&1; then
-  echo "test-top: the top-level build failed, so no top-level test could run"
-  grep -E '^%(Error|Warning)' "$build/build.log" | sed -n 1,20p
-  for id in "${tests[@]}"; do echo "FAIL $id (not built)"; done
-  failed=$((failed + ${#tests[@]}))
-  echo "$passed passed, $failed failed"
-  exit 1
 fi
 
 # Run the Spike programs and take their vector traces
@@ -70,16 +117,16 @@ for source in dv/tests/cases/spike/*.S; do
   fi
 done
 
-# Run every test, several at a time
+# Run one test into its own log and coverage data file
 run_one() {
   local id=$1 build=$2 timeout_seconds=$3
   local name=${id%%:*} seed=${id##*:}
-  local log="$build/logs/${name}_${seed}.log"
   local start=$SECONDS status
   timeout "$timeout_seconds" "$build/obj/Vtb_top" "+test=$name" "+seed=$seed" \
-    +verilator+rand+reset+2 "+verilator+seed+$seed" "+replay_dir=$build/spike" >"$log" 2>&1
+    +verilator+rand+reset+2 "+verilator+seed+$seed" "+replay_dir=$build/spike" \
+    "+verilator+coverage+file+$build/data/${name}_$seed.dat" >"$build/logs/${name}_$seed.log" 2>&1
   status=$?
-  if [ $status -eq 0 ] && grep -q "^TEST PASSED" "$log"; then
+  if [ $status -eq 0 ] && grep -q "^TEST PASSED" "$build/logs/${name}_$seed.log"; then
     echo "PASS $id $((SECONDS - start))s"
   elif [ $status -eq 124 ]; then
     echo "FAIL $id timeout after ${timeout_seconds}s"
@@ -88,19 +135,22 @@ run_one() {
   fi
 }
 export -f run_one
-echo "test-top: running ${#tests[@]} tests on $jobs jobs"
-printf '%s\n' "${tests[@]}" |
-  xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} "$build" "$timeout_seconds" |
-  tee "$build/results.txt" >/dev/null
 
-# Report in list order, with known failures apart
+echo "test-top: running ${#tests[@]} tests on $jobs jobs"
+started=$SECONDS
+printf '%s\n' "${order[@]}" |
+  xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} "$build" "$timeout_seconds" |
+  tee "$build/results.txt"
+echo "test-top: tests finished after $((SECONDS - started))s"
+
+# Sort the results against the known failures
+echo "test-top: results"
 for id in "${tests[@]}"; do
   line=$(grep -E "^(PASS|FAIL) $id( |$)" "$build/results.txt")
   name=${id%%:*}
   reason=$(awk -v id="$id" -v name="$name" '$1 == id || $1 == name { $1 = ""; sub(/^ /, ""); print; exit }' "$known" 2>/dev/null)
   case "$line" in
     PASS*)
-      echo "$line"
       passed=$((passed + 1))
       [ -n "$reason" ] && echo "  note: $id is listed as a known failure but passed"
       ;;
@@ -116,6 +166,9 @@ for id in "${tests[@]}"; do
       ;;
   esac
 done
+
+# Record the inputs of this complete run for make coverage
+mv "$build/inputs.next" "$build/inputs.txt"
 
 # Measurements
 echo "test-top: measurements (AXI 30 cycles fixed, TLB 2 cycles, 32 unreported)"

@@ -397,6 +397,211 @@
     run_program(stream);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Access shapes and faults of the element-wise cover points
+  // ---------------------------------------------------------------------------
+
+  // Indexed accesses run in four kinds (unordered and ordered, load and store), rotated over the
+  // data SEW so that every index EEW meets every kind and every SEW
+  task automatic test_elem_shapes();
+    tb_program_t stream;
+    int unsigned area;
+    $display("  strided, indexed and segment accesses over every EEW, SEW, field count and mode");
+    setup_random_env();
+    add_prologue(stream);
+    area = 0;
+
+    // Strided at every EEW, with positive, negative and zero strides
+    for (int w = 0; w < 4; w++) begin
+      int unsigned eew;
+      eew = 8 << w;
+      stream.push_back(gen.set_vtype(8, eew, 0));
+      stream.push_back(vstrided(1'b0, eew, 8, DataBase + 2 * 4096 + area * 256, 24));
+      stream.push_back(vstrided(1'b1, eew, 9, DataBase + 2 * 4096 + area * 256 + 8, 24));
+      area++;
+    end
+    stream.push_back(gen.set_vtype(8, 32, 0));
+    stream.push_back(vstrided(1'b0, 32, 10, DataBase + 2 * 4096 + area * 256 + 96, -12));
+    stream.push_back(vstrided(1'b1, 32, 11, DataBase + 2 * 4096 + area * 256 + 200, -12));
+    stream.push_back(vstrided(1'b0, 32, 12, DataBase + 2 * 4096 + area * 256 + 100, 0));
+    stream.push_back(v_mv("vmv.v.i", 13, -5));
+    stream.push_back(vstrided(1'b1, 32, 13, DataBase + 2 * 4096 + area * 256 + 220, 0));
+    area++;
+
+    // Indexed at every index EEW and data SEW, offsets 16 * i in v24
+    for (int k = 0; k < 4; k++) begin
+      int unsigned index_eew;
+      index_eew = 8 << k;
+      stream.push_back(gen.set_vtype(8, index_eew, 0));
+      stream.push_back(vid(24));
+      stream.push_back(v_op("vsll.vi", 24, 24, 4));
+      for (int j = 0; j < 4; j++) begin
+        int unsigned kind;
+        kind = (k + j) % 4;
+        stream.push_back(gen.set_vtype(8, 8 << j, 0));
+        stream.push_back(vindexed(kind[0], kind[1], index_eew, 8 + kind,
+                                  DataBase + 4 * 4096 + area * 256, 24));
+        area++;
+      end
+    end
+
+    // Segments of two to eight fields in each mode, loads and stores, offsets 32 * i in v24
+    stream.push_back(gen.set_vtype(4, 16, 0));
+    stream.push_back(vid(24));
+    stream.push_back(v_op("vsll.vi", 24, 24, 5));
+    for (int fields = 2; fields <= 8; fields++) begin
+      longint unsigned base;
+      base = DataBase + 6 * 4096 + (fields - 2) * 512;
+      stream.push_back(vle(16, 8, base, 1'b0, fields));
+      stream.push_back(vse(16, 8, base + 256, 1'b0, fields));
+      stream.push_back(vstrided(1'b0, 16, 8, base + 2, 32, 1'b0, fields));
+      stream.push_back(vstrided(1'b1, 16, 8, base + 258, 32, 1'b0, fields));
+      stream.push_back(vindexed(1'b0, fields % 2 == 1, 16, 8, base + 4, 24, 1'b0, fields));
+      stream.push_back(vindexed(1'b1, fields % 2 == 0, 16, 8, base + 260, 24, 1'b0, fields));
+    end
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // Faults, misaligned elements, trims and error responses of element-wise accesses. Every
+  // page fault and access fault is mapped by the testbench at the trap, so the core model resumes
+  task automatic test_elem_faults();
+    tb_program_t stream;
+    longint unsigned page[6];
+    longint unsigned block;
+    $display("  segment faults past field 0, misaligned elements, segment trim, AXI errors");
+    setup_random_env();
+    for (int k = 0; k < 6; k++) page[k] = DataBase + (2 + 2 * k) * 4096;
+    preload_words(TablePage, 4, '{0, 8, 16, 26, 32, 40, 48, 56});
+    preload_words(TablePage + 64, 2, '{0, 2, 4, 7, 8, 10, 12, 14});
+    add_prologue(stream);
+
+    // Unit-stride segment, field 2 of segment 3 on the faulting page
+    stream.push_back(gen.set_vtype(8, 16, 0));
+    stream.push_back(vle(16, 8, page[0] - 3 * 8 - 4, 1'b0, 4));
+
+    // Strided segment, field 1 of segment 5
+    stream.push_back(gen.set_vtype(8, 32, 0));
+    stream.push_back(vstrided(1'b0, 32, 12, page[1] - 5 * 40 - 4, 40, 1'b0, 3));
+
+    // Indexed segment, field 1 of segment 4, offsets 64 * i at EEW 16
+    stream.push_back(gen.set_vtype(8, 16, 0));
+    stream.push_back(vid(24));
+    stream.push_back(v_op("vsll.vi", 24, 24, 6));
+    stream.push_back(gen.set_vtype(8, 32, 0));
+    stream.push_back(vindexed(1'b0, 1'b0, 16, 16, page[2] - 4 * 64 - 4, 24, 1'b0, 3));
+
+    // Segment store, store-only access fault in field 1 of segment 2
+    stream.push_back(gen.set_vtype(4, 64, 0));
+    stream.push_back(vse(64, 20, page[3] - 2 * 16 - 8, 1'b0, 2));
+
+    // Segment fault-only-first load trimmed at segment 4, whose field 1 faults
+    stream.push_back(gen.set_vtype(8, 16, 0));
+    stream.push_back(vleff(16, 8, page[4] - 4 * 6 - 2, 1'b0, 3));
+    stream.push_back(csr_read(CsrVl));
+    stream.push_back(v_op("vadd.vv", 12, 8, 9));
+
+    // Misaligned elements, each skipped after its trap
+    stream.push_back(gen.set_vtype(8, 32, 0));
+    stream.push_back(vstrided(1'b0, 32, 13, DataBase + 20 * 4096, 6));
+    stream.push_back(vle(32, 25, TablePage));
+    stream.push_back(vindexed(1'b0, 1'b0, 32, 14, DataBase + 20 * 4096 + 512, 25));
+    stream.push_back(gen.set_vtype(8, 16, 0));
+    stream.push_back(vstrided(1'b1, 16, 15, DataBase + 20 * 4096 + 1024, 3));
+    stream.push_back(vle(16, 26, TablePage + 64));
+    stream.push_back(vindexed(1'b1, 1'b1, 16, 17, DataBase + 20 * 4096 + 1536, 26));
+
+    // Masked-off elements on faulting pages, element i on page 22 + i or 30 + i
+    stream.push_back(gen.set_vtype(8, 32, 0));
+    add_odd_mask(stream);
+    stream.push_back(vstrided(1'b0, 32, 18, DataBase + 22 * 4096 + 64, 4096, 1'b1));
+    stream.push_back(vstrided(1'b1, 32, 19, DataBase + 30 * 4096 + 64, 4096, 1'b1));
+    stream.push_back(vstrided(1'b0, 32, 21, DataBase + 30 * 4096 + 64, 4096, 1'b1, 2));
+    for (int k = 0; k < 8; k += 2) begin
+      u_tlb.set_fault((DataBase >> PAGE_BITS) + 22 + k, 1);
+      u_tlb.set_fault((DataBase >> PAGE_BITS) + 30 + k, 1);
+    end
+    u_tlb.set_fault(page[0] >> PAGE_BITS, 1);
+    u_tlb.set_fault(page[1] >> PAGE_BITS, 2);
+    u_tlb.set_fault(page[2] >> PAGE_BITS, 1);
+    u_tlb.set_fault(page[3] >> PAGE_BITS, 2, 1'b1);
+    u_tlb.set_fault(page[4] >> PAGE_BITS, 1);
+    run_program(stream, 1'b0);
+
+    // Error beat on element 3 of a strided load, drained before the store so the record is in
+    // program order
+    stream.delete();
+    void'(u_tlb.map.translate(DataBase + 40 * 4096 + 3 * 64, 1'b0, block));
+    u_mem.add_error_range(block, block + 31, AXI_RESP_SLVERR);
+    stream.push_back(gen.set_vtype(8, 64, 0));
+    stream.push_back(vstrided(1'b0, 64, 22, DataBase + 40 * 4096, 64));
+    run_program(stream, 1'b0);
+
+    // Error response to element 5 of an unordered indexed store, offsets 32 * i
+    stream.delete();
+    void'(u_tlb.map.translate(DataBase + 41 * 4096 + 5 * 32, 1'b1, block));
+    u_mem.add_error_range(block, block + 31, AXI_RESP_DECERR);
+    stream.push_back(gen.set_vtype(8, 32, 0));
+    stream.push_back(vid(27));
+    stream.push_back(v_op("vsll.vi", 27, 27, 5));
+    stream.push_back(vindexed(1'b1, 1'b0, 32, 23, DataBase + 41 * 4096, 27));
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Page crossings and full translation queues
+  // ---------------------------------------------------------------------------
+
+  // W is held off nine cycles in ten, so the store often reaches its faulting page while no beat
+  // of its clean part is taken. The shortest clean parts are one beat, done before the fault.
+  task automatic test_store_page_skip();
+    tb_program_t stream;
+    int unsigned clean[8] = '{8, 40, 96, 224, 16, 64, 128, 32};
+    $display("  unit-stride stores running from a clean page into a faulting one, W held off");
+    setup_random_env();
+    u_mem.set_backpressure(20, 20, 90, 20, 20);
+    u_tlb.set_latency(8);
+    add_prologue(stream);
+    stream.push_back(gen.set_vtype(64, 32, 2));
+    for (int k = 0; k < 8; k++) begin
+      longint unsigned page;
+      page = DataBase + (2 + 2 * k) * 4096;
+      stream.push_back(vse(32, 8 + 4 * (k % 4), page - clean[k]));
+      u_tlb.set_fault(page >> PAGE_BITS, 1 + k % 2, k % 4 == 3);
+    end
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // Each strided access puts its sixteen elements on sixteen pages behind an 8-cycle TLB, so
+  // the access behind it, which needs no lookup, finds the translation queue full
+  task automatic test_xlate_queue_full();
+    tb_program_t stream;
+    $display("  accesses without a lookup right behind strided accesses over sixteen pages");
+    setup_perf_env();
+    u_tlb.set_latency(8);
+    add_prologue(stream);
+    stream.push_back(gen.set_vtype(16, 32, 0));
+    for (int k = 0; k < 4; k++) begin
+      longint unsigned spread;
+      spread = DataBase + k * 64;
+
+      // Misaligned base, trapping at element 0
+      stream.push_back(vstrided(1'b0, 32, 8 + k, spread, 4096 + 4 * k));
+      stream.push_back(vle(32, 12 + k, DataBase + 40 * 4096 + k * 256 + 2));
+
+      // Store behind a strided store, then a load started past vl
+      stream.push_back(vstrided(1'b1, 32, 16 + k, spread + 2048, 4096 + 4 * k));
+      stream.push_back(vse(32, 20 + k, DataBase + 44 * 4096 + k * 256 + 1));
+      stream.push_back(vstrided(1'b0, 32, 24 + k, spread + 1024, 4096 - 4 * k));
+      stream.push_back(csr_op("csrrwi", CsrVstart, 20));
+      stream.push_back(vle(32, 28 + k, DataBase + 48 * 4096 + k * 256));
+    end
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
   task automatic run_elem_test(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -409,6 +614,10 @@
       "elem_traps": test_elem_traps();
       "index_buffer_full": test_index_buffer_full();
       "strided_resume_far": test_strided_resume_far();
-      default: found = 1'b0;
+      "elem_shapes": test_elem_shapes();
+      "elem_faults": test_elem_faults();
+      "store_page_skip": test_store_page_skip();
+      "xlate_queue_full": test_xlate_queue_full();
+      default: run_stress_test(name, found);
     endcase
   endtask
