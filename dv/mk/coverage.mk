@@ -1,4 +1,4 @@
 # Top-level coverage, kept out of make test
 .PHONY: coverage
 coverage:
-	@JOBS=$(JOBS) bash dv/coverage/run_coverage.sh $(BUILD)/coverage
+	@bash dv/coverage/run_coverage.sh $(BUILD)/coverage $(TB_TOP_BUILD)

@@ -1,6 +1,6 @@
-# Software reference flow on Spike
+# Software reference flow on Spike, replayed on the shared tb_top build
 
 TESTS += test-sw
 .PHONY: test-sw
-test-sw:
-	@bash dv/sw/run_sw.sh $(BUILD)/sw
+test-sw: tb-top
+	@TB_TOP=$(TB_TOP_BUILD)/obj/Vtb_top bash dv/sw/run_sw.sh $(BUILD)/sw

@@ -29,7 +29,7 @@ FAILURE_REPORTS = [
 # Closing line of an eqy run that proved every partition
 PROOF_PASSED = re.compile(r"^.*DONE \(PASS, rc=0\)\s*$", re.M)
 
-# Start the rows with proofs and then the slowest tests first, to shorten the tail
+# Slowest tests, started first to shorten the tail
 SLOWEST_FIRST = ["test-lane", "test-fma", "test-sequencer"]
 
 
@@ -83,10 +83,11 @@ def classify(returncode, log):
     return "no kill (crash without a failure report)", ""
 
 
-def run_command(command, root, timeout):
+def run_command(command, root, timeout, env_extra=None):
     # Drop the settings of a calling make, so its variables never reach the copy
     env = {key: value for key, value in os.environ.items()
            if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    env.update(env_extra or {})
     process = subprocess.Popen(command, cwd=root, stdout=subprocess.PIPE, env=env,
                                stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
@@ -119,16 +120,27 @@ def prepare(root, row):
 
 
 def prove(root, row, timeout):
-    # Run each equivalence proof of the row in its copy, beside the unmutated file under gold/
-    failed = []
-    for name in row.get("proof", "").split():
+    # Run the equivalence proofs of the row side by side in its copy, beside the unmutated file
+    # under gold/, because a row with several proofs would otherwise be the last to finish
+    def prove_one(name):
         workdir = f"eqy_{Path(name).stem}"
         command = ["eqy", "-f", "-j", "1", "-d", workdir, f"dv/mutants/{name}"]
         returncode, log, timed_out = run_command(command, root, timeout)
         (root / f"{workdir}.log").write_text(log)
-        if timed_out or returncode != 0 or not PROOF_PASSED.search(log):
-            failed.append(name)
-    return failed
+        return timed_out or returncode != 0 or not PROOF_PASSED.search(log)
+
+    names = row.get("proof", "").split()
+    with ThreadPoolExecutor(max_workers=max(len(names), 1)) as pool:
+        return [name for name, failed in zip(names, pool.map(prove_one, names)) if failed]
+
+
+def compiler_cache(work):
+    # Share compiled objects between the copies, so a mutant recompiles only what its line changed
+    if not shutil.which("ccache"):
+        return [], {}
+    work = work.resolve()
+    return ["OBJCACHE=ccache"], {"CCACHE_DIR": str(work / "ccache"), "CCACHE_BASEDIR": str(work),
+                                 "CCACHE_NOHASHDIR": "true"}
 
 
 def run_one(row, work, timeout):
@@ -137,8 +149,9 @@ def run_one(row, work, timeout):
         return row, "line gone", "", 0.0
 
     start = time.monotonic()
-    command = ["make", row["test"]] + MAKE_ARGS
-    returncode, log, timed_out = run_command(command, root, timeout)
+    cache_args, cache_env = compiler_cache(work)
+    command = ["make", row["test"]] + MAKE_ARGS + cache_args
+    returncode, log, timed_out = run_command(command, root, timeout, cache_env)
     (root / "mutant.log").write_text(log)
 
     if timed_out:
@@ -192,11 +205,18 @@ def main():
         for test in tests]
     print(f"mutants: running {len(rows)} mutants of units {' '.join(args.units)} "
           f"and {len(baselines)} unmutated baselines, {args.jobs} at a time", flush=True)
+    if shutil.which("ccache"):
+        print(f"mutants: compiling through ccache in {Path(args.work) / 'ccache'}", flush=True)
+    else:
+        print("mutants: ccache is missing, so every copy compiles in full", flush=True)
 
-    jobs = baselines + rows
-    jobs.sort(key=lambda row: (not row.get("proof", "").strip(),
-                               SLOWEST_FIRST.index(row["test"])
-                               if row["test"] in SLOWEST_FIRST else len(SLOWEST_FIRST)))
+    # Start the baselines, which fill the compiler cache for their mutants, and the long proofs first
+    def start_rank(row):
+        early = row["id"].startswith("baseline-") or row.get("proof", "").strip()
+        slow = SLOWEST_FIRST.index(row["test"]) if row["test"] in SLOWEST_FIRST else len(SLOWEST_FIRST)
+        return not early, slow
+
+    jobs = sorted(baselines + rows, key=start_rank)
     work = Path(args.work)
     outcomes = {}
     start = time.monotonic()

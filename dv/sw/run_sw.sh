@@ -10,9 +10,9 @@ verilator=${VERILATOR:-verilator}
 cc=${RISCV_CC:-riscv64-unknown-elf-gcc}
 cflags=(-march=rv64gcv_zvfh -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles -T dv/sw/link.ld)
 sim_args=(+verilator+rand+reset+2 +verilator+seed+5)
-flatten=dv/scripts/flatten_f.awk
+tb_top=${TB_TOP:-build/tb/obj/Vtb_top}
 
-# Compile the short-running testbenches without optimization to shorten their build
+# Compile the reference testbench without optimization to shorten its build
 quick_build=(-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
 
 mkdir -p "$build/logs" "$build/sweep" "$build/ref" "$build/replay" "$build/programs"
@@ -75,8 +75,8 @@ if [ -n "$missing" ]; then
 fi
 echo "test-sw: Spike at $spike"
 
-# Start the three testbench builds, which take longest
-echo "test-sw: building the sweep, reference and replay testbenches in the background"
+# Start the two testbench builds, which take longest
+echo "test-sw: building the sweep and reference testbenches in the background"
 "$verilator" --binary -j "${JOBS:-0}" --assert --top-module tb_estimate_sweep rtl/pkg/spw_pkg.sv \
   rtl/pkg/spw_fp_pkg.sv dv/ref/spw_ref_fp_pkg.sv dv/sw/tb_estimate_sweep.sv \
   -Mdir "$build/sweep/obj" -o tb_estimate_sweep >"$build/logs/build_sweep.log" 2>&1 &
@@ -85,13 +85,6 @@ sweep_build=$!
   dv/sw/spw_sw_trace_pkg.sv dv/sw/tb_sw_ref.sv \
   -Mdir "$build/ref/obj" -o tb_sw_ref >"$build/logs/build_ref.log" 2>&1 &
 ref_build=$!
-# The replay runs in the top-level testbench, which also steps the reference model
-sources=$(awk -f "$flatten" rtl/spw_vpu.f dv/ref/ref.f dv/tb/tb.f | awk '!seen[$0]++')
-# shellcheck disable=SC2086
-"$verilator" --binary -j "${JOBS:-0}" --assert "${quick_build[@]}" --top-module tb_top \
-  rtl/lint/verilator.vlt $sources \
-  -Mdir "$build/replay/obj" >"$build/logs/build_replay.log" 2>&1 &
-replay_build=$!
 
 # Run the estimate sweep on Spike
 sweep_ok=1
@@ -163,12 +156,10 @@ for program in "${programs[@]}"; do
   fi
 done
 
-# Replay every trace into the VPU
-echo "test-sw: waiting for the replay testbench build"
+# Replay every trace into the VPU on the top-level testbench, which also steps the reference model
 replay_built=1
-if ! wait $replay_build; then
-  echo "test-sw: the replay build with the full design failed"
-  grep -E '^%(Error|Warning)' "$build/logs/build_replay.log" | sed -n 1,10p
+if [ ! -x "$tb_top" ]; then
+  echo "test-sw: $tb_top is missing (make tb-top builds it)"
   replay_built=0
 fi
 for program in "${replayed[@]}"; do
@@ -178,8 +169,8 @@ for program in "${replayed[@]}"; do
   elif [ "${trace_ok[$program]}" = 0 ]; then
     result "$name" fail "(no Spike trace)"
   else
-    timeout 300 "$build/replay/obj/Vtb_top" +test=spike_trace +seed=5 \
-      +trace="$build/programs/$program.trace" "${sim_args[@]}" >"$build/logs/$name.log" 2>&1
+    timeout 300 "$tb_top" +test=spike_trace +seed=5 +trace="$build/programs/$program.trace" \
+      "${sim_args[@]}" "+verilator+coverage+file+$build/replay/$program.dat" >"$build/logs/$name.log" 2>&1
     grep -E "^(  [0-9]+ |  MISMATCH|%Error)" "$build/logs/$name.log" | sed -n 1,25p
     if grep -q "^TEST PASSED" "$build/logs/$name.log"; then
       result "$name" pass ""
