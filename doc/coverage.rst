@@ -15,46 +15,62 @@ Every figure is read from the merged coverage database
 Running it
 ----------
 
-Run ``make coverage``. ``JOBS`` sets both the Verilator build jobs and the
-number of tests that run at a time (all cores by default), and
-``TEST_TIMEOUT`` the limit per test in seconds (600 by default). ``SPIKE``
-names the Spike binary, as for ``make test-top``. The target is not part of
+Run ``make coverage``. It takes its data from the top-level tests of
+``make test-top``, which run on one build of ``tb_top`` with coverage, so
+after ``make test-top`` the target only checks, merges and reports. ``JOBS``
+sets the build jobs and the number of tests that run at a time (all cores by
+default), ``TEST_TIMEOUT`` the wall-clock limit per test in seconds (1800 by
+default), and ``SPIKE`` names the Spike binary. The target is not part of
 ``make test``.
 
 The run takes these steps:
 
-#. It builds ``tb_top`` in ``build/coverage/obj`` from the same sources as
-   ``make test-top`` (``rtl/spw_vpu.f``, ``dv/ref/ref.f`` and
-   ``dv/tb/tb.f``), plus ``dv/coverage/spw_cover.sv`` with the cover points
-   and ``dv/coverage/coverage.vlt``, with ``--coverage-line`` and
-   ``--coverage-user``.
-#. It builds and traces the Spike programs as ``make test-top`` does.
-#. It runs every line of ``dv/tests/cases/top_tests.txt`` with the same test
-   name and seed, ``JOBS`` at a time, each writing its own data file.
+#. ``make tb-top`` builds ``tb_top`` in ``build/tb/obj`` from
+   ``rtl/spw_vpu.f``, ``dv/ref/ref.f`` and ``dv/tb/tb.f``, plus
+   ``dv/coverage/spw_cover.sv`` with the cover points and
+   ``dv/coverage/coverage.vlt``, with ``--coverage-line``,
+   ``--coverage-user`` and the C++ main ``dv/coverage/coverage_main.cpp``.
+   ``make test-top`` and the replay tests of ``make test-sw`` run on the same
+   build.
+#. ``make test-top`` traces the Spike programs and runs every line of
+   ``dv/tests/cases/top_tests.txt`` with its seed, ``JOBS`` at a time. Each
+   test writes its own data file into ``build/tb/data``. When every test has
+   run, the script records in ``build/tb/inputs.txt`` the SHA-256 of each input
+   file (RTL, testbench, reference model, cover points, Spike programs and the
+   test list), the Verilator version, the optimization level and the test
+   limit.
+#. ``make coverage`` compares that record with the files as they are. If they
+   match, it takes the data of that run. If they differ, or the run did not
+   finish, it runs ``dv/tb/run_top.sh`` itself first, so the target also works
+   alone. Edits of ``exclusions.txt`` or ``report.py`` are not inputs, so after
+   such an edit the target only reports again.
+#. It checks that every test of the list has a result and a data file that
+   is not empty.
 #. It merges the data files with ``verilator_coverage`` and annotates the RTL
    sources.
 #. ``dv/coverage/report.py`` applies the exclusions and prints the figures
    and the cover points.
 
-.. list-table:: Outputs in ``build/coverage``
+.. list-table:: Outputs
    :header-rows: 1
 
    * - File
      - Content
-   * - ``report.txt``
+   * - ``build/coverage/report.txt``
      - The printed report: units, totals, cover points and verdicts
-   * - ``files.txt``
+   * - ``build/coverage/files.txt``
      - Line and branch figures per RTL file
-   * - ``annotated/``
+   * - ``build/coverage/annotated/``
      - RTL sources below 100%, with the count of every point (``%000000`` marks a point never hit)
-   * - ``merged.dat``, ``data/``
-     - Merged coverage database and the data of each test
-   * - ``results.txt``, ``logs/``
-     - One result line per test and the test logs
+   * - ``build/coverage/merged.dat``
+     - Merged coverage database
+   * - ``build/tb/data/``, ``build/tb/logs/``, ``build/tb/results.txt``
+     - The data file and log of each test, and one result line per test
 
 The testbench uses its own C++ main (``dv/coverage/coverage_main.cpp``),
 which lets ``$fatal`` and failed assertions end a test like ``$finish``, so a
-failing test still writes its data. Tests in
+failing test still writes its data. ``make test-top`` counts such a test as
+failed, because it exits with status 1. Tests in
 ``dv/tests/cases/known_failures.txt`` run and count, and so does every other
 failing test, with a line that names it. ``make test-top`` remains the check
 of the test results.
@@ -229,12 +245,26 @@ the covergroup ``layout``.
    * - ``subnormal_formats``
      - divide, square root or estimate of a subnormal at FP16, FP32 and FP64, ``vfwcvt.f.f.v`` of an FP16 subnormal
      - completed instructions and the model's registers
+   * - ``elem_shapes``
+     - strided, unordered indexed and ordered indexed loads and stores crossed with the instruction's EEW, index EEW crossed with data SEW, ``nf`` 2 to 8 crossed with unit-stride, strided and indexed segments, ``vloxei``, ``vsoxei``, ``vloxseg`` and ``vsoxseg``, a negative and a zero stride on a load and on a store
+     - completed element-wise accesses, ``rs2`` and the model's ``vtype`` and ``vl``
+   * - ``elem_faults``
+     - a page or access fault in a field past 0 of a unit-stride, strided and indexed segment, a misaligned element of a strided and an indexed load and store, a unit-stride, strided and indexed segment load and a segment store completed from a nonzero ``vstart``, a fault-only-first segment load whose trim the next report sees, an error read beat and an error write response on an active element, a masked-off element on a faulting page of a load and a store
+     - trap reports (``cause``, ``tval``, ``vstart``), the model's registers, ``vstart`` and ``vl``, and the model's translation and memory callbacks
 
-The last six covergroups follow tests that the verifier's branch adds to the
-test plan. They stay missed until those tests are on the branch you run.
-The regression cases of the random failures, the Spike replays and the
-design-review tests have no cover points of their own, since the test
-itself is the check.
+The two element-wise covergroups compute the address of every field from
+the scalar operands and the model's registers, as the specification defines
+it, and never from the AXI requests. A fault counts as past field 0 when
+``tval`` lies in a later field of the segment that the reported ``vstart``
+names. An error counts when an active element of a completed access lies in
+a 32-byte block that the AXI model answers with SLVERR or DECERR, which the
+model's memory callback reports. A masked-off element counts when the
+model's translation of its address faults. The fault-only-first trim is
+taken from the next report, as for ``fault_only_first``.
+
+The regression cases of the random failures, the Spike replays, the
+design-review tests and the stress tests have no cover points of their own,
+since the test itself is the check.
 
 Exclusions
 ----------
@@ -275,72 +305,14 @@ line of its block, and continuous assignments carry no point at all, so the
 line figure reads higher than a statement-level tool would give. The branch
 figure is the stricter of the two.
 
-The design on main
-~~~~~~~~~~~~~~~~~~
+Figures of the design on main
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make coverage`` with ``JOBS=2`` on the design of main (the branch of this
-document, before the unit branches were merged) ran the 53 tests of its list
-with Spike, and every test passed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-   * - dispatch
-     - 926 of 1134 (81.7%)
-     - 414 of 544 (76.1%)
-   * - sequencer
-     - 555 of 556 (99.8%)
-     - 192 of 193 (99.5%)
-   * - lane
-     - 321 of 321 (100%)
-     - 98 of 98 (100%)
-   * - int_unit
-     - 223 of 223 (100%)
-     - 86 of 86 (100%)
-   * - fp_add
-     - 279 of 279 (100%)
-     - 147 of 148 (99.3%)
-   * - fma
-     - 267 of 267 (100%)
-     - 101 of 101 (100%)
-   * - permute
-     - 120 of 120 (100%)
-     - 51 of 53 (96.2%)
-   * - lsu
-     - 789 of 790 (99.9%)
-     - 280 of 282 (99.3%)
-   * - trap_ctrl
-     - 39 of 39 (100%)
-     - 18 of 18 (100%)
-   * - common
-     - 35 of 39 (89.7%)
-     - 22 of 23 (95.7%)
-   * - total
-     - 3554 of 3768 (94.3%)
-     - 1409 of 1546 (91.1%)
-
-Both figures meet 90%. The dispatch unit is lowest, because its decode
-entries of the classes that main still reports illegal are never taken. The
-conversion and divide units are not instantiated in the lanes on main, so
-they have no points. All test plan cover points of the runnable tests were
-hit except two of ``reset_mid_traffic`` (a reset with an AXI write or a
-translation outstanding). The cover points of ``fault_only_first``,
-``segment_resume``, ``vfredosum_nan`` and ``vrgather_past_vlmax`` were
-missed, since those classes are reported illegal.
-
-The merged design
-~~~~~~~~~~~~~~~~~
-
-To measure the design as it will be integrated, the branches lane, central,
-perm, lsu and verify were merged on top of this branch in a scratch copy,
-with only documents and the known-failure list in conflict, and
-``make coverage`` was run there with ``JOBS=2`` and Spike. Its list has 81
-tests. The 12 tests of strided, indexed, segment and fault-only-first
-accesses failed, all of them listed as known failures, and every other test
-passed.
+The figures below come from a clean-clone ``.ci/run`` on commit ``613b199``
+(``make test`` with eight jobs, then ``make coverage``, which took the data of
+the 109 top-level tests of that run). Every test left its data. One test
+failed, ``stress_drain_elem`` seed 321, a hang that is listed as a known
+failure, and its coverage counts.
 
 .. list-table::
    :header-rows: 1
@@ -349,17 +321,17 @@ passed.
      - Lines
      - Branches
    * - dispatch
-     - 1158 of 1169 (99.1%)
-     - 521 of 563 (92.5%)
+     - 1171 of 1178 (99.4%)
+     - 527 of 567 (92.9%)
    * - sequencer
-     - 574 of 575 (99.8%)
-     - 203 of 204 (99.5%)
+     - 622 of 623 (99.8%)
+     - 197 of 198 (99.5%)
    * - lane
      - 348 of 356 (97.8%)
      - 108 of 110 (98.2%)
    * - int_unit
-     - 734 of 734 (100%)
-     - 239 of 239 (100%)
+     - 736 of 736 (100%)
+     - 242 of 242 (100%)
    * - fp_add
      - 279 of 279 (100%)
      - 148 of 148 (100%)
@@ -379,8 +351,8 @@ passed.
      - 248 of 248 (100%)
      - 103 of 106 (97.2%)
    * - lsu
-     - 932 of 933 (99.9%)
-     - 324 of 326 (99.4%)
+     - 1465 of 1466 (99.9%)
+     - 560 of 561 (99.8%)
    * - trap_ctrl
      - 39 of 39 (100%)
      - 18 of 18 (100%)
@@ -388,38 +360,69 @@ passed.
      - 35 of 39 (89.7%)
      - 22 of 23 (95.7%)
    * - total
-     - 5716 of 5744 (99.5%)
-     - 2260 of 2319 (97.5%)
+     - 6312 of 6336 (99.6%)
+     - 2499 of 2555 (97.8%)
 
-The exclusions removed 331 points. Of the 71 cover points, 63 were hit.
-These were missed:
+Both totals meet 90%. The exclusions removed 334 points.
 
-* ``random_mem_ext`` (both), ``segment_resume`` and ``fault_only_first``,
-  because strided, indexed, segment and fault-only-first accesses are still
-  reported illegal;
-* ``reset_mid_traffic``: a reset with an AXI write or a translation
-  outstanding, which the test's reset point does not reach;
+Every file of the LSU is hit in full except one ``if`` in
+``spw_lsu_store.sv``, which a unit-stride store takes when it reaches a
+faulting page while none of its W beats is accepted. ``store_page_skip``
+was written for it and passes, but does not reach it.
+
+.. list-table:: LSU files
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``spw_lsu_walk.sv``
+     - 125 of 125 (100%)
+     - 57 of 57 (100%)
+   * - ``spw_lsu_elem_hold.sv``
+     - 21 of 21 (100%)
+     - 12 of 12 (100%)
+   * - ``spw_lsu_index_buf.sv``
+     - 41 of 41 (100%)
+     - 22 of 22 (100%)
+   * - ``spw_lsu_assembly.sv``
+     - 61 of 61 (100%)
+     - 20 of 20 (100%)
+   * - ``spw_lsu_store_elem.sv``
+     - 49 of 49 (100%)
+     - 6 of 6 (100%)
+   * - ``spw_lsu_load.sv``
+     - 382 of 382 (100%)
+     - 136 of 136 (100%)
+   * - ``spw_lsu_store.sv``
+     - 283 of 284 (99.6%)
+     - 116 of 117 (99.1%)
+   * - ``spw_lsu_xlate.sv``
+     - 288 of 288 (100%)
+     - 114 of 114 (100%)
+   * - ``spw_lsu.sv``, ``spw_lsu_lane_rd.sv``, ``spw_lsu_credit.sv``, ``spw_lsu_rdbuf.sv``, ``spw_axi_id_tracker.sv``
+     - 215 of 215 (100%)
+     - 77 of 77 (100%)
+
+Of the 91 cover points, 88 were hit, and so were all 17 element-wise cover
+points. Without ``elem_shapes`` and ``elem_faults`` the other tests leave
+eight bins of the element-wise covergroups empty. These were missed:
+
+* ``reset_mid_traffic``: a reset with an AXI write outstanding, which the
+  test's reset point does not reach;
 * ``random_permute``: LMUL 1/8;
-* ``random_intmul``: averaging and scaling instructions at SEW 64.
-
-That run used an earlier form of the ``random_intmul`` cross, which also
-held three widening and narrowing pairs at SEW 64 that no instruction can
-hit. Both ``random_intmul`` seeds were rerun on the present form and hit
-every widening and narrowing pair.
+* ``random_intmul``: averaging add and subtract and scaling shifts at
+  SEW 64.
 
 Run time
 ~~~~~~~~
 
-On this machine, shared with other builds at a load average of 15 to 29
-on eight cores, ``make coverage`` with ``JOBS=2`` took 229 s on the design of
-main (119 s to build, 53 tests whose own run times add up to 217 s) and
-792 s on the merged design (323 s to build, 81 tests adding up to 923 s).
-The longest tests are ``random_int`` seed 12 (76 s) and seed 11 (51 s). An
-earlier merged run under a heavier load took 1649 s. The build is one
-compile and gains little from more jobs, while the test phase divides by the
-number of jobs. With eight jobs the merged design should therefore take
-about eight minutes (323 s plus 923 s over eight), which fits next to the
-other CI targets, so the full list runs and no subset is needed.
+In the same run the coverage build of ``tb_top`` took 525 s, and the 109
+tests took 1,097 s on eight jobs while the unit tests ran beside them. The
+longest are ``stress_mem_chain`` (about 1,090 s for each seed),
+``stress_drain_elem`` (806 s and 1,057 s) and ``random_mem_ext`` seed 232
+(352 s), so they start first. ``make coverage`` then took 9 s to check,
+merge and report.
 
 What was not run
 ----------------

@@ -75,7 +75,7 @@ Sizes
      - With the queue entry
    * - Index buffer slots
      - 16 element groups
-     - On the ``rd_valid_i`` handshake of an index read
+     - In program order, on the ``rd_valid_i`` handshake of an index read
      - In order, once the walker has taken the last index of the group, or has left the access
    * - Element record hold
      - 8 records
@@ -186,6 +186,15 @@ walker builds on the same adder over 11 cycles, one ``vstart`` bit per cycle
 from the top, before its first item. Index EEW and data width are independent,
 so every pairing from 8 to 64 bits is supported.
 
+The walker holds the entry fields that its element stage reads every cycle
+(``evl``, the mask flag, the mode, both widths and ``nf``) in registers loaded
+at the start of the walk. Translation selects the walked entry through its own
+copy of the queue index (``walk_sel_q``), which steps together with
+``walk_qidx_q``. The entry multiplexer gives that copy a fanout of several
+thousand inputs, and keeping it apart keeps its buffer tree off the stall and
+index pop paths of the walker, which use ``walk_qidx_q`` through small
+selects only.
+
 An item needs no lookup when its page equals the page of the last lookup of
 the same instruction, and then reuses that lookup's response when it is
 resolved. Elements that share a page therefore cost one cycle each, and
@@ -238,24 +247,46 @@ stays low for index reads while the ring is full. Slots are filled in the same
 order as they were allocated, because the lane words come back in request
 order.
 
-The walker reads the oldest slot of the instruction it is walking, picks the
-64-bit word and the bytes of the next index, and zero-extends it. It frees the
-slot once it has taken the last index of the group, or the last index of the
-access. The sequencer lets the index reads of a load pass those of an older
-store, so slots of a younger load can sit ahead of the walked instruction's
-slots, and the walker takes its own slots past them. Slots of an instruction
+Index buffer room is given out in program order. The sequencer holds the
+reads of a store while an older load still has register reads to send, and
+the index reads of a load while an older store still has reads to send. Index
+reads therefore arrive in program order of their accesses, and the slots in
+the ring follow the same order. Mask reads of a load may still pass an older
+store's reads, because mask words go to the mask slot taken on entry.
+
+The instruction being walked always owns the head slot, because the slots of
+every older instruction are freed once the walker leaves it. The buffer
+compares the owner of every slot with ``walk_qidx_q`` one cycle ahead
+(``walker_owns_q``), so the head check needs no compare in the cycle of use.
+This is safe because the walker reads the buffer one cycle after
+``walk_qidx_q`` moves at the earliest, and a slot is filled at least one cycle
+after it is allocated.
+
+The walker reads the head slot, picks the 64-bit word and the bytes of the
+next index, and zero-extends it. It frees the slot once it has taken the last
+index of the group, or the last index of the access, and the head moves to the
+next slot in the same cycle, so a new group costs no idle cycle. Slots of an instruction
 that the walker has left, after a trap or a discard, are freed wherever they
-sit, and the head moves over freed slots. While the walker finishes one
-access, the index reads of the next one fill the freed slots.
+sit once they are filled, and the head moves over freed slots one per cycle.
+While the walker finishes one access, the index reads of the next one fill the
+freed slots.
 
 The ring holds 16 groups, the most one access can have, because a store reads
-all of its index groups before its first data group. A smaller ring could fill
-with the first indices of a store whose records then wait for data that the
-sequencer sends only after the last index read. The ring does not yet reserve
-that room against younger loads. A younger load's index reads can take slots
-while an older store with sixteen index groups still waits for its last ones,
-and the store then never gets its data. The ``index_buffer_full`` test hangs
-on this case, which is listed as a known failure.
+all of its index groups before its first data group. A refused index read
+stays in the sequencer's read port and blocks every read behind it. If a
+younger load could take slots while an older store still had index or data
+reads to send, the store's records would wait for data that could not reach
+the LSU, and the younger load's slots would never be freed, because the walker
+takes instructions in program order (the ``index_buffer_full`` test).
+
+The rule a testbench must keep on the register read port is the following.
+Index reads of different accesses arrive in program order, and no index read
+of an access is sent while an older store still has reads to send. The ready
+for an index read depends only on a free slot. Two assertions in
+``spw_lsu_index_buf`` check the rule. ``head_owned_by_walker`` fails when a
+filled slot of another live instruction sits at the head while the walked
+instruction has slots behind it, and ``pop_own_slot`` fails when the walker
+frees a slot that is not its own.
 
 Order holds
 -----------
@@ -834,26 +865,50 @@ at a time, and the ``model_*`` tests were run against it. Every removal made
 its own directed test fail, through a data mismatch, the bus monitor or an
 LSU assertion.
 
+Timing
+------
+
+``spw_lsu`` was synthesized alone for ASAP7 with::
+
+   make flow-finish FLOW_DESIGN=spw_lsu FLOW_STEPS=synth FLOW_STAGE=1_synth
+
+The figures are at the slow corner, without wire parasitics, with 750 ps
+budgets on the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Version
+     - Worst setup slack
+     - Worst path
+   * - Before the head-slot index buffer
+     - +31.7 ps
+     - ``walk_qidx_q`` through the slot search of the index buffer into ``used_q``
+   * - Head slot only, walker fields still taken from the queue multiplexer
+     - -181.3 ps
+     - ``walk_qidx_q`` through its fanout tree (1.6 ns) and the walker's index pop into ``head_ptr_q``
+   * - Walker fields held, ``walk_sel_q`` and ``walker_owns_q`` added
+     - +270.2 ps
+     - A load page record from translation into the load pipeline's ``alloc_rblk_q``
+
+In the first run every endpoint outside the index buffer and the walker's
+element stage had at least +202 ps. The walker's 64-bit address add had
++914 ps, so it stays in one stage, and the assembly buffer had +457 ps. The
+second run showed that the fanout tree of the queue index, which synthesis
+builds as a chain of buffers, dominates every path that starts at
+``walk_qidx_q``. The held walker fields, the separate ``walk_sel_q`` and the
+registered ``walker_owns_q`` were added for this reason. In the third run the
+index buffer's endpoints have at least +957 ps, the walker's at least +512 ps,
+and the fast corner at least +833 ps.
+
 Known limitations
 -----------------
 
 * The order holds make an element-wise store wait until every older load has
   written its registers, which is later than the rule for reads and writes of
   one address requires.
-* The element walker makes a 64-bit address add, with its operand selection,
-  in one stage. Timing has not been run on the walker, and this stage may
-  need to be split into two 32-bit halves to meet 2.5 ns at the slow corner.
 * Reads leave in slot order, so while an ordered indexed load waits for its
   one read in flight, the reads of every younger load wait behind it.
-* Timing has not been run on the element paths of the load pipeline. The two
-  longest are the record input, where the queue entry lookup, the group
-  compare and the room check feed ``load_elem_ready``, and the returning
-  beat, where the slot lookup and the byte rotation feed the assembly buffer.
-* A masked access that meets a faulting page waits for its v0 words. If the
-  sequencer's register read port is then held by a younger store's data read
-  while the store data buffer is full of younger stores' data, the LSU cannot
-  proceed. The sequencer must send the mask reads of a masked access before
-  the data reads of any younger store to avoid this.
 * A ``vlm.v`` in the mask layout whose base is not a multiple of four bytes
   and that meets an error beat sets the bytes of that beat which share a lane
   byte with the body to 1, where the reference model leaves them undisturbed.

@@ -165,9 +165,10 @@ Full design
 ~~~~~~~~~~~
 
 The figures of this section were produced by ``make -j2 synth-full JOBS=2``
-on the RTL of commit 2595ed8, every unit from the same commit. They are
+on the RTL of commit 960c540, every unit from the same commit. They are
 taken after synthesis, without wire parasitics, and cover setup to data pins
-and outputs only.
+and outputs only. The sequencer and the LSU changed after that commit, and
+their new figures are given under Sequencer and LSU after 960c540.
 
 The table lists the ASAP7 cells and area of every unit after synthesis. Each
 unit keeps its large submodules as modules of their own, and the indented
@@ -182,29 +183,29 @@ cells of its own (the reset synchronizer and a tie cell).
      - Cells
      - Area (um\ :sup:`2`)
    * - ``spw_dispatch``
-     - 43,556
-     - 5,472
+     - 44,221
+     - 5,551
    * - ``spw_sequencer``
-     - 349,736
-     - 40,784
+     - 247,452
+     - 29,978
    * - |ind| ``u_scoreboard`` (``spw_scoreboard``)
-     - 131,611
-     - 15,967
+     - 93,637
+     - 11,933
    * - |ind| three vector streams (``spw_seq_vec_stream``)
-     - 141,154
-     - 15,215
+     - 79,108
+     - 8,845
    * - |ind| ``u_mem`` (``spw_seq_mem_stream``)
-     - 21,254
-     - 2,205
+     - 15,302
+     - 1,613
    * - |ind| ``u_xlane`` (``spw_seq_xlane_stream``)
-     - 18,047
-     - 1,854
-   * - |ind| remainder (window, mask turn, LSU read counts)
-     - 37,670
-     - 5,543
+     - 21,439
+     - 2,021
+   * - |ind| remainder (window, input stage, mask turn, LSU read counts)
+     - 37,966
+     - 5,567
    * - ``spw_lane`` (each of four)
-     - 370,293
-     - 45,453
+     - 370,625
+     - 45,479
    * - |ind| ``u_vrf`` (``spw_lane_vrf``)
      - 34,413
      - 4,932
@@ -218,8 +219,8 @@ cells of its own (the reset synchronizer and a tie cell).
      - 31,768
      - 3,919
    * - |ind| two read collectors of the LSU and cross-lane ports
-     - 15,382
-     - 1,848
+     - 15,288
+     - 1,838
    * - |ind| ``u_fma`` (``spw_fma_unit``)
      - 43,446
      - 5,264
@@ -233,32 +234,32 @@ cells of its own (the reset synchronizer and a tie cell).
      - 26,887
      - 3,082
    * - |ind| ``u_int`` (``spw_int_unit``)
-     - 62,202
-     - 7,147
+     - 62,684
+     - 7,177
    * - |ind| ``u_writeback`` (``spw_lane_writeback``)
      - 4,052
      - 415
    * - |ind| remainder (arbiters, ports, queues, report)
-     - 43,450
-     - 6,005
+     - 43,394
+     - 6,012
    * - ``spw_lsu``
-     - 250,998
-     - 32,203
+     - 282,439
+     - 36,130
    * - |ind| ``u_xlate`` (``spw_lsu_xlate``)
-     - 21,043
-     - 2,258
+     - 36,555
+     - 4,072
    * - |ind| ``u_load`` (``spw_lsu_load``)
-     - 105,441
-     - 13,091
+     - 115,250
+     - 14,534
    * - |ind| ``u_store`` (``spw_lsu_store``)
-     - 88,823
-     - 11,472
+     - 69,798
+     - 8,624
    * - |ind| ``u_lane_rd`` (``spw_lsu_lane_rd``)
-     - 14,153
-     - 1,886
-   * - |ind| remainder (instruction queue and masks)
-     - 21,538
-     - 3,496
+     - 14,275
+     - 1,899
+   * - |ind| remainder (instruction queue, masks, index buffer)
+     - 46,561
+     - 7,001
    * - ``spw_trap_ctrl``
      - 676
      - 112
@@ -272,8 +273,8 @@ cells of its own (the reset synchronizer and a tie cell).
      - 87,637
      - 10,564
    * - ``spw_vpu`` (four lanes and every unit)
-     - 2,249,829
-     - 275,184
+     - 2,180,988
+     - 268,490
 
 .. |ind| unicode:: U+2003
 
@@ -288,48 +289,62 @@ Each unit run of ``make synth-full`` also times the unit alone, with the
      - BC setup slack
      - Worst WC path
    * - ``spw_dispatch``
-     - +101
-     - +692
-     - ``exe_q[48]`` to output ``insn_o[133]``, 32 cells
+     - +67.5
+     - +695.7
+     - ``exe_q[48]`` to output ``stores_in_dispatch_o[0]``, 32 cells
    * - ``spw_sequencer``
-     - -249
-     - +754
-     - input ``lane_report_i[12]`` to ``reads_out_q[144]``, 45 cells
+     - -464.8
+     - +664.1
+     - input ``lane_report_i[12]`` to ``reads_out_q[24]``, 45 cells
    * - ``spw_lane``
-     - +699
-     - +1620
-     - ``u_fp_add/u_add_f64.u_far.shift_q[3]`` to ``u_fp_add/result_o[32]``,
-       29 cells
+     - +678.5
+     - +1611.8
+     - ``u_int/u_div.partial_q[2]`` to ``u_int/u_div.result_o[63]``, 30 cells
    * - ``spw_lsu``
-     - +176
-     - +732
-     - ``ent_q[75]`` to output ``rd_ready_o``, 36 cells
+     - +31.7
+     - +840.1
+     - ``u_xlate/walk_qidx_o[3]`` to ``u_index_buf.used_q[6]``, 53 cells
    * - ``spw_trap_ctrl``
-     - +927
-     - +939
+     - +926.6
+     - +938.8
      - input ``drain_req_i`` to output ``drain_ack_o``, 1 cell
    * - ``spw_permute_unit``
-     - +552
-     - +1398
+     - +552.4
+     - +1397.9
      - ``g_data[3].u_data_fifo.read_ptr_q[1]`` to
        ``u_reduce/u_fp_add.u_add_f64.u_close.shift_limit_q[9]``, 41 cells
 
-The sequencer misses setup at WC on its own. Its ten worst paths all run
-from the lane report input through the report decoding of a vector stream,
-the scoreboard clear and query and the memory stream's issue decision into
-the outstanding LSU read counts (``reads_out_q``). This is the chaining path,
-on which a lane report clears the scoreboard and the same cycle's query lets
-a dependent micro-op issue. It has 1,915 ps of logic behind the 750 ps input
-budget. In the full design the report comes from a register in each lane,
-so the stitched figure below replaces the budget with the real launch.
+The sequencer misses setup at WC on its own. Its worst paths all start at
+the lane report input (``lane_report_i``) and run through the scoreboard
+clear and query and the memory stream's issue decision into the issue flags
+(``issue_fin_q``) and the outstanding LSU read counts (``reads_out_q``), 42
+to 47 cells deep. This is the chaining path, on which a lane report clears
+the scoreboard and the same cycle's query lets a dependent micro-op issue.
+Paths launched from registers inside the sequencer have more margin, for
+example +601.8 ps from ``reads_out_q[90]`` to ``reads_out_q[24]``. In the
+full design the report comes from a register in each lane, and only the
+stitched timing replaces the 750 ps input budget with that launch.
+
+The LSU's worst paths run from the walker's queue index
+(``u_xlate/walk_qidx_o``) through the slot search of the index buffer into
+its slot flags (``u_index_buf.used_q``), 51 to 54 cells deep. Only these 16
+endpoints have less than +200 ps. The walker's 64-bit address add is not
+critical (+914 ps into ``u_walk.seg_addr_q``). The dispatch path runs from the
+execute stage register through decode to the unregistered count of stores
+in dispatch, where the 750 ps output budget applies.
 
 Stitched timing
 ^^^^^^^^^^^^^^^
 
-``make synth-stitch`` links the netlists above (2,249,829 cells) into one
-design and times it at both corners with the project's SDC, so the paths
-between the units are timed from their real launch registers instead of the
-750 ps port budgets. No endpoint has negative setup slack at either corner.
+``make synth-stitch`` links the top and the unit netlists into one design
+and times it at both corners with the project's SDC, so the paths between
+the units are timed from their real launch registers instead of the 750 ps
+port budgets. The stitched run that ``make synth-full`` started on 960c540
+was stopped by the out-of-memory killer of the shared machine at 4.2 GB, so
+960c540 has no stitched figure. ``make synth-stitch`` was then run with the
+sequencer netlist of eee4231 in place of that of 960c540 (2,099,054 cells),
+which is the design of commit e895b25. It needed about 10 GB and 8 minutes.
+No endpoint has negative setup slack at either corner.
 
 .. list-table::
    :header-rows: 1
@@ -339,15 +354,16 @@ between the units are timed from their real launch registers instead of the
      - Worst path
      - Logic depth
    * - WC
-     - +49.2
-     - ``u_dispatch/exe_q[48]`` to ``u_sequencer/in_entry_q[15]``
-     - 52
+     - +9.0
+     - ``u_sequencer/g_vec[2].u_stream/write_ptr_q[1]`` to
+       ``u_sequencer/issue_fin_q[1]``
+     - 49
    * - BC
-     - +938.8
-     - input ``drain_req_i`` to output ``drain_ack_o``
-     - 1
+     - +909.5
+     - ``u_dispatch/u_report_queue.free_ptr_q[0]`` to output ``issue_ready_o``
+     - 35
 
-The ten worst paths at WC all lie between or inside the central units:
+The ten worst paths at WC all lie inside the central units:
 
 .. list-table::
    :header-rows: 1
@@ -355,27 +371,110 @@ The ten worst paths at WC all lie between or inside the central units:
    * - Path
      - WC slack
      - Logic depth
-   * - Dispatch execute stage (``exe_q``) through decode and ``insn_o`` into the
-       sequencer's input register (``in_entry_q``)
-     - +49 to +88
-     - 51 to 52
-   * - Vector stream read pointer to the sequencer's issue flags (``issue_fin_q``)
-     - +54
-     - 49
-   * - Chaining path, from a vector stream's report pointer through the
-       scoreboard clear and query and the memory stream's issue into the
-       outstanding LSU read counts (``reads_out_q``)
-     - +73 to +93
-     - 49 to 51
+   * - Chaining path, from a vector stream's report pointer (``write_ptr_q``)
+       into the sequencer's issue flags (``issue_fin_q``)
+     - +9.0 to +56.3
+     - 48 to 49
+   * - Walker queue index of the LSU (``u_xlate/walk_qidx_o``) through the
+       index buffer's slot search into ``u_index_buf.used_q``
+     - +31.7 to +60.3
+     - 52 to 54
+   * - Dispatch report queue pointer to output ``issue_ready_o``
+     - +55.1
+     - 35
 
-Note that these paths have no wire parasitics yet and cross from one unit to
-the next without a register slice, so they have too little margin for
-placement. The chaining path is the one the sequencer misses on its own
-above. The lane's report register now launches it, which removes the 750 ps
-input budget. Moving the count of issued LSU reads one cycle later, so that
-the clear, the query, the issue and the count are no longer in one cycle,
-would restore the margin without changing the chaining latency of vector
-micro-ops.
+Note that these paths have no wire parasitics yet, so they have too little
+margin for placement. The chaining path is the one the sequencer misses on
+its own above, now launched from the lane's report register. The LSU path
+is the one that a85580d shortens (see below), and ``issue_ready_o`` carries
+the 750 ps output budget of the SDC.
+
+Sequencer and LSU after 960c540
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The sequencer with the span scoreboard (commit eee4231) was merged after the
+runs above and synthesized again with ``make synth-unit-spw_sequencer``. The
+LSU whose index buffer serves the walker from its head slot (commit a85580d)
+followed, with ``make synth-unit-spw_lsu``. Both were timed alone like the
+units above. The other units have the same RTL as in 960c540, so their
+netlists were reused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block or module
+     - Cells
+     - Area (um\ :sup:`2`)
+   * - ``spw_sequencer``
+     - 165,518
+     - 19,607
+   * - |ind| ``u_scoreboard`` (``spw_scoreboard``)
+     - 36,564
+     - 4,299
+   * - |ind| three vector streams (``spw_seq_vec_stream``)
+     - 63,579
+     - 7,054
+   * - |ind| ``u_mem`` (``spw_seq_mem_stream``)
+     - 14,072
+     - 1,512
+   * - |ind| ``u_xlane`` (``spw_seq_xlane_stream``)
+     - 17,041
+     - 1,519
+   * - |ind| remainder (window, input stage, mask turn, LSU read counts)
+     - 34,262
+     - 5,222
+   * - ``spw_lsu``
+     - 284,170
+     - 36,143
+   * - |ind| ``u_xlate`` (``spw_lsu_xlate``)
+     - 36,365
+     - 4,073
+   * - |ind| ``u_load`` (``spw_lsu_load``)
+     - 115,919
+     - 14,597
+   * - |ind| ``u_store`` (``spw_lsu_store``)
+     - 70,190
+     - 8,670
+   * - |ind| ``u_lane_rd`` (``spw_lsu_lane_rd``)
+     - 14,452
+     - 1,917
+   * - |ind| remainder (instruction queue, masks, index buffer)
+     - 47,244
+     - 6,885
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - WC setup slack
+     - BC setup slack
+     - Worst WC path
+   * - ``spw_sequencer`` (eee4231)
+     - -327.6
+     - +742.8
+     - input ``lane_report_i[13]`` to ``issue_fin_q[1]``, 42 cells
+   * - ``spw_lsu`` (a85580d)
+     - +270.2
+     - +833.2
+     - ``u_xlate/rec_o[73]`` to ``u_load/alloc_rblk_q[6]``, 46 cells
+
+The span scoreboard takes 57,000 cells out of the scoreboard and 15,500 out
+of the three vector streams, so the sequencer shrinks from 247,452 to
+165,518 cells. The count of reads in flight (``reads_out_q``) is now updated
+one cycle after the issue and has left the worst paths. The chaining path
+still misses behind the 750 ps input budget. It runs from
+``lane_report_i`` into the issue flags of the vector streams
+(``issue_fin_q``) and the mask owner (``mask_owner_q``), 40 to 42 cells
+deep. From a register inside the sequencer the worst path found into
+``issue_fin_q[1]`` starts at ``read_issue_fin_q[3]`` and has +840.5 ps.
+
+The LSU of a85580d has 284,170 cells against 282,439 on 960c540. Its
+worst path runs from ``u_xlate/rec_o[73]`` to ``u_load/alloc_rblk_q[6]``
+(46 cells) with +270.2 ps at WC, so the index buffer's slot flags now have
+at least that much. Stitched with both the sequencer of eee4231 and this
+LSU (``make synth-stitch``, the design of commit 45337ca), the worst setup
+slack is +9.0 ps at WC, from ``u_sequencer/g_vec[2].u_stream/write_ptr_q[1]`` to ``u_sequencer/issue_fin_q[1]`` (49 cells), and
++909.5 ps at BC. No endpoint has negative setup slack at either corner.
 
 Unit synthesis and timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -560,11 +659,13 @@ no routed figures and no router DRC count.
 Timing misses
 ~~~~~~~~~~~~~
 
-The sequencer alone misses setup at WC by 249 ps on the chaining path, as
-described under Full design. No other unit missed setup at either corner in
-the runs of that section or the earlier unit runs. The only other negative
-slack was the 0.2 ps hold miss of ``spw_fp_add_unit`` at BC after CTS, which
-the flow's hold repair no longer found after global route. The
+The sequencer alone misses setup at WC on the chaining path, by 465 ps on
+960c540 and by 328 ps with the span scoreboard, as described under Full
+design. Both misses lie behind the 750 ps input budget. Stitched with the
+span scoreboard, the same path has +9.0 ps at WC. No other unit missed setup at either corner
+in the runs of that section or the earlier unit runs. The only other
+negative slack was the 0.2 ps hold miss of ``spw_fp_add_unit`` at BC after
+CTS, which the flow's hold repair no longer found after global route. The
 requirement of a routed block with no negative setup or hold slack at WC and
 BC and no router violations is not met yet for any block, because no layout
 finished.
@@ -820,8 +921,8 @@ reduction folds and segment expansion. You can see where its cells go with::
    make size SIZE_TOP=spw_sequencer
 
 The generic counts below were measured on this repository before and after
-the changes listed after the table. Each row holds the module with its heads,
-pickers, FIFOs and report counters.
+the span scoreboard. Each row holds the module with its heads, pickers, FIFOs
+and report counters.
 
 .. list-table::
    :header-rows: 1
@@ -830,52 +931,46 @@ pickers, FIFOs and report counters.
      - Generic cells before
      - Generic cells after
    * - ``spw_sequencer`` itself (window, input stage, mask turn)
-     - 26,565
      - 26,465
+     - 20,107
    * - ``spw_scoreboard``
-     - 219,805
      - 164,357
+     - 39,173
    * - ``spw_seq_vec_stream``, three instances
-     - 117,036
      - 50,748
+     - 38,679
    * - ``spw_seq_mem_stream`` with both read streams
-     - 51,081
      - 10,522
+     - 9,404
    * - ``spw_seq_xlane_stream``
-     - 15,883
      - 15,538
+     - 8,512
    * - Total
-     - 430,370
      - 267,630
+     - 115,875
 
-These changes made the difference:
+The old scoreboard kept two 100-bit word masks per entry. Every cycle it
+cleared them from four report sources and formed 12 unions of 32 entries of
+100 words, one per query and kind. The new one keeps a write span, two read
+spans and a v0 bit per entry, 46 flops instead of 200. A report only moves
+the low bound of one span, and a query compares the few words of its
+micro-op with the spans of the 32 entries. Most of the new scoreboard is
+these 7-bit comparisons, about 1,500 of them, each built as a chain of one
+XOR and one multiplexer per bit. The alloc masks of the input stage, the
+remaining-read masks of the lane streams and the word masks of the
+cross-lane head are gone with the old scoreboard, which explains the smaller
+streams.
 
-* The heads of a stream keep only the iids of its oldest candidates. Before,
-  each of the 16 heads registered a whole window entry through its own 32-way
-  multiplexer. Each stream now reads the entry of the instruction it starts
-  through one multiplexer, and only the fields it uses are built.
-* The scoreboard no longer keeps two 32 by 32 hazard matrices. A query takes
-  the union over every entry older than the querying one, found by comparing
-  iids counted from the window's oldest position. The comparisons of a new
-  entry against the window at allocation are gone as well.
-* The load and store read streams only wait for older writes, so their two
-  queries leave out the union of pending reads.
-* A lane micro-op carries its word indices and looks them up in the query
-  result, instead of two 100-bit word masks built with variable shifts.
-
-The scoreboard is still the largest module. Most of it is the 12 unions of
-32 entries of 100 words (seven of pending writes, five of pending reads) and
-the clears of four report sources into every entry.
-
-The version before these changes was synthesized for ASAP7 with the
-scoreboard, the memory stream, the cross-lane stream and the three lane
-streams kept as modules, because the flat run did not finish in ABC. It was
-timed on the synthesized netlist, without wire parasitics.
+An earlier version of the sequencer, before the heads and the union
+scoreboard, was synthesized for ASAP7 with the scoreboard, the memory
+stream, the cross-lane stream and the three lane streams kept as modules,
+because the flat run did not finish in ABC. It was timed on the synthesized
+netlist, without wire parasitics.
 
 .. list-table::
    :header-rows: 1
 
-   * - ``spw_sequencer`` before
+   * - ``spw_sequencer``, earlier version
      - ASAP7 cells
    * - ``spw_scoreboard``
      - 131,611
@@ -890,15 +985,54 @@ timed on the synthesized netlist, without wire parasitics.
    * - Total (40,784 um\ :sup:`2`)
      - 349,736
 
-That version is almost three times its budget of 120,000 cells. Its worst
-setup slack is -249 ps at WC and +754 ps at BC. Every one of the ten worst WC
-paths is the chaining path of the memory read stream. It starts at a lane
-report (``lane_report_i``), retires an FPU micro-op, clears the scoreboard,
-lets a load or store register read issue, and ends in that entry's count of
-reads in flight (``reads_out_q``), with a logic depth of 45. The new version
-has not been through ASAP7 synthesis, so its cell count and slack are not
-known. Its chaining path has the same shape, so it is expected to miss too.
-Counting the issued reads one cycle later would take the count's adder off
-the path. ``finished``, ``load_reads_done`` and the drain of a discarded entry
-would then also have to see the registered issue, so that a read issued in
-the cycle before never looks retired.
+Its worst setup slack was -249 ps at WC and +754 ps at BC. Every one of the
+ten worst WC paths was the chaining path of the memory read stream. It
+started at a lane report (``lane_report_i``), retired an FPU micro-op,
+cleared the scoreboard, let a load or store register read issue, and ended
+in that entry's count of reads in flight (``reads_out_q``), with a logic
+depth of 45.
+
+In the span version that path is shorter in two places. The clear is a
+7-bit multiplexer per span instead of a 100-bit mask per entry, and the
+query is a comparison with the bound instead of a union over 32 entries
+followed by a 100-to-1 selection. The count of reads in flight is updated
+one cycle after the issue, so the path ends at the issue flops of the
+streams and the window.
+
+The span version was synthesized for ASAP7 with ``make
+synth-unit-spw_sequencer`` (stage 1_synth, no wire parasitics, 750 ps input
+and output budgets) and timed on the synthesized netlist. That run used the
+scoreboard before its span bounds were taken off the path, which removes a
+few more logic levels and 1,440 generic cells and has not been synthesized.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``spw_sequencer``, span scoreboard
+     - ASAP7 cells
+   * - ``spw_scoreboard``
+     - 36,564
+   * - ``spw_seq_vec_stream``, three instances
+     - 63,579
+   * - ``spw_seq_mem_stream``
+     - 14,072
+   * - ``spw_seq_xlane_stream``
+     - 17,041
+   * - Rest of ``spw_sequencer``
+     - 34,262
+   * - Total (19,607 um\ :sup:`2`)
+     - 165,518
+
+The sequencer is still 45,518 cells above its budget of 120,000. The
+scoreboard is no longer the largest part. The three lane streams are, and
+they map at about 1.6 ASAP7 cells per generic cell, twice the ratio of the
+earlier version. Its worst setup slack is -327.6 ps at WC (-464.8 ps before)
+and +742.8 ps at BC. The worst WC paths start at ``lane_report_i`` and end
+in ``issue_fin_q`` and ``mask_owner_q``, with a logic depth of 42, so the
+issue decision is now at the end of the path instead of the count. From a
+register inside the sequencer the same endpoints have +840 ps or more. In
+the full design ``lane_report_i`` leaves a flop in the lane, so the 750 ps
+input budget is pessimistic for this path, and the stitched timing of the
+full design decides whether it closes. ``make synth-stitch`` with this
+netlist gave +9.0 ps at WC on that path (Stitched timing above), which is
+positive but leaves no margin for placement.

@@ -53,11 +53,10 @@ fails every test. Known failures are read from
      - The reports, final registers and stored bytes of ``spw_vpu`` with
        Spike's and with ``ref_model``, for the same program
 
-The three testbenches are built in parallel at the start, each Verilator
-build with ``JOBS`` jobs (all cores when ``JOBS`` is not set). With
-``JOBS=1`` the whole target took 195 s. The replay runs
-in the top-level testbench ``tb_top``, which contains the whole design, so
-its build takes most of the run time.
+The two reference testbenches are built at the start, and the replay runs on
+the top-level testbench that ``make tb-top`` builds once for ``make
+test-top``, ``make test-sw`` and ``make coverage`` (``build/tb/obj``). With
+``tb_top`` already built and ``JOBS=2`` the whole target took 69 s.
 
 Estimate sweep
 --------------

@@ -5,6 +5,10 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export VERILOG_FILES ?= $(shell cd $(SPW_ROOT) && awk -f dv/scripts/flatten_f.awk rtl/spw_vpu.f | sed 's|^|$(SPW_ROOT)/|')
 export SDC_FILE = $(SPW_ROOT)/syn/constraint.sdc
 
+# Run the flow's own steps one at a time. Its rule for 1_2_yosys.v and 1_2_yosys.sdc names two
+# targets, so under the jobserver of make -j2 it ran each unit's synthesis twice.
+.NOTPARALLEL:
+
 # Front end and synthesis
 export SYNTH_HDL_FRONTEND = slang
 # Skip SAT resource sharing, which does not finish on the wide operand muxes
