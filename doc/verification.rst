@@ -748,13 +748,20 @@ Each line of ``dv/tests/cases/known_failures.txt`` names a test that fails
 against the current design and why. ``make test-top`` prints these as known
 failures and does not fail on them.
 
-.. list-table::
-   :header-rows: 1
+The list is empty at present.
 
-   * - Issue
-     - Test
-   * - No report comes for 20,000 cycles, so the testbench's watchdog ends the run. An ordered indexed segment store (e8, ``vl`` 128, ``nf`` 4) under an AXI latency of 20 to 90 cycles sends each write after the previous response and reports only once every element is translated, which a waveform puts near 28,000 cycles, and the drain times out behind it. This was read from a waveform and not confirmed by a run with a longer watchdog
-     - ``stress_drain_elem`` seed 321
+Watchdogs
+~~~~~~~~~
+
+A test fails as a hang when no report comes for 20,000 cycles, or when a
+drain is not acknowledged within 20,000 cycles. Both limits grow by 1,024
+times the AXI model's longest latency plus 8 (512 element fields at twice the
+latency plus eight cycles each), because an ordered access of 512
+element fields sends each element only after the previous response, and
+reports and drains only after the last. At a latency of 20 to 90 cycles the
+limits are 120,352 cycles. ``stress_drain_elem`` seed 321 needs this, because
+its ordered indexed segment store (e8, ``vl`` 128, ``nf`` 4) reports after
+about 28,000 cycles, and it passes with the scaled limits.
 
 Finding the first difference
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1101,9 +1101,9 @@
         last_reports = u_core.report_count;
         last_progress = cycle;
       end
-      if (cycle - last_progress > HangCycles) begin
+      if (cycle - last_progress > wait_limit(HangCycles)) begin
         mismatch($sformatf("hang: no report for %0d cycles, %0d of %0d instructions issued",
-                           HangCycles, u_core.pc, size));
+                           wait_limit(HangCycles), u_core.pc, size));
         return;
       end
     end

@@ -16,11 +16,18 @@ module tb_top;
   localparam int unsigned MaxPrinted = 20;
   localparam int unsigned HangCycles = 20000;
   localparam int unsigned DrainCycles = 20000;
+  localparam int unsigned MaxElementFields = 512;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
+
+  // Give the watchdogs room for the slowest legal access, an ordered one of 512 element fields,
+  // because it sends each element only after the previous response and reports after the last
+  function automatic longint unsigned wait_limit(int unsigned base_cycles);
+    return longint'(base_cycles) + longint'(MaxElementFields) * 2 * (longint'(u_mem.latency_max) + 8);
+  endfunction
 
   // Core boundary
   logic issue_valid;
@@ -268,7 +275,7 @@ module tb_top;
     ok = 1'b1;
     while (u_core.step_credit > 0 || !u_core.quiet()) begin
       @(negedge clk);
-      if (cycle - start > HangCycles) begin
+      if (cycle - start > wait_limit(HangCycles)) begin
         ok = 1'b0;
         return;
       end
@@ -277,10 +284,10 @@ module tb_top;
 
   // Let every store finish through the drain handshake, then give the lanes time to write back
   task automatic settle(output bit ok);
-    int unsigned waited;
+    longint unsigned waited;
     waited = 0;
     drain_req = 1'b1;
-    while (!drain_ack && waited < DrainCycles) begin
+    while (!drain_ack && waited < wait_limit(DrainCycles)) begin
       @(negedge clk);
       waited++;
     end
@@ -415,7 +422,7 @@ module tb_top;
       wait_core_quiet(ok);
       if (!ok) begin
         mismatch($sformatf("hang: step %0d did not finish in %0d cycles, %0d of %0d issued", step,
-                           HangCycles, u_core.pc, size));
+                           wait_limit(HangCycles), u_core.pc, size));
         same = 1'b0;
         break;
       end
@@ -705,11 +712,11 @@ module tb_top;
 
   // Drain handshake, then every AXI transaction must have completed
   task automatic drain();
-    int unsigned waited;
+    longint unsigned waited;
     bit ok;
     drain_req = 1'b1;
     waited = 0;
-    while (!drain_ack && waited < DrainCycles) begin
+    while (!drain_ack && waited < wait_limit(DrainCycles)) begin
       @(negedge clk);
       waited++;
     end

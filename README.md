@@ -237,17 +237,11 @@ Features not yet built:
 - No unit is placed and routed, and the netlist test and the reset-from-X run
   in Icarus were not run.
 
-Failing tests (listed in `dv/tests/cases/known_failures.txt`, so they do not
-fail `make test-top`):
-
-- `stress_drain_elem` seed 321 ends at the testbench's 20,000-cycle report
-  watchdog. An ordered indexed segment store (e8, `vl` 128, `nf` 4) under an
-  AXI latency of 20 to 90 cycles sends each write after the previous
-  response, and it reports only once every element is translated, because
-  the walker waits for room in the element hold. A waveform puts its report
-  near 28,000 cycles, so the core would wait that long, and the drain times
-  out behind it. This was read from a waveform, not confirmed by a run with
-  a longer watchdog, so a hang is not ruled out.
+Failing tests: none is listed in `dv/tests/cases/known_failures.txt`.
+`stress_drain_elem` seed 321 was listed while the testbench's report watchdog
+was a fixed 20,000 cycles. Its ordered indexed segment store needs about
+28,000 cycles under a slow AXI model, so the watchdogs now grow with the
+model's latency (doc/verification.rst, Watchdogs), and the test passes.
 
 The hang of the element-wise LSU in `index_buffer_full` was removed. The sequencer holds a
 load's index reads while an older store still has register reads to send, so
