@@ -207,6 +207,12 @@ multiply and fixed point, permute and the element-wise accesses in
 ``dv/tb/spw_elem_tests.svh``. A status of "run" means that the test passed
 in the last run given under Results.
 
+The random generator draws every configuration change over all SEW and
+LMUL values. The two corner-shape tests (``random_intmul_e64`` and
+``random_permute_mf8``) narrow the draw with the generator's ``held_sew``,
+``lmul_floor`` and ``lmul_ceiling`` after the random numbers are taken, so
+every other random test keeps its stream.
+
 Add ``+show_illegal`` to a run to print every instruction that the model
 finds illegal. A directed test should print none, except where it tests a
 legality rule.
@@ -230,6 +236,10 @@ legality rule.
      - Reset in the middle of random memory and ALU traffic, then a clean random stream presented from the first cycle after release
      - reset with AXI and TLB requests outstanding, reset with reports pending
      - run
+   * - ``reset_mid_write``
+     - Random traffic in which seven instructions in ten are loads and stores, under an AXI latency of 20 to 80 cycles. Reset is asserted between clock edges once the AXI model holds a write whose response has not been taken, for 1 to 5 cycles, and the test fails if no write is outstanding within 20,000 cycles. A second stream is presented from inside reset and stores a ``vid.v`` result among its first instructions
+     - reset with an AXI write outstanding
+     - run, seeds 305 and 306
    * - ``csr_forward``
      - Every forwarded CSR, all six CSR instruction forms, read-only CSRs, ``vstart`` before an instruction, the error CSRs
      - write to a read-only CSR, ``vcsr`` field packing, ``fcsr`` and ``frm``
@@ -302,10 +312,18 @@ legality rule.
      - Random multiply, high-half multiply, multiply-add, widening multiply and multiply-add, divide and remainder, saturating add and subtract, averaging add and subtract, ``vsmul``, scaling shifts and ``vnclip[u]``, with ``vmv.v.x`` fills of 0, 1, -1 and the extreme values and the same values as ``.vx`` scalars
      - every SEW, every ``vxrm``, masks, saturation, overflow, divide by zero
      - run, seeds 211 and 212
+   * - ``random_intmul_e64``
+     - The ``random_intmul`` stream with every configuration change held at SEW 64 and LMUL 1 to 8, so that the widening and narrowing forms are reported illegal
+     - averaging add and subtract and scaling shifts at SEW 64
+     - run, seed 213
    * - ``random_permute``
      - Random slides, ``vslide1*``, ``vfslide1*``, ``vrgather`` in all three forms, ``vrgatherei16``, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif``, ``vmsof``, ``vcpop.m``, ``vfirst.m`` and every integer and FP reduction, with integer ALU and FP instructions around them so that results chain in and out
      - LMUL 1/8 to 8, every SEW, masks, ``vstart`` above zero (illegal for reductions and ``vcompress``), slide offsets and gather indices past VLMAX
      - run, seeds 221 and 222
+   * - ``random_permute_mf8``
+     - The ``random_permute`` stream with every configuration change held at SEW 8 and LMUL 1/8 (VLMAX 8) and without the FP register loads, so that the FP forms are reported illegal
+     - LMUL 1/8
+     - run, seed 223
    * - ``random_mem_ext``
      - Random strided accesses (zero, negative, page-sized and misaligned strides), unordered and ordered indexed accesses with their index setup, segment accesses with two to eight fields in all three addressing modes (nine in ten sized to fit the register file), single and segment fault-only-first loads and a quarter of unit-stride, whole-register and mask accesses, with page faults, access faults, store-only faults, AXI errors, backpressure and reordering
      - fault in mid-segment, misaligned element, error beat, ``vl`` trim

@@ -71,6 +71,36 @@
     run_program(stream);
   endtask
 
+  // Random stream of one class whose configuration changes all keep one corner shape
+  task automatic test_random_corner(string kind);
+    tb_program_t stream;
+    setup_random_env();
+    add_prologue(stream);
+    case (kind)
+      "intmul": begin
+        $display("  random multiply, divide and fixed-point stream at SEW 64, LMUL 1 to 8");
+        gen.held_sew = 64;
+        gen.lmul_floor = 0;
+        stream.push_back(gen.set_vtype(13, 64, 1));
+      end
+      default: begin
+        $display("  random slide, gather, compress, mask and reduction stream at SEW 8, LMUL 1/8");
+        gen.held_sew = 8;
+        gen.lmul_floor = -3;
+        gen.lmul_ceiling = -3;
+        stream.push_back(gen.set_vtype(7, 8, -3));
+      end
+    endcase
+
+    // Draw three chunks, each ending in a checkpoint
+    for (int chunk = 0; chunk < 3; chunk++) begin
+      gen.add_random_class(stream, kind, 100);
+      stream.push_back(csr_op("csrrwi", CsrVstart, 0));
+      add_dump(stream);
+    end
+    run_program(stream);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Flags and saturation ordering
   // ---------------------------------------------------------------------------
@@ -499,6 +529,8 @@
       "random_intmul": test_random_class("intmul");
       "random_permute": test_random_class("permute");
       "random_mem_ext": test_random_class("mem");
+      "random_intmul_e64": test_random_corner("intmul");
+      "random_permute_mf8": test_random_corner("permute");
       "dr05_vfdiv_flags": test_dr05_vfdiv();
       "vxsat_order": test_vxsat_order();
       "subnormal_formats": test_subnormal_formats();

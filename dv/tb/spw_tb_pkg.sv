@@ -1143,6 +1143,12 @@ package spw_tb_pkg;
     longint unsigned rng_state;
     int unsigned cur_sew = 32;
     int cur_lmul = 0;
+
+    // Shape bounds of drawn configuration changes, narrowed only by the tests of one corner shape
+    int unsigned held_sew = 0;
+    int lmul_floor = -3;
+    int lmul_ceiling = 3;
+
     longint unsigned data_base;
     longint unsigned data_pages;
 
@@ -1470,6 +1476,12 @@ package spw_tb_pkg;
       sew = fp_only ? (16 << rnd(3)) : (8 << rnd(4));
       lmul_log2 = int'(rnd(7)) - 3;
       if (lmul_log2 == -3 && coin(70)) lmul_log2 = 0;
+
+      // Apply the bounds after the draws, so that streams without them stay as they were
+      if (held_sew != 0) sew = held_sew;
+      if (lmul_log2 < lmul_floor) lmul_log2 = lmul_floor;
+      if (lmul_log2 > lmul_ceiling) lmul_log2 = lmul_ceiling;
+
       case (rnd(
           10
       ))

@@ -128,6 +128,70 @@
     check_quiet();
   endtask
 
+  task automatic test_reset_mid_write();
+    tb_program_t first;
+    tb_program_t second;
+    int unsigned waited;
+    $display("  store-heavy random traffic under slow write responses, reset while the AXI model");
+    $display("  holds a write without its response, then a clean stream presented from reset");
+    setup_random_env();
+    u_mem.set_latency(20, 80);
+    add_prologue(first);
+    first.push_back(gen.set_vtype(64, 32, 2));
+    add_random(first, 300, 30, 0, 70);
+    u_core.load(first);
+
+    // Wait a random time, then until a write is outstanding
+    repeat (300 + gen.rnd(1500)) @(negedge clk);
+    waited = 0;
+    while (u_mem.outstanding_writes == 0 && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (u_mem.outstanding_writes == 0) begin
+      mismatch($sformatf("no AXI write outstanding within %0d cycles, so reset cannot meet one",
+                         waited));
+    end
+    $display("  reset at cycle %0d after %0d reports, %0d reads and %0d writes outstanding, %0d stores counted",
+             cycle, u_core.report_count, u_mem.outstanding_reads, u_mem.outstanding_writes,
+             store_count);
+
+    // Assert reset between clock edges, because it is asynchronous
+    repeat (1 + gen.rnd(8)) #1;
+    rst_n = 1'b0;
+    #1 check_outputs_in_reset("1 time unit after reset assertion with a write outstanding");
+    repeat (1 + gen.rnd(4)) @(negedge clk);
+    check_outputs_in_reset("in reset after a write was cut off");
+
+    // Start the model from whatever the cut-off writes left in memory
+    model.reset();
+    model_mem.copy_from(u_mem.store);
+    forget_registers();
+
+    // Present a store among the first instructions, on a register written after reset
+    second.push_back(gen.set_vtype(32, 32, 1));
+    second.push_back(vid(8));
+    second.push_back(vse(32, 8, DataBase + 3 * 4096 + 64));
+    add_prologue(second);
+    second.push_back(gen.set_vtype(64, 32, 2));
+    second.push_back(vle(32, 8, DataBase + 3 * 4096));
+    second.push_back(vse(32, 8, DataBase + 4 * 4096 + 32));
+    add_random(second, 120, 30, 0, 70, 60);
+    add_dump(second);
+    second = shaped(second);
+    u_core.load(second);
+    u_core.set_issue_in_reset(1'b1);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    u_core.set_issue_in_reset(1'b0);
+    wait_program(second.size());
+    drain();
+    compare_registers();
+    compare_memory();
+    check_quiet();
+  endtask
+
   task automatic test_csr_forward();
     tb_program_t stream;
     $display("  forwarded CSR reads and writes, read-only CSRs, vstart before an instruction");
@@ -1115,6 +1179,7 @@
       "smoke": test_smoke();
       "reset_first_cycle": test_reset_first_cycle();
       "reset_mid_traffic": test_reset_mid_traffic();
+      "reset_mid_write": test_reset_mid_write();
       "csr_forward": test_csr_forward();
       "vsetvl_forms": test_vsetvl_forms();
       "illegal_encodings": test_illegal_encodings();
