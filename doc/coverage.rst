@@ -264,7 +264,10 @@ taken from the next report, as for ``fault_only_first``.
 
 The regression cases of the random failures, the Spike replays, the
 design-review tests and the stress tests have no cover points of their own,
-since the test itself is the check.
+since the test itself is the check. ``reset_mid_write``,
+``random_intmul_e64`` and ``random_permute_mf8`` have none either. They
+fill bins of ``reset_mid_traffic``, ``random_intmul`` and
+``random_permute``.
 
 Exclusions
 ----------
@@ -406,13 +409,31 @@ was written for it and passes, but does not reach it.
 
 Of the 91 cover points, 88 were hit, and so were all 17 element-wise cover
 points. Without ``elem_shapes`` and ``elem_faults`` the other tests leave
-eight bins of the element-wise covergroups empty. These were missed:
+eight bins of the element-wise covergroups empty. Three points were missed
+in that run, and a test was added to the list for each:
 
-* ``reset_mid_traffic``: a reset with an AXI write outstanding, which the
-  test's reset point does not reach;
-* ``random_permute``: LMUL 1/8;
-* ``random_intmul``: averaging add and subtract and scaling shifts at
-  SEW 64.
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Missed bins
+     - Added test
+   * - ``reset_mid_traffic.reset_with_axi_write_outstanding``
+     - A reset with an AXI write outstanding, which the reset point of ``reset_mid_traffic`` does not reach
+     - ``reset_mid_write``, seeds 305 and 306
+   * - ``random_permute.lmul``
+     - LMUL 1/8
+     - ``random_permute_mf8``, seed 223
+   * - ``random_intmul.single_width_at_sew``
+     - Averaging add and subtract and scaling shifts at SEW 64
+     - ``random_intmul_e64``, seed 213
+
+The added tests were run alone on a build of commit ``d1dfe60``, and each
+passed in 41 s to 66 s. ``report.py`` over the merged data of those four
+runs shows all three points hit. The full ``make coverage`` run has not been
+repeated with them, so the figures above are still those of commit
+``613b199``. Because the other tests and the RTL are unchanged, the full run
+is expected to hit all 91 points.
 
 Run time
 ~~~~~~~~

@@ -718,7 +718,10 @@ limit of 1500 s, passed the same tests and both new ones. Seed 232 and
 ``index_buffer_full`` did not finish within 1500 s on that run, at a load
 average of 13 to 23, although seed 232 passes in ``make test-top``.
 ``store_page_skip`` and ``xlate_queue_full`` passed when run alone on a build
-of commit ``62f88be``. Every measurement meets its target.
+of commit ``62f88be``. ``reset_mid_write`` (seeds 305 and 306),
+``random_intmul_e64`` and ``random_permute_mf8`` passed when run alone on a
+build of commit ``d1dfe60``, in 41 s to 66 s each. Every measurement meets
+its target.
 
 .. list-table:: Access rates
    :header-rows: 1
