@@ -19,7 +19,7 @@ Run ``make coverage``. It takes its data from the top-level tests of
 ``make test-top``, which run on one build of ``tb_top`` with coverage, so
 after ``make test-top`` the target only checks, merges and reports. ``JOBS``
 sets the build jobs and the number of tests that run at a time (all cores by
-default), ``TEST_TIMEOUT`` the wall-clock limit per test in seconds (1800 by
+default), ``TEST_TIMEOUT`` the wall-clock limit per test in seconds (3600 by
 default), and ``SPIKE`` names the Spike binary. The target is not part of
 ``make test``.
 

@@ -10,7 +10,7 @@ known=dv/tests/cases/known_failures.txt
 jobs=${JOBS:-$(nproc)}
 # Keep the wall-clock limit well above the longest test, because the cycle watchdog of the
 # testbench is what catches a hang and a loaded machine can double a run
-timeout_seconds=${TEST_TIMEOUT:-1800}
+timeout_seconds=${TEST_TIMEOUT:-3600}
 verilator=${VERILATOR:-verilator}
 opt=${TB_OPT:--O0}
 

@@ -144,8 +144,10 @@ coverage, `random_fp`, `random_int` and `perf_sgemm` took 47 s, 49 s and
 36 s of CPU against 38 s, 39 s and 31 s, 1.17 to 1.25 times as much, which is
 far less than a second build and run. The longest tests start first. The cycle watchdog of the testbench catches a
 hang, and the wall-clock limit per test (`TEST_TIMEOUT`) only guards the run,
-so it is 1800 s by default. The stress tests `stress_mem_chain` and
-`stress_drain_elem` take 800 s to 1100 s each when eight tests run at once.
+so it is 3600 s by default. The stress tests `stress_mem_chain` and
+`stress_drain_elem` take about 1,100 s to 1,500 s each when eight tests run
+at once, and `stress_drain_elem` seed 321 runs longest, because its ordered
+segment store waits for every write response.
 For the lane testbench, `-O1` instead of `-O0` made the build 3.6 times longer
 (1500 s against 419 s at two jobs) and the run 7.5 times shorter (55 s
 against 412 s), so the testbenches stay at `-O0`, where a build and one run
