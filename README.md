@@ -91,14 +91,17 @@ What the block executes today:
 
 ## Build and test
 
-The test commands, which CI runs through `.ci/run` one after the other,
-are:
+The test commands, which CI runs through `.ci/run`, are:
 
 ```
 make lint elab test formal
 make coverage
 make mutants
 ```
+
+`.ci/run` starts `make mutants` at the lowest priority beside the first
+line, so that the mutant copies use the cores that the long top-level tests
+leave idle, and fails when any of the three fails.
 
 | Target | What it runs |
 |---|---|
