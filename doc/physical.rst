@@ -342,8 +342,10 @@ the units are timed from their real launch registers instead of the 750 ps
 port budgets. The stitched run that ``make synth-full`` started on 960c540
 was stopped by the out-of-memory killer of the shared machine at 4.2 GB, so
 960c540 has no stitched figure. ``make synth-stitch`` was then run with the
-sequencer netlist of eee4231 in place of that of 960c540 (2,099,054 cells),
-which is the design of commit e895b25. It needed about 10 GB and 8 minutes.
+netlist of an earlier span scoreboard sequencer in place of that of 960c540
+(2,099,054 cells). That sequencer was synthesized before a load's index reads
+were held behind an older store's, which commit c09f4e0 adds, and no commit
+on main holds exactly that design. The run needed about 10 GB and 8 minutes.
 No endpoint has negative setup slack at either corner.
 
 .. list-table::
@@ -386,18 +388,17 @@ The ten worst paths at WC all lie inside the central units:
 Note that these paths have no wire parasitics yet, so they have too little
 margin for placement. The chaining path is the one the sequencer misses on
 its own above, now launched from the lane's report register. The LSU path
-is the one that a85580d shortens (see below), and ``issue_ready_o`` carries
+is the one that 58b66ec shortens (see below), and ``issue_ready_o`` carries
 the 750 ps output budget of the SDC.
 
 Sequencer and LSU after 960c540
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The sequencer with the span scoreboard (commit eee4231) was merged after the
-runs above and synthesized again with ``make synth-unit-spw_sequencer``. The
-LSU whose index buffer serves the walker from its head slot (commit a85580d)
-followed, with ``make synth-unit-spw_lsu``. Both were timed alone like the
-units above. The other units have the same RTL as in 960c540, so their
-netlists were reused.
+The sequencer with the span scoreboard (commit c09f4e0) and the LSU whose
+index buffer serves the walker from its head slot (commit 58b66ec) were
+synthesized again with ``make synth-unit-spw_sequencer`` and
+``make synth-unit-spw_lsu`` on commit 8d3d863. Both were timed alone like
+the units above. The other units have the same RTL as in 960c540.
 
 .. list-table::
    :header-rows: 1
@@ -406,14 +407,14 @@ netlists were reused.
      - Cells
      - Area (um\ :sup:`2`)
    * - ``spw_sequencer``
-     - 165,518
-     - 19,607
+     - 165,300
+     - 19,600
    * - |ind| ``u_scoreboard`` (``spw_scoreboard``)
-     - 36,564
-     - 4,299
+     - 37,028
+     - 4,323
    * - |ind| three vector streams (``spw_seq_vec_stream``)
-     - 63,579
-     - 7,054
+     - 62,900
+     - 7,022
    * - |ind| ``u_mem`` (``spw_seq_mem_stream``)
      - 14,072
      - 1,512
@@ -421,8 +422,8 @@ netlists were reused.
      - 17,041
      - 1,519
    * - |ind| remainder (window, input stage, mask turn, LSU read counts)
-     - 34,262
-     - 5,222
+     - 34,259
+     - 5,223
    * - ``spw_lsu``
      - 284,170
      - 36,143
@@ -449,30 +450,32 @@ netlists were reused.
      - WC setup slack
      - BC setup slack
      - Worst WC path
-   * - ``spw_sequencer`` (eee4231)
-     - -327.6
-     - +742.8
-     - input ``lane_report_i[13]`` to ``issue_fin_q[1]``, 42 cells
-   * - ``spw_lsu`` (a85580d)
+   * - ``spw_sequencer`` (c09f4e0)
+     - -324.5
+     - +745.5
+     - input ``lane_report_i[13]`` to ``issue_fin_q[3]``, 42 cells
+   * - ``spw_lsu`` (58b66ec)
      - +270.2
      - +833.2
      - ``u_xlate/rec_o[73]`` to ``u_load/alloc_rblk_q[6]``, 46 cells
 
-The span scoreboard takes 57,000 cells out of the scoreboard and 15,500 out
-of the three vector streams, so the sequencer shrinks from 247,452 to
-165,518 cells. The count of reads in flight (``reads_out_q``) is now updated
+The span scoreboard takes about 56,500 cells out of the scoreboard and
+16,000 out of the three vector streams, so the sequencer shrinks from
+247,452 to 165,300 cells. The count of reads in flight (``reads_out_q``) is now updated
 one cycle after the issue and has left the worst paths. The chaining path
 still misses behind the 750 ps input budget. It runs from
 ``lane_report_i`` into the issue flags of the vector streams
 (``issue_fin_q``) and the mask owner (``mask_owner_q``), 40 to 42 cells
 deep. From a register inside the sequencer the worst path found into
-``issue_fin_q[1]`` starts at ``read_issue_fin_q[3]`` and has +840.5 ps.
+``issue_fin_q[1]`` started at ``read_issue_fin_q[3]`` with +840.5 ps in the
+first run of the span scoreboard, which gave 165,518 cells, -327.6 ps and
++742.8 ps.
 
-The LSU of a85580d has 284,170 cells against 282,439 on 960c540. Its
+The LSU of 58b66ec has 284,170 cells against 282,439 on 960c540. Its
 worst path runs from ``u_xlate/rec_o[73]`` to ``u_load/alloc_rblk_q[6]``
 (46 cells) with +270.2 ps at WC, so the index buffer's slot flags now have
-at least that much. Stitched with both the sequencer of eee4231 and this
-LSU (``make synth-stitch``, the design of commit 45337ca), the worst setup
+at least that much. Stitched with this LSU and the earlier span scoreboard
+sequencer of the stitched run above (``make synth-stitch``), the worst setup
 slack is +9.0 ps at WC, from ``u_sequencer/g_vec[2].u_stream/write_ptr_q[1]`` to ``u_sequencer/issue_fin_q[1]`` (49 cells), and
 +909.5 ps at BC. No endpoint has negative setup slack at either corner.
 
@@ -1001,9 +1004,7 @@ streams and the window.
 
 The span version was synthesized for ASAP7 with ``make
 synth-unit-spw_sequencer`` (stage 1_synth, no wire parasitics, 750 ps input
-and output budgets) and timed on the synthesized netlist. That run used the
-scoreboard before its span bounds were taken off the path, which removes a
-few more logic levels and 1,440 generic cells and has not been synthesized.
+and output budgets) and timed on the synthesized netlist, on commit 8d3d863.
 
 .. list-table::
    :header-rows: 1
@@ -1011,28 +1012,28 @@ few more logic levels and 1,440 generic cells and has not been synthesized.
    * - ``spw_sequencer``, span scoreboard
      - ASAP7 cells
    * - ``spw_scoreboard``
-     - 36,564
+     - 37,028
    * - ``spw_seq_vec_stream``, three instances
-     - 63,579
+     - 62,900
    * - ``spw_seq_mem_stream``
      - 14,072
    * - ``spw_seq_xlane_stream``
      - 17,041
    * - Rest of ``spw_sequencer``
-     - 34,262
-   * - Total (19,607 um\ :sup:`2`)
-     - 165,518
+     - 34,259
+   * - Total (19,600 um\ :sup:`2`)
+     - 165,300
 
-The sequencer is still 45,518 cells above its budget of 120,000. The
+The sequencer is still 45,300 cells above its budget of 120,000. The
 scoreboard is no longer the largest part. The three lane streams are, and
 they map at about 1.6 ASAP7 cells per generic cell, twice the ratio of the
-earlier version. Its worst setup slack is -327.6 ps at WC (-464.8 ps before)
-and +742.8 ps at BC. The worst WC paths start at ``lane_report_i`` and end
+earlier version. Its worst setup slack is -324.5 ps at WC (-464.8 ps before)
+and +745.5 ps at BC. The worst WC paths start at ``lane_report_i`` and end
 in ``issue_fin_q`` and ``mask_owner_q``, with a logic depth of 42, so the
 issue decision is now at the end of the path instead of the count. From a
 register inside the sequencer the same endpoints have +840 ps or more. In
 the full design ``lane_report_i`` leaves a flop in the lane, so the 750 ps
 input budget is pessimistic for this path, and the stitched timing of the
-full design decides whether it closes. ``make synth-stitch`` with this
-netlist gave +9.0 ps at WC on that path (Stitched timing above), which is
+full design decides whether it closes. ``make synth-stitch`` with the
+netlist of the first span version gave +9.0 ps at WC on that path (Stitched timing above), which is
 positive but leaves no margin for placement.

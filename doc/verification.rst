@@ -713,12 +713,12 @@ unchanged. The test lines and the closing count are printed by every run of
 Of the 91 tests of the list in that run, 89 passed. ``index_buffer_full``
 failed as a known failure, and ``random_mem_ext`` seed 232 was stopped at
 the 600 s test limit before it finished. A second ``make coverage`` run on
-commit ``38efbed``, with ``elem_shapes`` and ``elem_faults`` added and a
+a later tree, with ``elem_shapes`` and ``elem_faults`` added and a
 limit of 1500 s, passed the same tests and both new ones. Seed 232 and
 ``index_buffer_full`` did not finish within 1500 s on that run, at a load
 average of 13 to 23, although seed 232 passes in ``make test-top``.
 ``store_page_skip`` and ``xlate_queue_full`` passed when run alone on a build
-of commit ``62f88be``. ``reset_mid_write`` (seeds 305 and 306),
+of the tree that added them. ``reset_mid_write`` (seeds 305 and 306),
 ``random_intmul_e64`` and ``random_permute_mf8`` passed when run alone on a
 build of commit ``d1dfe60``, in 41 s to 66 s each. Every measurement meets
 its target.

@@ -201,23 +201,24 @@ on commit 960c540 (doc/physical.rst, Full design). Each unit is synthesized
 by the flow on its own and timed alone with the SDC's 750 ps port budgets,
 after synthesis and without wire parasitics. The four lanes are identical
 but for their `LaneId` constant, so one lane is synthesized for all four.
-The sequencer with the span scoreboard (commit eee4231) and the LSU of
-commit a85580d were synthesized again with `make synth-unit-spw_sequencer`
-and `make synth-unit-spw_lsu`.
+The sequencer with the span scoreboard (commit c09f4e0) and the LSU whose
+walker is served from the index buffer's head (commit 58b66ec) were
+synthesized again with `make synth-unit-spw_sequencer` and
+`make synth-unit-spw_lsu` on commit 8d3d863.
 
 | Block | Cells | WC setup slack alone | BC setup slack alone |
 |---|---|---|---|
 | `spw_dispatch` | 44,221 | +67.5 ps | +695.7 ps |
 | `spw_sequencer` | 247,452 | -464.8 ps | +664.1 ps |
-| `spw_sequencer` with the span scoreboard (eee4231) | 165,518 | -327.6 ps | +742.8 ps |
+| `spw_sequencer` with the span scoreboard (c09f4e0) | 165,300 | -324.5 ps | +745.5 ps |
 | `spw_lane` (each of four, with every lane unit) | 370,625 | +678.5 ps | +1611.8 ps |
 | `spw_lsu` | 282,439 | +31.7 ps | +840.1 ps |
-| `spw_lsu` with the walker served from the index buffer head (a85580d) | 284,170 | +270.2 ps | +833.2 ps |
+| `spw_lsu` with the walker served from the index buffer head (58b66ec) | 284,170 | +270.2 ps | +833.2 ps |
 | `spw_trap_ctrl` | 676 | +926.6 ps | +938.8 ps |
 | `spw_permute_unit` with `spw_reduce_unit` | 123,686 | +552.4 ps | +1397.9 ps |
 | `spw_vpu` (four lanes and every unit of 960c540) | 2,180,988 | not timed | not timed |
-| `spw_vpu` with the span scoreboard (e895b25, stitched, `make synth-stitch`) | 2,099,054 | +9.0 ps | +909.5 ps |
-| `spw_vpu` with the span scoreboard and the LSU of a85580d (45337ca, stitched) | 2,100,785 | +9.0 ps | +909.5 ps |
+| `spw_vpu` with an earlier span scoreboard (stitched, `make synth-stitch`) | 2,099,054 | +9.0 ps | +909.5 ps |
+| `spw_vpu` with an earlier span scoreboard and the LSU of 58b66ec (stitched) | 2,100,785 | +9.0 ps | +909.5 ps |
 
 The cells of every lane unit, the sequencer's scoreboard and streams and the
 LSU's pipelines are listed in doc/physical.rst. The sequencer alone misses
@@ -225,15 +226,17 @@ setup at WC on the chaining path, where a lane report clears the scoreboard
 and lets a dependent micro-op issue in the same cycle, but only behind the
 750 ps input budget of a unit run. The stitched timing of 960c540 (`make
 synth-stitch`) was stopped by the out-of-memory killer on the shared
-machine. Stitched with the span scoreboard sequencer, which is the design of
-commit e895b25, no endpoint has negative setup slack at either corner. Its
-worst paths (+9 ps to +60 ps at WC) are the chaining path into the
-sequencer's issue flags and the LSU's index buffer slot search. The LSU of
-commit a85580d, which serves the walker from the index buffer's head, has
-+270.2 ps alone (`make synth-unit-spw_lsu`). Stitched together with the span
-scoreboard sequencer (commit 45337ca), the worst slack is unchanged at
-+9.0 ps at WC and +909.5 ps at BC, and the LSU's slot search is no longer
-among the worst paths.
+machine. The stitched runs were made with the netlist of an earlier span
+scoreboard sequencer, synthesized before a load's index reads were held
+behind an older store's (that hold is in c09f4e0), and with the units of
+960c540. No endpoint has negative setup slack at either corner. The worst
+paths (+9 ps to +60 ps at WC) are the chaining path into the sequencer's
+issue flags and the LSU's index buffer slot search. The LSU of 58b66ec,
+which serves the walker from the index buffer's head, has +270.2 ps alone
+(`make synth-unit-spw_lsu`). Stitched with it in place of the LSU of
+960c540, the worst slack is unchanged at +9.0 ps at WC and +909.5 ps at BC,
+and the LSU's slot search is no longer among the worst paths. The unit
+netlists of the final tree were not stitched again.
 
 ## Known issues
 
@@ -260,12 +263,12 @@ Missed targets:
   macros behind a RAM wrapper, which the architecture does not plan, would
   shrink them (doc/physical.rst, LSU size). This was the second attempt at
   this budget.
-- `spw_sequencer` has 247,452 ASAP7 cells on 960c540 and 165,518 with the
-  span scoreboard (`make synth-unit-spw_sequencer` on eee4231) against its
+- `spw_sequencer` has 247,452 ASAP7 cells on 960c540 and 165,300 with the
+  span scoreboard (`make synth-unit-spw_sequencer` on 8d3d863) against its
   budget of 120,000 (doc/physical.rst, Sequencer size). This was the second
   attempt at this budget. The scoreboard now keeps spans of words instead of
   word masks (39,173 generic cells against 164,357), and the three lane
-  streams (63,579 ASAP7 cells) are the largest part left.
+  streams (62,900 ASAP7 cells) are the largest part left.
 - The block is far above the architecture's estimate of 400,000 to 500,000
   cells. The full design of 960c540 has 2,180,988 and one lane 370,625.
 - The permute unit (123,686 cells with the reduction unit) is not "well
@@ -283,13 +286,14 @@ Missed targets:
 
 Other weaknesses:
 
-- Timing: stitched with the span scoreboard (e895b25), the worst WC paths
+- Timing: stitched with an earlier span scoreboard, the worst WC paths
   have +9 ps (chaining path into the sequencer's issue flags) and +31.7 ps
   (the LSU walker's queue index through the index buffer's slot search),
   without wire parasitics, so both will need a register after placement.
-  The LSU fix of commit a85580d raises the LSU's own slack to +270.2 ps,
-  and stitched with it (45337ca) the +9 ps chaining path remains. The
-  stitched timing of 960c540 itself was stopped by the out-of-memory killer.
+  The LSU of 58b66ec raises the LSU's own slack to +270.2 ps, and stitched
+  with it the +9 ps chaining path remains. The stitched timing of 960c540
+  itself was stopped by the out-of-memory killer, and the final tree was not
+  stitched.
 - The copy target is met with little margin (80.4% against 80%) since the
   store data buffer was halved to 16 element groups, and SGEMM `vfmacc.vf`
   keeps only a small margin (90.6% against 90%).
