@@ -34,7 +34,8 @@ elab:
 TESTS :=
 include $(wildcard dv/mk/*.mk)
 
-test: $(TESTS)
+# Start the top-level build first, because its long tests finish last
+test: $(filter test-top,$(TESTS)) $(filter-out test-top,$(TESTS))
 	@echo "test: all test targets finished"
 
 model:
