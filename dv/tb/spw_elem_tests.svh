@@ -574,6 +574,116 @@
     run_program(stream);
   endtask
 
+  // Hold W until the store's faulting lookup has been answered and its clean part has gone out
+  // on AW, then for a few cycles more, so its skip record is taken while no beat of it has left.
+  // A store that never reaches its fault releases W after the wait limit instead of hanging.
+  localparam int unsigned SkipWaitCycles = 5000;
+  localparam int unsigned SkipHoldCycles = 40;
+
+  task automatic hold_w_past_fault(string label, int unsigned faults, int unsigned writes,
+                                   bit required);
+    longint unsigned start;
+    longint unsigned fault_base;
+    longint unsigned write_base;
+    longint unsigned beat_base;
+    longint unsigned fault_cycle;
+    bit reached;
+    start = cycle;
+    fault_base = u_tlb.fault_count;
+    write_base = u_mem.write_count;
+    beat_base = u_mem.w_beat_count;
+
+    // Wait for the faulting lookups, then for the clean parts on AW
+    while (u_tlb.fault_count < fault_base + faults && cycle - start < SkipWaitCycles) begin
+      @(negedge clk);
+    end
+    reached = u_tlb.fault_count >= fault_base + faults;
+    fault_cycle = cycle - start;
+    while (u_mem.write_count < write_base + writes && cycle - start < SkipWaitCycles) begin
+      @(negedge clk);
+    end
+    repeat (SkipHoldCycles) @(negedge clk);
+
+    // Release W
+    $display("  %s: %0d of %0d faults looked up by cycle %0d, %0d AW and %0d W by cycle %0d",
+             label, u_tlb.fault_count - fault_base, faults, fault_cycle,
+             u_mem.write_count - write_base, u_mem.w_beat_count - beat_base, cycle - start);
+    if (required && !reached) begin
+      mismatch($sformatf("%s: faulting lookup not answered while W was held", label));
+    end
+    u_mem.set_backpressure(20, 20, 20, 20, 20);
+  endtask
+
+  // Active elements i < active in v0, only the odd ones if asked, with v24 onwards as scratch
+  function automatic void add_low_mask(ref tb_program_t stream, input int unsigned active,
+                                       input bit odd);
+    stream.push_back(vid(24));
+    if (odd) begin
+      stream.push_back(v_op("vand.vi", 24, 24, 1));
+      stream.push_back(v_op("vmsne.vi", 1, 24, 0));
+      stream.push_back(vid(24));
+      stream.push_back(v_op("vmsltu.vx", 2, 24, active));
+      stream.push_back(v_op("vmand.mm", 0, 1, 2));
+    end else begin
+      stream.push_back(v_op("vmsltu.vx", 0, 24, active));
+    end
+  endfunction
+
+  // Masked unit-stride stores that start a few bytes before a faulting page and have no active
+  // element on it, so the page becomes a skip record and the store completes without a trap
+  task automatic test_store_page_skip_held();
+    tb_program_t stream;
+    int unsigned sews[6] = '{32, 32, 64, 16, 8, 32};
+    int lmuls[6] = '{2, 2, 3, 2, 2, 1};
+    int unsigned leads[6] = '{8, 40, 96, 224, 5, 120};
+    int unsigned queued_leads[4] = '{16, 64, 160, 32};
+    $display("  masked vse with its faulting page inactive, W held until the fault is looked up");
+    setup_random_env();
+    add_prologue(stream);
+    run_program(stream, 1'b0);
+
+    // Run each store alone
+    for (int k = 0; k < 6; k++) begin
+      longint unsigned page;
+      int unsigned vl;
+      string label;
+      page = DataBase + (64 + 2 * k) * 4096;
+      vl = 512 * (1 << lmuls[k]) / sews[k];
+      label = $sformatf("store %0d, e%0d vl %0d, %0d bytes before the fault", k, sews[k], vl,
+                        leads[k]);
+      stream.delete();
+      stream.push_back(gen.set_vtype(vl, sews[k], lmuls[k]));
+      add_low_mask(stream, leads[k] * 8 / sews[k], k % 2 == 1);
+      stream.push_back(vse(sews[k], 8, page - leads[k], 1'b1));
+      u_tlb.set_fault(page >> PAGE_BITS, 1 + k % 2, k == 5);
+      u_mem.set_backpressure(20, 20, 100, 20, 20);
+      fork
+        hold_w_past_fault(label, 1, 1, 1'b1);
+        run_program(stream, 1'b0);
+      join
+    end
+
+    // Queue four stores behind one another, W held until they have all looked up their faults
+    stream.delete();
+    stream.push_back(gen.set_vtype(64, 32, 2));
+    add_low_mask(stream, 4, 1'b0);
+    for (int k = 0; k < 4; k++) begin
+      longint unsigned page;
+      page = DataBase + (80 + 2 * k) * 4096;
+      stream.push_back(vse(32, 8 + 4 * k, page - queued_leads[k], 1'b1));
+      u_tlb.set_fault(page >> PAGE_BITS, 1 + k % 2, k == 3);
+    end
+    u_mem.set_backpressure(20, 20, 100, 20, 20);
+    fork
+      hold_w_past_fault("four queued stores", 4, 4, 1'b0);
+      run_program(stream, 1'b0);
+    join
+
+    stream.delete();
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
   // Each strided access puts its sixteen elements on sixteen pages behind an 8-cycle TLB, so
   // the access behind it, which needs no lookup, finds the translation queue full
   task automatic test_xlate_queue_full();
@@ -617,6 +727,7 @@
       "elem_shapes": test_elem_shapes();
       "elem_faults": test_elem_faults();
       "store_page_skip": test_store_page_skip();
+      "store_page_skip_held": test_store_page_skip_held();
       "xlate_queue_full": test_xlate_queue_full();
       default: run_stress_test(name, found);
     endcase
