@@ -369,9 +369,22 @@ failure, and its coverage counts.
 Both totals meet 90%. The exclusions removed 334 points.
 
 Every file of the LSU is hit in full except one ``if`` in
-``spw_lsu_store.sv``, which a unit-stride store takes when it reaches a
-faulting page while none of its W beats is accepted. ``store_page_skip``
-was written for it and passes, but does not reach it.
+``spw_lsu_store.sv`` (the ``page_skip`` arm that sets ``beats_done_q``). A
+masked unit-stride store takes it when a faulting page that holds none of its
+active elements becomes a skip record while none of the store's W beats is
+accepted. ``store_page_skip`` was written for it and passes, but does not
+reach it, because its stores are unmasked and trap at the faulting page
+instead of skipping it.
+
+``store_page_skip_held`` reaches the arm. Run alone on a build of commit
+``07f2bdb`` with seed 266, it takes the arm three times, and
+``store_page_skip`` seed 264 on the same build does not take it. The counts
+were read from each test's data file with ``verilator_coverage --annotate``.
+Runs with parts of the stream removed (``+keep``) show that the arm is taken
+by the queued stores behind the first one, not by the single stores. The
+test fails with wrong store data, so it is a known failure, and its coverage
+counts. The figures in this section are still those of commit ``613b199``,
+without the new test.
 
 .. list-table:: LSU files
    :header-rows: 1

@@ -420,6 +420,10 @@ legality rule.
      - Eight ``vse32.v`` at e32 m4 that start 8 to 224 bytes before a faulting page (page faults, access faults and store-only access faults), with W held off nine cycles in ten and an 8-cycle TLB, each resumed
      - the store's W beats stalled, or already done, when its translation reaches the faulting page
      - run, without reaching the LSU branch it was written for
+   * - ``store_page_skip_held``
+     - Six masked ``vse`` at e8 to e64 (``vl`` 32 to 256) that start 5 to 224 bytes before a faulting page (page faults, access faults and a store-only access fault) and have no active element on it, each run alone, then four masked ``vse32.v`` of the same kind issued back to back. W is held off entirely until the faulting lookups have been answered and the clean parts sent on AW, and for 40 cycles more
+     - a faulting page skipped by a masked unit-stride store while none of its W beats is accepted, stores queued behind an older store whose W beats stall
+     - known failure (see Known issues)
    * - ``xlate_queue_full``
      - Strided loads and stores at e32 whose sixteen elements lie on sixteen pages, behind an 8-cycle TLB with issue every cycle, each followed at once by a ``vle32.v`` or ``vse32.v`` with a misaligned base or a ``vle32.v`` started at ``vstart`` 20 past ``vl`` 16
      - an access that needs no lookup meeting a full translation queue
@@ -718,7 +722,9 @@ limit of 1500 s, passed the same tests and both new ones. Seed 232 and
 ``index_buffer_full`` did not finish within 1500 s on that run, at a load
 average of 13 to 23, although seed 232 passes in ``make test-top``.
 ``store_page_skip`` and ``xlate_queue_full`` passed when run alone on a build
-of commit ``62f88be``. ``reset_mid_write`` (seeds 305 and 306),
+of commit ``62f88be``. ``store_page_skip_held`` was run alone on a build of
+commit ``07f2bdb`` with seeds 266 to 269. Each run took about 10 s and failed
+at the same store (see Known issues). ``reset_mid_write`` (seeds 305 and 306),
 ``random_intmul_e64`` and ``random_permute_mf8`` passed when run alone on a
 build of commit ``d1dfe60``, in 41 s to 66 s each. Every measurement meets
 its target.
@@ -769,7 +775,15 @@ Each line of ``dv/tests/cases/known_failures.txt`` names a test that fails
 against the current design and why. ``make test-top`` prints these as known
 failures and does not fail on them.
 
-The list is empty at present.
+``store_page_skip_held`` is listed. In its second part four masked
+``vse32.v`` at e32 m4 and ``vl`` 64 are issued back to back, each with
+elements 0 to 3 active and the rest of its elements on a faulting page, and W
+is held until all four faulting lookups have been answered and every store
+has sent its first AW. The second store (``vse32.v v12, (0x10051fc0),
+v0.t``) then writes 16 bytes that are not elements 0 to 3 of ``v12``. The
+other stores write the right data, the reports are clean as the model
+expects, and the registers match the model. The failure is the same for seeds
+266 to 269. The single stores of the first part write the right data.
 
 Watchdogs
 ~~~~~~~~~

@@ -242,7 +242,11 @@ Features not yet built:
 - No unit is placed and routed, and the netlist test and the reset-from-X run
   in Icarus were not run.
 
-Failing tests: none is listed in `dv/tests/cases/known_failures.txt`.
+Failing tests: `store_page_skip_held` is listed in
+`dv/tests/cases/known_failures.txt`. Of four masked `vse32.v` queued back to
+back, each skipping a faulting page that holds none of its active elements,
+the second writes wrong data when W is held until all four have looked up
+their pages (doc/verification.rst, Known issues).
 `stress_drain_elem` seed 321 was listed while the testbench's report watchdog
 was a fixed 20,000 cycles. Its ordered indexed segment store needs about
 28,000 cycles under a slow AXI model, so the watchdogs now grow with the
