@@ -780,10 +780,13 @@ failures and does not fail on them.
 elements 0 to 3 active and the rest of its elements on a faulting page, and W
 is held until all four faulting lookups have been answered and every store
 has sent its first AW. The second store (``vse32.v v12, (0x10051fc0),
-v0.t``) then writes 16 bytes that are not elements 0 to 3 of ``v12``. The
-other stores write the right data, the reports are clean as the model
-expects, and the registers match the model. The failure is the same for seeds
-266 to 269. The single stores of the first part write the right data.
+v0.t``) then writes 16 wrong bytes in place of elements 0 to 3 of ``v12``.
+A run of seed 266 with a temporary print of the AXI write channels shows
+that these bytes are elements 0 to 3 of ``v20``, the data of the fourth
+store, sent in the first W beat of the second store's own burst. The other
+stores write the right data, the reports are clean as the model expects, and
+the registers match the model. Seeds 266 to 269 fail at the same store. The
+single stores of the first part write the right data.
 
 Watchdogs
 ~~~~~~~~~
