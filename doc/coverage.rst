@@ -311,11 +311,10 @@ figure is the stricter of the two.
 Figures of the design on main
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below come from a clean-clone ``.ci/run`` on commit ``613b199``
+The figures below come from a clean-clone ``.ci/run`` on commit ``95b2dd6``
 (``make test`` with eight jobs, then ``make coverage``, which took the data of
-the 109 top-level tests of that run). Every test left its data. One test
-failed, ``stress_drain_elem`` seed 321, a hang that is listed as a known
-failure, and its coverage counts.
+the 113 top-level tests of that run). Every test passed and left its data.
+``store_page_skip_held`` was added after that run and is not in it.
 
 .. list-table::
    :header-rows: 1
@@ -352,7 +351,7 @@ failure, and its coverage counts.
      - 204 of 208 (98.1%)
    * - reduce
      - 248 of 248 (100%)
-     - 103 of 106 (97.2%)
+     - 104 of 106 (98.1%)
    * - lsu
      - 1465 of 1466 (99.9%)
      - 560 of 561 (99.8%)
@@ -364,7 +363,7 @@ failure, and its coverage counts.
      - 22 of 23 (95.7%)
    * - total
      - 6312 of 6336 (99.6%)
-     - 2499 of 2555 (97.8%)
+     - 2500 of 2555 (97.8%)
 
 Both totals meet 90%. The exclusions removed 334 points.
 
@@ -382,9 +381,10 @@ instead of skipping it.
 were read from each test's data file with ``verilator_coverage --annotate``.
 Runs with parts of the stream removed (``+keep``) show that the arm is taken
 by the queued stores behind the first one, not by the single stores. The
-test fails with wrong store data, so it is a known failure, and its coverage
-counts. The figures in this section are still those of commit ``613b199``,
-without the new test.
+test found wrong store data in the LSU, which the skip record now
+prevents by waiting for the access's earlier bursts (doc/lsu.rst). The
+figures in this section are those of commit ``95b2dd6``, without the new
+test.
 
 .. list-table:: LSU files
    :header-rows: 1
@@ -420,10 +420,10 @@ without the new test.
      - 215 of 215 (100%)
      - 77 of 77 (100%)
 
-Of the 91 cover points, 88 were hit, and so were all 17 element-wise cover
-points. Without ``elem_shapes`` and ``elem_faults`` the other tests leave
-eight bins of the element-wise covergroups empty. Three points were missed
-in that run, and a test was added to the list for each:
+All 91 cover points were hit, and so were all 17 element-wise cover points.
+Without ``elem_shapes`` and ``elem_faults`` the other tests leave eight bins
+of the element-wise covergroups empty. These tests were added for three
+points that earlier runs missed:
 
 .. list-table::
    :header-rows: 1
@@ -441,21 +441,16 @@ in that run, and a test was added to the list for each:
      - Averaging add and subtract and scaling shifts at SEW 64
      - ``random_intmul_e64``, seed 213
 
-The added tests were run alone on a build of commit ``d1dfe60``, and each
-passed in 41 s to 66 s. ``report.py`` over the merged data of those four
-runs shows all three points hit. The full ``make coverage`` run has not been
-repeated with them, so the figures above are still those of commit
-``613b199``. Because the other tests and the RTL are unchanged, the full run
-is expected to hit all 91 points.
-
 Run time
 ~~~~~~~~
 
-In the same run the coverage build of ``tb_top`` took 525 s, and the 109
-tests took 1,097 s on eight jobs while the unit tests ran beside them. The
-longest are ``stress_mem_chain`` (about 1,090 s for each seed),
-``stress_drain_elem`` (806 s and 1,057 s) and ``random_mem_ext`` seed 232
-(352 s), so they start first. ``make coverage`` then took 9 s to check,
+In the same run the coverage build of ``tb_top`` took 1,163 s, because it
+waited for job slots behind the unit tests and ran beside the mutants, and
+the 113 tests took 1,977 s on eight jobs. The longest are
+``stress_drain_elem`` seed 321 (1,977 s), the three ``stress_mem_chain``
+seeds (about 1,760 s each), ``stress_drain_elem`` seed 322 (1,262 s) and
+``random_mem_ext`` seed 232 (630 s), so they start first. The machine also
+ran other builds during that run. ``make coverage`` then took 7 s to check,
 merge and report.
 
 What was not run

@@ -479,7 +479,16 @@ and never cross a 4 KiB page. A burst is sent when the store holds permission,
 all its data and its mask are in the buffer, a write slot is free and no
 ordering rule below holds it back. ``W`` beats follow the ``AW`` order, and
 each beat is assembled from two buffered groups when the base is not aligned.
-``BREADY`` is always high. The store pulses ``store_done_valid_o`` once it has
+``BREADY`` is always high.
+
+A buffered group is freed once every beat that uses it has left, which the
+store tracks as a count of blocks done per access, counted from its first
+block. A skip record adds its blocks to that count, so it waits until every
+burst that its access sent before it has completed. Otherwise the count would
+run ahead of beats still held on ``W`` and free their groups to a younger
+store (``store_page_skip_held``).
+
+The store pulses ``store_done_valid_o`` once it has
 been reported, holds permission, has no burst outstanding and has sent every
 beat below its fault. A store with nothing to write completes the same way.
 

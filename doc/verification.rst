@@ -423,7 +423,7 @@ legality rule.
    * - ``store_page_skip_held``
      - Six masked ``vse`` at e8 to e64 (``vl`` 32 to 256) that start 5 to 224 bytes before a faulting page (page faults, access faults and a store-only access fault) and have no active element on it, each run alone, then four masked ``vse32.v`` of the same kind issued back to back. W is held off entirely until the faulting lookups have been answered and the clean parts sent on AW, and for 40 cycles more
      - a faulting page skipped by a masked unit-stride store while none of its W beats is accepted, stores queued behind an older store whose W beats stall
-     - known failure (see Known issues)
+     - run
    * - ``xlate_queue_full``
      - Strided loads and stores at e32 whose sixteen elements lie on sixteen pages, behind an 8-cycle TLB with issue every cycle, each followed at once by a ``vle32.v`` or ``vse32.v`` with a misaligned base or a ``vle32.v`` started at ``vstart`` 20 past ``vl`` 16
      - an access that needs no lookup meeting a full translation queue
@@ -775,18 +775,19 @@ Each line of ``dv/tests/cases/known_failures.txt`` names a test that fails
 against the current design and why. ``make test-top`` prints these as known
 failures and does not fail on them.
 
-``store_page_skip_held`` is listed. In its second part four masked
-``vse32.v`` at e32 m4 and ``vl`` 64 are issued back to back, each with
-elements 0 to 3 active and the rest of its elements on a faulting page, and W
-is held until all four faulting lookups have been answered and every store
-has sent its first AW. The second store (``vse32.v v12, (0x10051fc0),
-v0.t``) then writes 16 wrong bytes in place of elements 0 to 3 of ``v12``.
-A run of seed 266 with a temporary print of the AXI write channels shows
-that these bytes are elements 0 to 3 of ``v20``, the data of the fourth
-store, sent in the first W beat of the second store's own burst. The other
-stores write the right data, the reports are clean as the model expects, and
-the registers match the model. Seeds 266 to 269 fail at the same store. The
-single stores of the first part write the right data.
+The list is empty. ``store_page_skip_held`` was listed until the LSU fix
+below. In its second part four masked ``vse32.v`` at e32 m4 and ``vl`` 64
+are issued back to back, each with elements 0 to 3 active and the rest of its
+elements on a faulting page, and W is held until all four faulting lookups
+have been answered and every store has sent its first AW. The second store
+(``vse32.v v12, (0x10051fc0), v0.t``) wrote elements 0 to 3 of ``v20``, the
+fourth store's data, in place of those of ``v12``. Its skip record had
+counted the skipped blocks as written while its own W beats were still held,
+so its store data groups were freed and refilled by a younger store. A skip
+record now waits until the bursts its access sent before it have completed
+(doc/lsu.rst, Store pipeline). Seeds 266 to 269 then pass, and so do
+``store_page_skip``, ``elem_faults`` and ``perf_copy`` (80.4%), run alone on
+the same build.
 
 Watchdogs
 ~~~~~~~~~

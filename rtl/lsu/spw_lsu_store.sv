@@ -185,7 +185,10 @@ module spw_lsu_store
   assign sent = ent_i[sq];
   assign sxs = xstate_i[sq];
   assign send_active = rec_valid_q[rec_send_q] && !rec_sent_q[rec_send_q];
-  assign send_skip = send_active && (srec.skip || ent_discarded_i[sq]);
+
+  // A skipped page counts its blocks as written, which frees store data groups, so it waits
+  // until the bursts its access sent before it have completed
+  assign send_skip = send_active && (ent_discarded_i[sq] || (srec.skip && (bursts_q[sq] == '0)));
   assign send_pblk = srec.first_pblk + PBLK_W'(send_rblk_q - srec.first_rblk);
 
   // Bursts stop at every eighth block, so they never cross a 4 KiB page
@@ -265,9 +268,9 @@ module spw_lsu_store
   end
 
   assign aw_free = !aw_valid_o || aw_ready_i;
-  assign send_fire = send_active && !send_skip && permit_i[sent.iid] && !order_hold_i[sq]
-      && send_data_ready && !send_load_wait && !send_write_wait && free_valid && aw_free
-      && !burst_full;
+  assign send_fire = send_active && !srec.skip && !ent_discarded_i[sq] && permit_i[sent.iid]
+      && !order_hold_i[sq] && send_data_ready && !send_load_wait && !send_write_wait
+      && free_valid && aw_free && !burst_full;
 
   // ---------------------------------------------------------------------------
   // Element writes

@@ -182,19 +182,19 @@ in two cycles and the core model keeping up to 32 instructions unreported.
 | Strided and indexed stores at e32, elements per cycle (`perf_strided_store`, `perf_indexed_store`) | 0.463 | about 0.5 (test threshold 0.45) | yes |
 
 Test results of a clean-clone `.ci/run` rehearsal with an empty HOME on
-commit 613b199: `test-dispatch` 404481 passed, `test-sequencer` 19,
+commit 95b2dd6: `test-dispatch` 404481 passed, `test-sequencer` 19,
 `test-lsu` 62, `test-fp_add` 141027, `test-fma` 132636, `test-fdiv` 36000,
 `test-fcvt` 93765, `test-int` 28324, `test-lane` 23197, `test-permute` 2842,
-`test-ref_fp` 259, `test-ref_mem` 3314, `test-sw` 6 and `test-top` 109, each
-with none failed but `test-top`, in which `stress_drain_elem` seed 321
-failed (now listed as a known failure, see Known issues). On the final
-tree `make test-top` ran again in the same clone: 109 passed and the one
-known failure, in 20 minutes. `make lint`, `make elab`
-and `make formal` passed (`abc pdr`, unbounded), and that step took 33
-minutes. `make coverage` then took the data of that run: 99.6% of lines and
-97.8% of branches, 88 of 91 cover points (doc/coverage.rst). `make mutants` ran all 68 rows in 28.6
-minutes: every row is killed or proved except M09 and M16 (waived) and M11,
-M37 and M53 (listed open below). The whole rehearsal took about 62 minutes.
+`test-ref_fp` 259, `test-ref_mem` 3314, `test-sw` 6 and `test-top` 114 (113
+tests and the BFM self-test), each with none failed and no known failure.
+`make lint`, `make elab` and `make formal` passed (`abc pdr`, unbounded).
+`make coverage` took the data of that run: 99.6% of lines and 97.8% of
+branches, 91 of 91 cover points (doc/coverage.rst). `make mutants`, started
+beside the tests, ran all 68 rows in 32.6 minutes: every row is killed or
+proved except M09 and M16 (waived) and M11, M37 and M53 (listed open below).
+The whole rehearsal took 68 minutes on the shared machine while other builds
+ran on it. `store_page_skip_held` and the LSU fix it led to were added after
+that run.
 
 ASAP7 cells and timing of the full design, from `make -j2 synth-full JOBS=2`
 on commit 960c540 (doc/physical.rst, Full design). Each unit is synthesized
@@ -245,11 +245,12 @@ Features not yet built:
 - No unit is placed and routed, and the netlist test and the reset-from-X run
   in Icarus were not run.
 
-Failing tests: `store_page_skip_held` is listed in
-`dv/tests/cases/known_failures.txt`. Of four masked `vse32.v` queued back to
-back, each skipping a faulting page that holds none of its active elements,
-the second writes wrong data when W is held until all four have looked up
-their pages (doc/verification.rst, Known issues).
+Failing tests: none is listed in `dv/tests/cases/known_failures.txt`.
+`store_page_skip_held` found that a masked store skipping a faulting page
+freed its store data groups while its own W beats were still held, so a
+younger store's data was written in their place. A skip record now waits for
+the access's earlier bursts (doc/lsu.rst, Store pipeline), and the test
+passes.
 `stress_drain_elem` seed 321 was listed while the testbench's report watchdog
 was a fixed 20,000 cycles. Its ordered indexed segment store needs about
 28,000 cycles under a slow AXI model, so the watchdogs now grow with the
@@ -261,8 +262,9 @@ index buffer room is given out in program order (doc/lsu.rst, Index buffer).
 
 Missed targets:
 
-- `spw_lsu` has 282,439 ASAP7 cells (`make synth-full` on 960c540, with the
-  element-wise accesses) against its budget of 150,000. Its two data
+- `spw_lsu` has 284,170 ASAP7 cells (`make synth-unit-spw_lsu` on 8d3d863,
+  with the element-wise accesses, before the skip record's wait was added)
+  against its budget of 150,000. Its two data
   buffers alone take about a quarter of it, and only the PDK's register-file
   macros behind a RAM wrapper, which the architecture does not plan, would
   shrink them (doc/physical.rst, LSU size). This was the second attempt at
