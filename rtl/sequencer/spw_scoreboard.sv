@@ -88,11 +88,6 @@ module spw_scoreboard
     return lt;
   endfunction
 
-  logic [Entries-1:0][NumSpans-1:0] span_live;
-  logic [Entries-1:0] v0_write;
-  logic [Entries-1:0][IdW-1:0] age;
-  logic [NumQuery-1:0][IdW-1:0] query_age;
-
   // Apply this cycle's progress
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -152,58 +147,184 @@ module spw_scoreboard
     end
   end
 
-  // Queries see this cycle's progress, so a dependent micro-op can issue in the cycle its
-  // producer's report arrives. Only a 7-bit span bound lies between the report and the compare.
-  // A span whose low bound passed its high bound is not treated as empty. The streams clear a
-  // kind with its last access before that can happen, and a stale span only blocks more.
+  // Query fields, with the kinds a query port never asks for tied off
+  typedef struct packed {
+    logic [1:0] read_valid;
+    logic [1:0][WordW-1:0] read_lo;
+    logic [1:0][WordW-1:0] read_hi;
+    logic v0;
+    logic write_valid;
+    logic [WordW-1:0] write_lo;
+    logic [WordW-1:0] write_hi;
+  } query_t;
+
+  function automatic logic overlap(input logic [WordW-1:0] lo_a, input logic [WordW-1:0] hi_a,
+                                   input logic [WordW-1:0] lo_b, input logic [WordW-1:0] hi_b);
+    return word_le(lo_a, hi_b) && word_le(lo_b, hi_a);
+  endfunction
+
+  // Hit on an older write span, by a read, the v0 read or a write of the query
+  function automatic logic write_span_hit(input query_t query, input logic valid,
+                                          input logic [WordW-1:0] lo, input logic [WordW-1:0] hi);
+    logic hit;
+    hit = query.read_valid[0] && overlap(query.read_lo[0], query.read_hi[0], lo, hi);
+    hit |= query.read_valid[1] && overlap(query.read_lo[1], query.read_hi[1], lo, hi);
+    hit |= query.v0 && word_le(lo, V0Last);
+    hit |= query.write_valid && overlap(query.write_lo, query.write_hi, lo, hi);
+    return valid && hit;
+  endfunction
+
+  // Hit on the older read spans and v0 read, by a write of the query
+  function automatic logic read_span_hit(input logic write_valid, input logic [WordW-1:0] write_lo,
+                                         input logic [WordW-1:0] write_hi, input logic [1:0] valid,
+                                         input logic [1:0][WordW-1:0] lo,
+                                         input logic [1:0][WordW-1:0] hi, input logic v0);
+    logic hit;
+    hit = valid[0] && overlap(write_lo, write_hi, lo[0], hi[0]);
+    hit |= valid[1] && overlap(write_lo, write_hi, lo[1], hi[1]);
+    hit |= v0 && word_le(write_lo, V0Last);
+    return write_valid && hit;
+  endfunction
+
+  logic [Entries-1:0][NumSpans-1:0] span_held;
+  logic [Entries-1:0] v0_held;
+  logic [Entries-1:0][IdW-1:0] age;
+  logic [Entries-1:0] write_match;
+  logic [Entries-1:0] read_match;
+  logic [NumClear-1:0][NumClear-1:0] write_same;
+  logic [NumClear-1:0][NumClear-1:0] read_same;
+  logic [NumClear-1:0] write_port_valid;
+  logic [NumClear-1:0][WordW-1:0] write_port_lo;
+  logic [NumClear-1:0][WordW-1:0] write_port_hi;
+  logic [NumClear-1:0][1:0] read_port_valid;
+  logic [NumClear-1:0][1:0][WordW-1:0] read_port_lo;
+  logic [NumClear-1:0][1:0][WordW-1:0] read_port_hi;
+  logic [NumClear-1:0] read_port_v0;
+  query_t [NumQuery-1:0] query;
+
+  // Apply only this cycle's drops to the held spans
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       age[e] = IdW'(e) - start_i;
-      span_live[e] = span_valid_d[e];
-      v0_write[e] = span_live[e][SpanWrite] && word_le(span_lo_d[e][SpanWrite], V0Last);
+      span_held[e] = drop_i[e] ? '0 : span_valid_q[e];
+      v0_held[e] = v0_q[e] && !drop_i[e];
     end
   end
 
-  // Answer the queries
+  // Mark the entries that a clear port names, valid or not
+  always_comb begin
+    write_match = '0;
+    read_match  = '0;
+    for (int c = 0; c < NumClear; c++) begin
+      write_match[write_clear_id_i[c]] = 1'b1;
+      read_match[read_clear_id_i[c]]   = 1'b1;
+      for (int d = 0; d < NumClear; d++) begin
+        write_same[c][d] = (write_clear_id_i[c] == write_clear_id_i[d]);
+        read_same[c][d]  = (read_clear_id_i[c] == read_clear_id_i[d]);
+      end
+    end
+  end
+
+  // Build the spans of each named entry as they are once its port's clear is applied
+  always_comb begin
+    for (int c = 0; c < NumClear; c++) begin
+      write_port_valid[c] = span_held[write_clear_id_i[c]][SpanWrite] && !write_clear_last_i[c];
+      write_port_lo[c] = write_clear_set_i[c] ? write_clear_lo_i[c]
+          : span_lo_q[write_clear_id_i[c]][SpanWrite];
+      write_port_hi[c] = span_hi_q[write_clear_id_i[c]][SpanWrite];
+      for (int r = 0; r < 2; r++) begin
+        read_port_valid[c][r] = span_held[read_clear_id_i[c]][SpanReadA+r] && !read_clear_last_i[c];
+        read_port_lo[c][r] = read_clear_set_i[c][r] ? read_clear_lo_i[c][r]
+            : span_lo_q[read_clear_id_i[c]][SpanReadA+r];
+        read_port_hi[c][r] = span_hi_q[read_clear_id_i[c]][SpanReadA+r];
+      end
+      read_port_v0[c] = v0_held[read_clear_id_i[c]] && !read_clear_last_i[c];
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NumQuery; q++) begin
+      query[q].read_valid[0] = query_read_valid_i[q][0];
+      query[q].read_valid[1] = QueryReadB[q] && query_read_valid_i[q][1];
+      query[q].read_lo = query_read_lo_i[q];
+      query[q].read_hi = query_read_hi_i[q];
+      query[q].v0 = QueryV0[q] && query_v0_i[q];
+      query[q].write_valid = QueryWrite[q] && query_write_valid_i[q];
+      query[q].write_lo = query_write_lo_i[q];
+      query[q].write_hi = query_write_hi_i[q];
+    end
+  end
+
+  // Queries see this cycle's progress, so a dependent micro-op can issue in the cycle its
+  // producer's report arrives. The clear valids come late from the lane reports, so every hit is
+  // computed ahead from the registered spans, and a valid clear only removes the hit on the one
+  // entry its port names. Where two valid ports name one entry, the hit must survive both, which
+  // is safe because each clear covers only words that are done.
+  // A span whose low bound passed its high bound is not treated as empty. The streams clear a
+  // kind with its last access before that can happen, and a stale span only blocks more.
   for (genvar q = 0; q < NumQuery; q++) begin : g_query
-    logic [Entries-1:0] older_hit;
+    logic [IdW-1:0] query_age;
+    logic [Entries-1:0] older;
+    logic [Entries-1:0] write_hit;
+    logic [Entries-1:0] read_hit;
+    logic [NumClear-1:0] write_keep;
+    logic [NumClear-1:0] read_keep;
+    logic [NumClear-1:0] write_port_hit;
+    logic [NumClear-1:0] read_port_hit;
+    logic other_hit;
 
-    assign query_age[q] = query_id_i[q] - start_i;
+    assign query_age = query_id_i[q] - start_i;
 
-    for (genvar e = 0; e < Entries; e++) begin : g_entry
-      logic read_hit;
-      logic write_hit;
-
-      always_comb begin
-        read_hit = query_read_valid_i[q][0] && span_live[e][SpanWrite] &&
-            word_le(query_read_lo_i[q][0], span_hi_q[e][SpanWrite]) &&
-            word_le(span_lo_d[e][SpanWrite], query_read_hi_i[q][0]);
-        if (QueryReadB[q]) begin
-          read_hit |= query_read_valid_i[q][1] && span_live[e][SpanWrite] &&
-              word_le(query_read_lo_i[q][1], span_hi_q[e][SpanWrite]) &&
-              word_le(span_lo_d[e][SpanWrite], query_read_hi_i[q][1]);
-        end
-        if (QueryV0[q]) begin
-          read_hit |= query_v0_i[q] && v0_write[e];
-        end
+    // Find the older entries that block before any clear
+    always_comb begin
+      for (int e = 0; e < Entries; e++) begin
+        older[e] = age_lt(age[e], query_age);
+        write_hit[e] = older[e] && write_span_hit(query[q], span_held[e][SpanWrite],
+                                                  span_lo_q[e][SpanWrite], span_hi_q[e][SpanWrite]);
+        read_hit[e] = older[e] && read_span_hit(
+          query[q].write_valid,
+          query[q].write_lo,
+          query[q].write_hi,
+          span_held[e][SpanReadB:SpanReadA],
+          span_lo_q[e][SpanReadB:SpanReadA],
+          span_hi_q[e][SpanReadB:SpanReadA],
+          v0_held[e]
+        );
       end
-
-      always_comb begin
-        write_hit = 1'b0;
-        if (QueryWrite[q]) begin
-          for (int s = 0; s < NumSpans; s++) begin
-            write_hit |= span_live[e][s] && word_le(query_write_lo_i[q], span_hi_q[e][s]) &&
-                word_le(span_lo_d[e][s], query_write_hi_i[q]);
-          end
-          write_hit |= v0_d[e] && word_le(query_write_lo_i[q], V0Last);
-          write_hit &= query_write_valid_i[q];
-        end
-      end
-
-      assign older_hit[e] = age_lt(age[e], query_age[q]) && (read_hit || write_hit);
+      other_hit = |((write_hit & ~write_match) | (read_hit & ~read_match));
     end
 
-    assign query_block_o[q] = query_valid_i[q] && (|older_hit);
+    // Check each named entry again with its port's clear applied
+    always_comb begin
+      for (int c = 0; c < NumClear; c++) begin
+        write_keep[c] =
+            write_span_hit(query[q], write_port_valid[c], write_port_lo[c], write_port_hi[c]);
+        read_keep[c] = read_span_hit(
+          query[q].write_valid,
+          query[q].write_lo,
+          query[q].write_hi,
+          read_port_valid[c],
+          read_port_lo[c],
+          read_port_hi[c],
+          read_port_v0[c]
+        );
+      end
+    end
+
+    // Let the late clear valids pick between the two
+    always_comb begin
+      for (int c = 0; c < NumClear; c++) begin
+        write_port_hit[c] = write_hit[write_clear_id_i[c]];
+        read_port_hit[c]  = read_hit[read_clear_id_i[c]];
+        for (int d = 0; d < NumClear; d++) begin
+          write_port_hit[c] &= !write_same[c][d] || !write_clear_valid_i[d] || write_keep[d];
+          read_port_hit[c] &= !read_same[c][d] || !read_clear_valid_i[d] || read_keep[d];
+        end
+      end
+    end
+
+    assign query_block_o[q] = query_valid_i[q] && (other_hit || (|write_port_hit)
+        || (|read_port_hit));
   end
 
 `ifndef SYNTHESIS

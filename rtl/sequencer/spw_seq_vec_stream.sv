@@ -96,6 +96,7 @@ module spw_seq_vec_stream
   logic mask_ok;
   logic hazard_ok;
   logic credit_ok;
+  logic ring_open;
   logic fold_ok;
 
   read_record_t ring_read_q[RingDepth];
@@ -172,7 +173,8 @@ module spw_seq_vec_stream
   assign hazard_ok = !block_i;
   assign reads_in_flight = tail_q - read_ptr_q;
   assign uops_in_flight = tail_q - write_ptr_q;
-  assign credit_ok = (reads_in_flight < RingPtrW'(Credits)) && (uops_in_flight < RingPtrW'(RingDepth));
+  assign ring_open = (uops_in_flight < RingPtrW'(RingDepth));
+  assign credit_ok = (reads_in_flight < RingPtrW'(Credits)) && ring_open;
 
   // A fold step reads the accumulator word that the micro-op two places before it writes, and the
   // scoreboard does not order one entry against itself. Wait until every micro-op on the port but
@@ -225,8 +227,10 @@ module spw_seq_vec_stream
     end
   end
 
+  // Load the micro-op whenever one waits, so the late issue drives only the valid bit. The lanes
+  // ignore uop_o without uop_valid_o.
   always_ff @(posedge clk_i) begin
-    if (issue) begin
+    if (gen_valid_q) begin
       uop_o.iid <= gen_iid_q;
       uop_o.op <= gen_entry_q.insn.op;
       uop_o.sew <= gen_entry_q.insn.sew;
@@ -336,8 +340,9 @@ module spw_seq_vec_stream
     end
   end
 
+  // Write the free tail slot ahead of the issue, which claims it by moving the tail
   always_ff @(posedge clk_i) begin
-    if (issue) begin
+    if (gen_valid_q && ring_open) begin
       ring_read_q[tail_q[RingIdxW-1:0]]  <= new_read_record;
       ring_write_q[tail_q[RingIdxW-1:0]] <= new_write_record;
     end
@@ -366,7 +371,7 @@ module spw_seq_vec_stream
       ring_vxsat_q <= '0;
     end else begin
       for (int r = 0; r < RingDepth; r++) begin
-        if (issue && (tail_q[RingIdxW-1:0] == RingIdxW'(r))) begin
+        if (ring_open && (tail_q[RingIdxW-1:0] == RingIdxW'(r))) begin
           ring_fflags_q[r] <= '0;
           ring_vxsat_q[r]  <= 1'b0;
         end else begin

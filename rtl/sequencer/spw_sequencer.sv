@@ -197,6 +197,8 @@ module spw_sequencer
   logic [NumVec-1:0] fast_finish;
   logic complete_fast;
   logic [$clog2(NumVec)-1:0] complete_fast_stream;
+  iid_mask_t [NumVec-1:0] vec_last_uop;
+  iid_mask_t vec_issue_fin;
 
   // Take instructions into the input stage
   assign in_iid = in_entry_q.insn.iid;
@@ -590,7 +592,8 @@ module spw_sequencer
     end
   end
 
-  // Hold the mask accumulator until its instruction finishes
+  // Hold the mask accumulator until its instruction finishes. A grant goes only to the stream
+  // working on mask_turn_q, so the owner is loaded from it and the late issue sets only the valid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_owner_valid_q <= 1'b0;
@@ -601,12 +604,18 @@ module spw_sequencer
         mask_owner_valid_q <= 1'b0;
       end
     end else begin
-      for (int s = 0; s < NumVec; s++) begin
-        if (vec_mask_grant[s] && vec_issue_valid[s]) begin
-          mask_owner_valid_q <= 1'b1;
-          mask_owner_q <= vec_issue_iid[s];
-        end
-      end
+      mask_owner_valid_q <= |(vec_mask_grant & vec_issue_valid);
+      mask_owner_q <= mask_turn_q;
+    end
+  end
+
+  // Decode each stream's last micro-op ahead of its issue, which arrives late
+  always_comb begin
+    vec_issue_fin = '0;
+    for (int s = 0; s < NumVec; s++) begin
+      vec_last_uop[s] = '0;
+      vec_last_uop[s][vec_issue_iid[s]] = vec_issue_last[s];
+      vec_issue_fin |= vec_issue_valid[s] ? vec_last_uop[s] : '0;
     end
   end
 
@@ -628,10 +637,8 @@ module spw_sequencer
       last_alloc_q <= '1;
     end else begin
       // Progress of the lane streams
+      issue_fin_q <= issue_fin_q | vec_issue_fin;
       for (int s = 0; s < NumVec; s++) begin
-        if (vec_issue_valid[s] && vec_issue_last[s]) begin
-          issue_fin_q[vec_issue_iid[s]] <= 1'b1;
-        end
         if (vec_read_retire[s] && vec_read_retire_last[s]) begin
           read_fin_q[vec_read_retire_iid[s]] <= 1'b1;
         end
