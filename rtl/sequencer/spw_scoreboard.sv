@@ -174,16 +174,16 @@ module spw_scoreboard
     return valid && hit;
   endfunction
 
-  // Hit on the older read spans and v0 read, by a write of the query
-  function automatic logic read_span_hit(input logic write_valid, input logic [WordW-1:0] write_lo,
-                                         input logic [WordW-1:0] write_hi, input logic [1:0] valid,
-                                         input logic [1:0][WordW-1:0] lo,
-                                         input logic [1:0][WordW-1:0] hi, input logic v0);
-    logic hit;
-    hit = valid[0] && overlap(write_lo, write_hi, lo[0], hi[0]);
-    hit |= valid[1] && overlap(write_lo, write_hi, lo[1], hi[1]);
-    hit |= v0 && word_le(write_lo, V0Last);
-    return write_valid && hit;
+  // Hits on the older read spans A and B and the v0 read, by a write of the query
+  function automatic logic [2:0] read_span_hits(
+      input logic write_valid, input logic [WordW-1:0] write_lo, input logic [WordW-1:0] write_hi,
+      input logic [1:0] valid, input logic [1:0][WordW-1:0] lo, input logic [1:0][WordW-1:0] hi,
+      input logic v0);
+    logic [2:0] hits;
+    hits[0] = valid[0] && overlap(write_lo, write_hi, lo[0], hi[0]);
+    hits[1] = valid[1] && overlap(write_lo, write_hi, lo[1], hi[1]);
+    hits[2] = v0 && word_le(write_lo, V0Last);
+    return write_valid ? hits : '0;
   endfunction
 
   logic [Entries-1:0][NumSpans-1:0] span_held;
@@ -193,13 +193,7 @@ module spw_scoreboard
   logic [Entries-1:0] read_match;
   logic [NumClear-1:0][NumClear-1:0] write_same;
   logic [NumClear-1:0][NumClear-1:0] read_same;
-  logic [NumClear-1:0] write_port_valid;
-  logic [NumClear-1:0][WordW-1:0] write_port_lo;
   logic [NumClear-1:0][WordW-1:0] write_port_hi;
-  logic [NumClear-1:0][1:0] read_port_valid;
-  logic [NumClear-1:0][1:0][WordW-1:0] read_port_lo;
-  logic [NumClear-1:0][1:0][WordW-1:0] read_port_hi;
-  logic [NumClear-1:0] read_port_v0;
   query_t [NumQuery-1:0] query;
 
   // Apply only this cycle's drops to the held spans
@@ -225,20 +219,10 @@ module spw_scoreboard
     end
   end
 
-  // Build the spans of each named entry as they are once its port's clear is applied
+  // Select the high bound of the write span each write port names
   always_comb begin
     for (int c = 0; c < NumClear; c++) begin
-      write_port_valid[c] = span_held[write_clear_id_i[c]][SpanWrite] && !write_clear_last_i[c];
-      write_port_lo[c] = write_clear_set_i[c] ? write_clear_lo_i[c]
-          : span_lo_q[write_clear_id_i[c]][SpanWrite];
       write_port_hi[c] = span_hi_q[write_clear_id_i[c]][SpanWrite];
-      for (int r = 0; r < 2; r++) begin
-        read_port_valid[c][r] = span_held[read_clear_id_i[c]][SpanReadA+r] && !read_clear_last_i[c];
-        read_port_lo[c][r] = read_clear_set_i[c][r] ? read_clear_lo_i[c][r]
-            : span_lo_q[read_clear_id_i[c]][SpanReadA+r];
-        read_port_hi[c][r] = span_hi_q[read_clear_id_i[c]][SpanReadA+r];
-      end
-      read_port_v0[c] = v0_held[read_clear_id_i[c]] && !read_clear_last_i[c];
     end
   end
 
@@ -258,15 +242,19 @@ module spw_scoreboard
   // Queries see this cycle's progress, so a dependent micro-op can issue in the cycle its
   // producer's report arrives. The clear valids come late from the lane reports, so every hit is
   // computed ahead from the registered spans, and a valid clear only removes the hit on the one
-  // entry its port names. Where two valid ports name one entry, the hit must survive both, which
-  // is safe because each clear covers only words that are done.
+  // entry its port names. A clear raises a low bound, so the hit after it is the hit before it
+  // ANDed with the compare against the new bound. Where two valid ports name one entry, the hit
+  // must survive both, which is safe because each clear covers only words that are done.
   // A span whose low bound passed its high bound is not treated as empty. The streams clear a
   // kind with its last access before that can happen, and a stale span only blocks more.
   for (genvar q = 0; q < NumQuery; q++) begin : g_query
     logic [IdW-1:0] query_age;
     logic [Entries-1:0] older;
     logic [Entries-1:0] write_hit;
+    logic [Entries-1:0][2:0] read_kind_hit;
     logic [Entries-1:0] read_hit;
+    logic [NumClear-1:0][2:0] read_port_kind_hit;
+    logic [NumClear-1:0][2:0] read_kind_kept;
     logic [NumClear-1:0] write_keep;
     logic [NumClear-1:0] read_keep;
     logic [NumClear-1:0] write_port_hit;
@@ -281,7 +269,7 @@ module spw_scoreboard
         older[e] = age_lt(age[e], query_age);
         write_hit[e] = older[e] && write_span_hit(query[q], span_held[e][SpanWrite],
                                                   span_lo_q[e][SpanWrite], span_hi_q[e][SpanWrite]);
-        read_hit[e] = older[e] && read_span_hit(
+        read_kind_hit[e] = read_span_hits(
           query[q].write_valid,
           query[q].write_lo,
           query[q].write_hi,
@@ -289,7 +277,8 @@ module spw_scoreboard
           span_lo_q[e][SpanReadB:SpanReadA],
           span_hi_q[e][SpanReadB:SpanReadA],
           v0_held[e]
-        );
+        ) & {3{older[e]}};
+        read_hit[e] = |read_kind_hit[e];
       end
       other_hit = |((write_hit & ~write_match) | (read_hit & ~read_match));
     end
@@ -297,17 +286,16 @@ module spw_scoreboard
     // Check each named entry again with its port's clear applied
     always_comb begin
       for (int c = 0; c < NumClear; c++) begin
-        write_keep[c] =
-            write_span_hit(query[q], write_port_valid[c], write_port_lo[c], write_port_hi[c]);
-        read_keep[c] = read_span_hit(
-          query[q].write_valid,
-          query[q].write_lo,
-          query[q].write_hi,
-          read_port_valid[c],
-          read_port_lo[c],
-          read_port_hi[c],
-          read_port_v0[c]
-        );
+        write_keep[c] = !write_clear_last_i[c] &&
+            (!write_clear_set_i[c] ||
+             write_span_hit(query[q], 1'b1, write_clear_lo_i[c], write_port_hi[c]));
+        read_port_kind_hit[c] = read_kind_hit[read_clear_id_i[c]];
+        read_kind_kept[c][0] = !read_clear_set_i[c][0] ||
+            word_le(read_clear_lo_i[c][0], query[q].write_hi);
+        read_kind_kept[c][1] = !read_clear_set_i[c][1] ||
+            word_le(read_clear_lo_i[c][1], query[q].write_hi);
+        read_kind_kept[c][2] = 1'b1;
+        read_keep[c] = !read_clear_last_i[c] && |(read_port_kind_hit[c] & read_kind_kept[c]);
       end
     end
 
@@ -315,7 +303,7 @@ module spw_scoreboard
     always_comb begin
       for (int c = 0; c < NumClear; c++) begin
         write_port_hit[c] = write_hit[write_clear_id_i[c]];
-        read_port_hit[c]  = read_hit[read_clear_id_i[c]];
+        read_port_hit[c]  = |read_port_kind_hit[c];
         for (int d = 0; d < NumClear; d++) begin
           write_port_hit[c] &= !write_same[c][d] || !write_clear_valid_i[d] || write_keep[d];
           read_port_hit[c] &= !read_same[c][d] || !read_clear_valid_i[d] || read_keep[d];
