@@ -476,6 +476,54 @@ LSU (``make synth-stitch``, the design of commit 45337ca), the worst setup
 slack is +9.0 ps at WC, from ``u_sequencer/g_vec[2].u_stream/write_ptr_q[1]`` to ``u_sequencer/issue_fin_q[1]`` (49 cells), and
 +909.5 ps at BC. No endpoint has negative setup slack at either corner.
 
+Sequencer chaining path
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The scoreboard now prepares each query's hits from the registered spans, and
+the late clear valids only pick between the held hit and the hit that stays
+after the clear, as described in the sequencer document, section Chaining and
+timing. The vector streams also load ``uop_o`` and the free ring slot without
+the issue, and the issue flags and mask owner are decoded ahead of it. The
+sequencer was synthesized again with ``make synth-unit-spw_sequencer JOBS=2``
+(stage 1_synth, no wire parasitics, 750 ps input and output budgets) and
+compared with a run on the commit before the change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``spw_sequencer``
+     - Before
+     - After
+   * - Cells
+     - 165,300
+     - 176,803
+   * - ``u_scoreboard`` cells
+     - 37,028
+     - 47,944
+   * - Area (um\ :sup:`2`)
+     - 19,600
+     - 20,654
+   * - WC setup slack, worst path
+     - -324.5
+     - +189.5
+   * - WC setup slack from ``lane_report_i``
+     - -324.5 (42 cells)
+     - +324.7 (35 cells)
+   * - BC setup slack
+     - +745.5
+     - +727.8
+
+The path from ``lane_report_i`` to ``issue_fin_q`` and ``mask_owner_q`` was
+the worst path of the unit and now has +324.7 ps. Its scoreboard share has
+shrunk from about 20 cells to 8. The worst path is now internal, from a
+vector stream's report pointer (``write_ptr_q``) through the selection of its
+write record, the compare of the new low bound and the memory stream's issue
+into ``read_issue_fin_q``, 46 cells deep. The mask owner's iid no longer
+depends on the issue, and the valid bit of the mask owner has +563.4 ps. The
+added cells are the selection of each clear port's hit bits and high bound
+from the 32 entries, and the compares of the new low bounds. The sequencer
+has not yet been stitched into the full design with this netlist.
+
 Unit synthesis and timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1035,4 +1083,6 @@ the full design ``lane_report_i`` leaves a flop in the lane, so the 750 ps
 input budget is pessimistic for this path, and the stitched timing of the
 full design decides whether it closes. ``make synth-stitch`` with this
 netlist gave +9.0 ps at WC on that path (Stitched timing above), which is
-positive but leaves no margin for placement.
+positive but leaves no margin for placement. The chaining path has since
+been shortened, and the unit now meets timing alone with +189.5 ps at WC at
+176,803 cells (section Sequencer chaining path above).

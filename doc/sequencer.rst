@@ -518,21 +518,55 @@ Chaining and timing
 -------------------
 
 A lane writes its bank in cycle W and its ``write_done`` reaches the
-sequencer in cycle W+1. In that cycle the report moves the producer's write
-span, the stream head's query sees its operand word leave the span, and the
-micro-op is loaded into the output register, so it leaves in cycle W+2. The
-query words, the candidate heads and the next micro-op are all prepared in
-earlier cycles. In order, the path is:
+sequencer in cycle W+1. In that cycle the report retires the producer's write
+record, the stream head's query sees its operand word leave the producer's
+span, and the micro-op issues, so it leaves in cycle W+2. The query words,
+the candidate heads and the next micro-op are all prepared in earlier cycles.
+
+The retirement is the only late signal, so the scoreboard prepares every
+query from the registered spans. Each clear port (three vector streams and
+the memory stream, for writes and for reads) names one entry with its iid,
+new low bound and last flag before its valid bit is known. For every query
+the scoreboard computes:
+
+* the hits of the older entries that no clear port names, ORed together,
+* for each clear port, the hit of the entry it names with the spans as held,
+* for each clear port, whether that hit stays once the port's clear is
+  applied.
+
+A clear only raises a low bound or clears a kind, so the hit that stays is
+the held hit ANDed with the compare of the new low bound against the query's
+words, or nothing after a last access. A write port selects the held hit and
+the high bound of its entry's write span. A read port selects the held hits
+of read span A, read span B and v0 separately, because its clear moves the
+two spans apart. The valid bit of each port then only picks between the held
+hit and the hit that stays, and the block bit is the OR of the three parts.
+If two valid ports name the same entry, the hit must survive both clears.
+This is safe because a clear only ever covers words that are done. It does
+not happen in the sequencer, where every iid belongs to one stream, but the
+formal harness drives it. The spans themselves are still updated with the
+clears at the end of the cycle.
+
+In order, the path is:
 
 #. the lane's registered report and the counter check of each lane, ANDed
    over the four lanes into the retirement of the oldest record,
-#. the retirement ANDed with the record's iid match for each of the 32
-   entries, selecting the new 7-bit low bound of one span,
-#. the comparison of that bound with the query's words, ANDed with the
-   entry's age comparison (prepared from registers) and ORed over the 32
-   entries into the block bit,
-#. the AND of the block bit with permission, credit and the mask
-   accumulator, which enables about 250 flops of the output and the stream.
+#. for each query and clear port, the choice between the two prepared hits,
+   ANDed over the ports that name the same entry and ORed into the block bit,
+#. the AND of the block bit with permission, credit and the mask accumulator
+   into the issue,
+#. the issue's own endpoints: ``uop_valid_o``, the ring tail, the entry's
+   issue flag (``issue_fin_q``) and the valid bit of the mask owner.
+
+Everything else that an issue changes is loaded without it. The output
+micro-op (``uop_o``) is loaded whenever a micro-op waits, because the lanes
+ignore it without ``uop_valid_o``. The free ring slot at the tail is written
+whenever a micro-op waits and the ring has room, and its flags are cleared
+while it is free. The issue then claims the slot by moving the tail. The
+issue flags are decoded from each stream's iid and last bit
+(``vec_last_uop``) before the issue is known. The mask owner's iid is loaded
+from ``mask_turn_q``, because only the stream working on that iid can
+take the accumulator.
 
 A memory read that issues is added to its entry's count of reads in flight
 (``reads_out_q``) one cycle later, so the count is not at the end of this
@@ -696,6 +730,6 @@ Limitations
   latency.
 * Each entry has two read spans. A cross-lane instruction that reads ``vd``
   relies on its write span for those words.
-* The unit is above its budget of ASAP7 cells, and its chaining path misses
-  timing behind the 750 ps input budget of a unit run. The figures are in
-  the physical design document, section Sequencer size.
+* The unit is above its budget of ASAP7 cells. The figures are in the
+  physical design document, sections Sequencer size and Sequencer chaining
+  path.
