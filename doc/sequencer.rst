@@ -680,7 +680,8 @@ the unit testbench with ideal lanes and LSU, and the top-level targets are
 measured separately.
 
 The top-level perf tests with the span scoreboard measured the figures below,
-the same as with the union scoreboard before it.
+the same as with the union scoreboard before it. The prepared queries of
+section Chaining and timing gave the same figures again.
 
 .. list-table::
    :header-rows: 1
