@@ -211,6 +211,7 @@ synthesized again with `make synth-unit-spw_sequencer` and
 | `spw_dispatch` | 44,221 | +67.5 ps | +695.7 ps |
 | `spw_sequencer` | 247,452 | -464.8 ps | +664.1 ps |
 | `spw_sequencer` with the span scoreboard (c09f4e0) | 165,300 | -324.5 ps | +745.5 ps |
+| `spw_sequencer` with the prepared scoreboard queries (1d7cba2) | 176,803 | +189.5 ps | +727.8 ps |
 | `spw_lane` (each of four, with every lane unit) | 370,625 | +678.5 ps | +1611.8 ps |
 | `spw_lsu` | 282,439 | +31.7 ps | +840.1 ps |
 | `spw_lsu` with the walker served from the index buffer head (58b66ec) | 284,170 | +270.2 ps | +833.2 ps |
@@ -221,10 +222,14 @@ synthesized again with `make synth-unit-spw_sequencer` and
 | `spw_vpu` with an earlier span scoreboard and the LSU of 58b66ec (stitched) | 2,100,785 | +9.0 ps | +909.5 ps |
 
 The cells of every lane unit, the sequencer's scoreboard and streams and the
-LSU's pipelines are listed in doc/physical.rst. The sequencer alone misses
-setup at WC on the chaining path, where a lane report clears the scoreboard
-and lets a dependent micro-op issue in the same cycle, but only behind the
-750 ps input budget of a unit run. The stitched timing of 960c540 (`make
+LSU's pipelines are listed in doc/physical.rst. The span scoreboard sequencer
+alone missed setup at WC on the chaining path, where a lane report clears the
+scoreboard and lets a dependent micro-op issue in the same cycle, behind the
+750 ps input budget of a unit run. The scoreboard now prepares each query's
+hits from its registered spans, and the late clear only picks between the
+hit before and after it (doc/sequencer.rst), so the sequencer of 1d7cba2
+meets timing alone with +189.5 ps at WC (`make synth-unit-spw_sequencer`),
+at 11,503 more cells, with chaining still one cycle. The stitched timing of 960c540 (`make
 synth-stitch`) was stopped by the out-of-memory killer on the shared
 machine. The stitched runs were made with the netlist of an earlier span
 scoreboard sequencer, synthesized before a load's index reads were held
@@ -269,10 +274,11 @@ Missed targets:
   macros behind a RAM wrapper, which the architecture does not plan, would
   shrink them (doc/physical.rst, LSU size). This was the second attempt at
   this budget.
-- `spw_sequencer` has 247,452 ASAP7 cells on 960c540 and 165,300 with the
-  span scoreboard (`make synth-unit-spw_sequencer` on 8d3d863) against its
-  budget of 120,000 (doc/physical.rst, Sequencer size). This was the second
-  attempt at this budget. The scoreboard now keeps spans of words instead of
+- `spw_sequencer` has 247,452 ASAP7 cells on 960c540, 165,300 with the
+  span scoreboard (`make synth-unit-spw_sequencer` on 8d3d863) and 176,803
+  with the prepared scoreboard queries that close its timing (1d7cba2),
+  against its budget of 120,000 (doc/physical.rst, Sequencer size). This was
+  the second attempt at this budget. The scoreboard now keeps spans of words instead of
   word masks (39,173 generic cells against 164,357), and the three lane
   streams (62,900 ASAP7 cells) are the largest part left.
 - The block is far above the architecture's estimate of 400,000 to 500,000
@@ -295,11 +301,11 @@ Other weaknesses:
 - Timing: stitched with an earlier span scoreboard, the worst WC paths
   have +9 ps (chaining path into the sequencer's issue flags) and +31.7 ps
   (the LSU walker's queue index through the index buffer's slot search),
-  without wire parasitics, so both will need a register after placement.
-  The LSU of 58b66ec raises the LSU's own slack to +270.2 ps, and stitched
-  with it the +9 ps chaining path remains. The stitched timing of 960c540
-  itself was stopped by the out-of-memory killer, and the final tree was not
-  stitched.
+  without wire parasitics. The LSU of 58b66ec raises the LSU's own slack to
+  +270.2 ps, and the sequencer of 1d7cba2 has +189.5 ps alone, but the
+  final tree was not stitched, so the full design's margin for placement is
+  not measured. The stitched timing of 960c540 itself was stopped by the
+  out-of-memory killer.
 - The copy target is met with little margin (80.4% against 80%) since the
   store data buffer was halved to 16 element groups, and SGEMM `vfmacc.vf`
   keeps only a small margin (90.6% against 90%).
