@@ -311,10 +311,9 @@ figure is the stricter of the two.
 Figures of the design on main
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below come from a clean-clone ``.ci/run`` on commit ``95b2dd6``
+The figures below come from a clean-clone ``.ci/run`` on commit ``17259e2``
 (``make test`` with eight jobs, then ``make coverage``, which took the data of
-the 113 top-level tests of that run). Every test passed and left its data.
-``store_page_skip_held`` was added after that run and is not in it.
+the 114 top-level tests of that run). Every test passed and left its data.
 
 .. list-table::
    :header-rows: 1
@@ -326,8 +325,8 @@ the 113 top-level tests of that run). Every test passed and left its data.
      - 1171 of 1178 (99.4%)
      - 527 of 567 (92.9%)
    * - sequencer
-     - 622 of 623 (99.8%)
-     - 197 of 198 (99.5%)
+     - 671 of 672 (99.9%)
+     - 191 of 192 (99.5%)
    * - lane
      - 348 of 356 (97.8%)
      - 108 of 110 (98.2%)
@@ -353,8 +352,8 @@ the 113 top-level tests of that run). Every test passed and left its data.
      - 248 of 248 (100%)
      - 104 of 106 (98.1%)
    * - lsu
-     - 1465 of 1466 (99.9%)
-     - 560 of 561 (99.8%)
+     - 1466 of 1466 (100%)
+     - 561 of 561 (100%)
    * - trap_ctrl
      - 39 of 39 (100%)
      - 18 of 18 (100%)
@@ -362,29 +361,20 @@ the 113 top-level tests of that run). Every test passed and left its data.
      - 35 of 39 (89.7%)
      - 22 of 23 (95.7%)
    * - total
-     - 6312 of 6336 (99.6%)
-     - 2500 of 2555 (97.8%)
+     - 6362 of 6385 (99.6%)
+     - 2495 of 2549 (97.9%)
 
 Both totals meet 90%. The exclusions removed 334 points.
 
-Every file of the LSU is hit in full except one ``if`` in
-``spw_lsu_store.sv`` (the ``page_skip`` arm that sets ``beats_done_q``). A
-masked unit-stride store takes it when a faulting page that holds none of its
-active elements becomes a skip record while none of the store's W beats is
-accepted. ``store_page_skip`` was written for it and passes, but does not
-reach it, because its stores are unmasked and trap at the faulting page
-instead of skipping it.
-
-``store_page_skip_held`` reaches the arm. Run alone on a build of commit
-``07f2bdb`` with seed 266, it takes the arm three times, and
-``store_page_skip`` seed 264 on the same build does not take it. The counts
-were read from each test's data file with ``verilator_coverage --annotate``.
-Runs with parts of the stream removed (``+keep``) show that the arm is taken
-by the queued stores behind the first one, not by the single stores. The
-test found wrong store data in the LSU, which the skip record now
-prevents by waiting for the access's earlier bursts (doc/lsu.rst). The
-figures in this section are those of commit ``95b2dd6``, without the new
-test.
+Every file of the LSU is hit in full. The last arm to be reached was the
+``page_skip`` arm of ``spw_lsu_store.sv`` that sets ``beats_done_q``. A masked
+unit-stride store takes it when a faulting page that holds none of its active
+elements becomes a skip record. ``store_page_skip`` was written for it but
+does not reach it, because its stores are unmasked and trap at the faulting
+page instead of skipping it. ``store_page_skip_held`` reaches it with masked
+stores queued behind an older store whose W beats are held. That test found
+wrong store data in the LSU, which the skip record now prevents by waiting
+for the access's earlier bursts (doc/lsu.rst, Store pipeline).
 
 .. list-table:: LSU files
    :header-rows: 1
@@ -411,8 +401,8 @@ test.
      - 382 of 382 (100%)
      - 136 of 136 (100%)
    * - ``spw_lsu_store.sv``
-     - 283 of 284 (99.6%)
-     - 116 of 117 (99.1%)
+     - 284 of 284 (100%)
+     - 117 of 117 (100%)
    * - ``spw_lsu_xlate.sv``
      - 288 of 288 (100%)
      - 114 of 114 (100%)
@@ -444,14 +434,13 @@ points that earlier runs missed:
 Run time
 ~~~~~~~~
 
-In the same run the coverage build of ``tb_top`` took 1,163 s, because it
-waited for job slots behind the unit tests and ran beside the mutants, and
-the 113 tests took 1,977 s on eight jobs. The longest are
-``stress_drain_elem`` seed 321 (1,977 s), the three ``stress_mem_chain``
-seeds (about 1,760 s each), ``stress_drain_elem`` seed 322 (1,262 s) and
-``random_mem_ext`` seed 232 (630 s), so they start first. The machine also
-ran other builds during that run. ``make coverage`` then took 7 s to check,
-merge and report.
+In the same run the coverage build of ``tb_top`` took 1,248 s, because its
+compile shares the job slots of ``make -j8`` with the unit tests and ran
+beside the mutants, and the 114 tests took 1,351 s on eight jobs. The
+longest are ``stress_drain_elem`` seed 321 (1,351 s), the three
+``stress_mem_chain`` seeds (about 1,160 s each) and ``stress_drain_elem``
+seed 322 (904 s), so they start first. ``make coverage`` then took 7 s to
+check, merge and report.
 
 What was not run
 ----------------

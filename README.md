@@ -182,19 +182,18 @@ in two cycles and the core model keeping up to 32 instructions unreported.
 | Strided and indexed stores at e32, elements per cycle (`perf_strided_store`, `perf_indexed_store`) | 0.463 | about 0.5 (test threshold 0.45) | yes |
 
 Test results of a clean-clone `.ci/run` rehearsal with an empty HOME on
-commit 95b2dd6: `test-dispatch` 404481 passed, `test-sequencer` 19,
+commit 17259e2: `test-dispatch` 404481 passed, `test-sequencer` 19,
 `test-lsu` 62, `test-fp_add` 141027, `test-fma` 132636, `test-fdiv` 36000,
 `test-fcvt` 93765, `test-int` 28324, `test-lane` 23197, `test-permute` 2842,
-`test-ref_fp` 259, `test-ref_mem` 3314, `test-sw` 6 and `test-top` 114 (113
+`test-ref_fp` 259, `test-ref_mem` 3314, `test-sw` 6 and `test-top` 115 (114
 tests and the BFM self-test), each with none failed and no known failure.
-`make lint`, `make elab` and `make formal` passed (`abc pdr`, unbounded).
-`make coverage` took the data of that run: 99.6% of lines and 97.8% of
-branches, 91 of 91 cover points (doc/coverage.rst). `make mutants`, started
-beside the tests, ran all 68 rows in 32.6 minutes: every row is killed or
-proved except M09 and M16 (waived) and M11, M37 and M53 (listed open below).
-The whole rehearsal took 68 minutes on the shared machine while other builds
-ran on it. `store_page_skip_held` and the LSU fix it led to were added after
-that run.
+`make lint`, `make elab` and `make formal` passed (`abc pdr`, unbounded), and
+that step took 2,634 s. `make coverage` took the data of that run in 7 s:
+99.6% of lines and 97.9% of branches, 91 of 91 cover points
+(doc/coverage.rst). `make mutants`, started beside the tests, ran all 68
+rows in 26.7 minutes: every row is killed or proved except M09 and M16
+(waived) and M11, M37 and M53 (listed open below). The whole rehearsal took
+44 minutes.
 
 ASAP7 cells and timing of the full design, from `make -j2 synth-full JOBS=2`
 on commit 960c540 (doc/physical.rst, Full design). Each unit is synthesized
