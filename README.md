@@ -305,6 +305,10 @@ Other weaknesses:
   final tree was not stitched, so the full design's margin for placement is
   not measured. The stitched timing of 960c540 itself was stopped by the
   out-of-memory killer.
+- CI aims at half an hour, and the last clean-clone `.ci/run` took 44
+  minutes. Its critical path is the coverage build of `tb_top` (1,248 s
+  while it shares job slots with the unit tests) followed by the longest
+  stress test (1,351 s).
 - The copy target is met with little margin (80.4% against 80%) since the
   store data buffer was halved to 16 element groups, and SGEMM `vfmacc.vf`
   keeps only a small margin (90.6% against 90%).
