@@ -131,27 +131,26 @@ module spw_seq_mem_stream
       .req_take_i       (store_take)
   );
 
-  // Hold store reads while an older load still has reads to send. The LSU may keep store data
-  // waiting for an older load's indices, and a store read in the port would then block them.
-  always_comb begin
-    store_behind_load = 1'b0;
+  // Find a candidate older than the given instruction
+  function automatic logic older_candidate(input iid_mask_t cand, input iid_t iid,
+                                           input iid_t start);
+    logic found;
+    found = 1'b0;
     for (int e = 0; e < WINDOW_DEPTH; e++) begin
-      if (load_read_cand_i[e] && ((iid_t'(e) - start_i) < (store_req.iid - start_i))) begin
-        store_behind_load = 1'b1;
+      if (cand[e] && ((iid_t'(e) - start) < (iid - start))) begin
+        found = 1'b1;
       end
     end
-  end
+    return found;
+  endfunction
+
+  // Hold store reads while an older load still has reads to send. The LSU may keep store data
+  // waiting for an older load's indices, and a store read in the port would then block them.
+  assign store_behind_load = older_candidate(load_read_cand_i, store_req.iid, start_i);
 
   // Hold a load's index reads while an older store still has reads to send. A refused index
   // read stays in the port, and the LSU gives index buffer room in program order.
-  always_comb begin
-    load_behind_store = 1'b0;
-    for (int e = 0; e < WINDOW_DEPTH; e++) begin
-      if (store_read_cand_i[e] && ((iid_t'(e) - start_i) < (load_req.iid - start_i))) begin
-        load_behind_store = 1'b1;
-      end
-    end
-  end
+  assign load_behind_store = older_candidate(store_read_cand_i, load_req.iid, start_i);
 
   // Give the read port to the older request, keeping a FIFO place for the one in the port
   assign load_older = (load_req.iid - start_i) < (store_req.iid - start_i);
