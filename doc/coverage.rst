@@ -78,16 +78,37 @@ of the test results.
 When the target fails
 ~~~~~~~~~~~~~~~~~~~~~
 
-The target fails when a tool is missing or fails, when an input file is
-missing, when a line of a data file or of the exclusions cannot be parsed,
-when an exclusion matches no coverage point, and when a test crashes, times
-out or leaves no data file.
+The target fails when the line or the branch total of the design is under
+90%, and when a cover point of the test plan is missed that is not listed in
+``dv/coverage/known_misses.txt``. The report then prints the figure or the
+point with ``MISSED``, for example
+``coverage: branch coverage 89.9% against 90%: MISSED``, and ends with
+``coverage: FAILED`` and the reasons. A missed cover point is also printed
+with its empty bins.
 
-A figure under 90% does not fail the target. The report then prints the
-figure with ``MISSED``, for example
-``coverage: branch coverage 89.9% against 90%: MISSED``, and the figure
-belongs in the known issues of the README. A cover point that was not hit is
-printed as missed, with its empty bins, and does not fail the target either.
+The target also fails when a tool is missing or fails, when an input file is
+missing (the known-misses list included), when a line of a data file, of the
+exclusions or of the known-misses list cannot be parsed, when an exclusion
+matches no coverage point, when the known-misses list names a cover point
+that does not exist, and when a test crashes, times out or leaves no data
+file. ``report.py`` exits with 1 when it cannot make the report and with 2
+when a target is missed, and ``run_coverage.sh`` fails on both.
+
+A unit under 90% does not fail the target, because the target is set on the
+design's totals. The report prints each such figure, for example
+``coverage: unit common line coverage 89.7% under 90% (the target applies to
+the totals)``, and
+the units under 90% are listed under Results.
+
+Known misses
+~~~~~~~~~~~~
+
+``dv/coverage/known_misses.txt`` lists the cover points that the tests are
+known to miss, one ``covergroup.coverpoint | reason`` entry a line, with a
+reason of at least three words. A listed point that is missed is printed as
+a known miss with its reason and does not fail the target. A listed point
+that is hit is printed so that you can remove its entry. The list has no
+entries, because every cover point was hit in the last full run.
 
 What is measured
 ----------------

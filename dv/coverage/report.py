@@ -227,6 +227,7 @@ def print_code_table(totals, out):
         unit = unit_of(name)
         units[unit] = [a + b for a, b in zip(units[unit], entry)]
     grand = [0, 0, 0, 0, 0]
+    low = []
     out(f"{'unit':<12}{'lines':>18}{'branches':>20}{'excluded':>10}")
     for unit, entry in units.items():
         if entry[1] == 0 and entry[3] == 0:
@@ -234,9 +235,12 @@ def print_code_table(totals, out):
         grand = [a + b for a, b in zip(grand, entry)]
         out(f"{unit:<12}{entry[0]:>8}/{entry[1]:<5}{percent(entry[0], entry[1]):5.1f}%"
             f"{entry[2]:>8}/{entry[3]:<5}{percent(entry[2], entry[3]):5.1f}%{entry[4]:>10}")
+        for name, hit, total in (("line", entry[0], entry[1]), ("branch", entry[2], entry[3])):
+            if percent(hit, total) < TARGET:
+                low.append(f"{unit} {name} coverage {percent(hit, total):.1f}%")
     out(f"{'total':<12}{grand[0]:>8}/{grand[1]:<5}{percent(grand[0], grand[1]):5.1f}%"
         f"{grand[2]:>8}/{grand[3]:<5}{percent(grand[2], grand[3]):5.1f}%{grand[4]:>10}")
-    return percent(grand[0], grand[1]), percent(grand[2], grand[3])
+    return percent(grand[0], grand[1]), percent(grand[2], grand[3]), low
 
 
 def print_file_table(totals, path):
@@ -272,13 +276,34 @@ def cover_points(records, out):
             else:
                 out(f"  {point:<44} hit")
     total = sum(len(points) for points in groups.values())
-    return total, missed
+    names = {f"{group}.{point}" for group, points in groups.items() for point in points}
+    return total, missed, names
+
+
+# Read the known misses, one "covergroup.coverpoint | reason" entry a line
+def read_known_misses(path):
+    known = {}
+    with open(path, encoding="utf-8") as listing:
+        for number, line in enumerate(listing, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            parts = [part.strip() for part in line.split("|")]
+            if len(parts) != 2 or not all(parts) or parts[0].count(".") != 1:
+                raise ReportError(f"{path}:{number}: expected 'covergroup.coverpoint | reason'")
+            if len(parts[1].split()) < 3:
+                raise ReportError(f"{path}:{number}: the reason is missing or too short")
+            if parts[0] in known:
+                raise ReportError(f"{path}:{number}: {parts[0]} is listed twice")
+            known[parts[0]] = parts[1]
+    return known
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--known-misses", required=True)
     parser.add_argument("--files", required=True, help="per-file table to write")
     args = parser.parse_args()
 
@@ -288,24 +313,50 @@ def main():
     try:
         records = parse_data(args.data)
         rules = read_exclusions(args.exclusions)
+        known = read_known_misses(args.known_misses)
         out("coverage: RTL line and branch coverage, rtl/ only, exclusions applied")
         totals = code_coverage(records, rules, args.exclusions)
-        line_figure, branch_figure = print_code_table(totals, out)
+        line_figure, branch_figure, low_units = print_code_table(totals, out)
         print_file_table(totals, args.files)
         out("coverage: test plan cover points")
-        total, missed = cover_points(records, out)
+        total, missed, names = cover_points(records, out)
     except (OSError, ValueError, KeyError, ReportError) as error:
         print(f"coverage: ERROR {error}", file=sys.stderr)
         return 1
 
+    # Check the known misses against the points that exist
+    unknown = sorted(set(known) - names)
+    if unknown:
+        print(f"coverage: ERROR {args.known_misses} names no such cover point: "
+              + " ".join(unknown), file=sys.stderr)
+        return 1
+
+    # Give the verdicts, failing on a total under target or an unlisted missed point
+    failures = []
+    for unit in low_units:
+        out(f"coverage: unit {unit} under {TARGET:.0f}% (the target applies to the totals)")
     for name, figure in (("line", line_figure), ("branch", branch_figure)):
         verdict = "met" if figure >= TARGET else "MISSED"
         out(f"coverage: {name} coverage {figure:.1f}% against {TARGET:.0f}%: {verdict}")
+        if figure < TARGET:
+            failures.append(f"{name} coverage {figure:.1f}%")
+    for point in missed:
+        if point in known:
+            out(f"coverage: known miss {point}: {known[point]}")
+    for point in sorted(set(known) - set(missed)):
+        out(f"coverage: {point} is listed as a known miss but was hit")
+    unlisted = [point for point in missed if point not in known]
     if missed:
         out(f"coverage: cover points {total - len(missed)} of {total} hit, MISSED: "
             + " ".join(missed))
     else:
         out(f"coverage: cover points {total} of {total} hit")
+    if unlisted:
+        failures.append(f"{len(unlisted)} missed cover points not in {args.known_misses}")
+    if failures:
+        out("coverage: FAILED, " + ", ".join(failures))
+        return 2
+    out("coverage: PASSED")
     return 0
 
 

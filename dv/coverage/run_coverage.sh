@@ -8,6 +8,7 @@ run=${2:-build/tb}
 list=dv/tests/cases/top_tests.txt
 known=dv/tests/cases/known_failures.txt
 exclusions=dv/coverage/exclusions.txt
+known_misses=dv/coverage/known_misses.txt
 started=$SECONDS
 
 fail() {
@@ -16,8 +17,8 @@ fail() {
 }
 
 # Check the inputs and tools
-for file in "$list" "$known" "$exclusions" dv/coverage/spw_cover.sv dv/coverage/coverage.vlt \
-  dv/coverage/coverage_main.cpp dv/coverage/report.py dv/tb/run_top.sh; do
+for file in "$list" "$known" "$exclusions" "$known_misses" dv/coverage/spw_cover.sv \
+  dv/coverage/coverage.vlt dv/coverage/coverage_main.cpp dv/coverage/report.py dv/tb/run_top.sh; do
   [ -f "$file" ] || fail "$file is missing"
 done
 for tool in "${VERILATOR:-verilator}" verilator_coverage python3; do
@@ -79,8 +80,15 @@ verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$build/rtl.da
 
 # Report the figures and the cover points
 python3 dv/coverage/report.py --data "$build/merged.dat" --exclusions "$exclusions" \
-  --files "$build/files.txt" | tee "$build/report.txt"
-[ "${PIPESTATUS[0]}" -eq 0 ] || fail "the report could not be made"
+  --known-misses "$known_misses" --files "$build/files.txt" | tee "$build/report.txt"
+status=${PIPESTATUS[0]}
 echo "coverage: per-file figures in $build/files.txt, annotated sources in $build/annotated"
 echo "coverage: test logs and data in $run/logs and $run/data"
 echo "coverage: finished in $((SECONDS - started))s"
+
+# Fail on a missed total or an unlisted missed cover point, and on a report that could not be made
+case $status in
+  0) ;;
+  2) fail "a target was missed (see $build/report.txt)" ;;
+  *) fail "the report could not be made" ;;
+esac
