@@ -36,16 +36,20 @@
     end
   endfunction
 
-  // Print a measurement against its target; a miss is reported, never hidden
+  // Print a measurement against its target, and fail the test on a miss. A negative target
+  // marks a figure that is only reported.
   function automatic void report_perf(string name, real value, real target, string unit,
                                       bit at_least = 1'b1);
     string verdict;
+    string bound;
+    bound = (target < 0.0) ? "none" : $sformatf("%s %0.1f", at_least ? ">=" : "<=", target);
     if (target < 0.0) verdict = "reported";
     else if (at_least ? value >= target : value <= target) verdict = "met";
     else verdict = "MISS";
-    $display("PERF %s %0.1f %s target %s %s", name, value, unit,
-             (target < 0.0) ? "none" : $sformatf("%s %0.1f", at_least ? ">=" : "<=", target),
-             verdict);
+    $display("PERF %s %0.1f %s target %s %s", name, value, unit, bound, verdict);
+    if (verdict == "MISS") begin
+      mismatch($sformatf("%s %0.1f %s misses its target %s", name, value, unit, bound));
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -989,8 +993,13 @@
       stream.push_back(vle(32, 8, DataBase + i * 512));
       stream.push_back(vse(32, 8, DataBase + 8 * 4096 + i * 512));
     end
-    run_program(stream);
+    run_program(stream, 1'b0);
     probe_enable = 1'b0;
+
+    // Dump the registers after the measured window
+    stream.delete();
+    add_dump(stream);
+    run_program(stream);
     rate = (w_last > ar_first) ? 100.0 * real'(w_bytes) / real'(32 * (w_last - ar_first + 1)) : 0.0;
     $display("  %0d bytes read, %0d bytes written from cycle %0d to %0d", r_bytes, w_bytes,
              ar_first, w_last);
@@ -1047,7 +1056,6 @@
       $display("  e%0d: %0d FMA micro-op cycles over %0d cycles", widths[w], fma_uop_cycles,
                fma_last_cycle - fma_first_cycle + 1);
       report_perf($sformatf("lmul8_vfmacc_vv_e%0d_fma_busy", widths[w]), busy, 90.0, "%");
-      if (busy < 90.0) mismatch($sformatf("e%0d vfmacc.vv stream below 90%% FMA busy", widths[w]));
     end
   endtask
 

@@ -629,11 +629,26 @@ module tb_top;
     end
   endfunction
 
+  // Checkpoint compared last, and the issue count at that point
+  int unsigned compared_dump = 0;
+  longint unsigned issued_at_compare = 0;
+  string no_dump_reason = "";
+
+  // Let a test end without a compared checkpoint, saying why
+  function automatic void skip_final_dump(string reason);
+    no_dump_reason = reason;
+    $display("  no final register dump: %s", reason);
+  endfunction
+
   // Compare the last checkpoint with the model's registers
   function automatic void compare_registers();
     longint unsigned base;
     int unsigned bad;
+
+    // An earlier phase without a checkpoint leaves the check to the end of the test
     if (dump_count == 0) return;
+    compared_dump = dump_count;
+    issued_at_compare = u_core.issued_count;
     base = DumpBase + (dump_count - 1) * DumpBytes;
     bad  = 0;
     for (int reg_index = 0; reg_index < 32; reg_index++) begin
@@ -652,6 +667,19 @@ module tb_top;
       end
     end
     if (bad > 8) mismatch($sformatf("%0d register bytes differ in all", bad));
+  endfunction
+
+  // Fail a test whose registers were not compared after its last instruction
+  function automatic void check_final_dump();
+    if (no_dump_reason != "") return;
+    if (compared_dump == 0) begin
+      mismatch("no register dump was compared, and the test gives no reason");
+    end else if (compared_dump != dump_count) begin
+      mismatch($sformatf("register dump %0d, the last, was never compared", dump_count - 1));
+    end else if (u_core.issued_count != issued_at_compare) begin
+      mismatch($sformatf("%0d instructions issued after the last register comparison",
+                         u_core.issued_count - issued_at_compare));
+    end
   endfunction
 
   // Compare every byte either side has written
@@ -768,6 +796,8 @@ module tb_top;
     model  = new(mem_cb);
     model.reset();
     dump_count = 0;
+    compared_dump = 0;
+    no_dump_reason = "";
     forget_registers();
     locate_mode = $test$plusargs("locate");
     show_illegal = $test$plusargs("show_illegal");
@@ -781,6 +811,7 @@ module tb_top;
         "  %0d reports checked, %0d issued, %0d traps, %0d discarded, %0d AXI reads, %0d writes",
         checked_reports, u_core.issued_count, u_core.trap_count, u_core.discard_count,
         u_mem.read_count, u_mem.write_count);
+    check_final_dump();
     if (u_core.protocol_errors != 0) mismatch("report protocol errors in the core model");
     if (u_mem.serial_count != 0) begin
       mismatch($sformatf("%0d requests of an ordered access sent before the previous response",
