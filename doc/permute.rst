@@ -242,5 +242,10 @@ back.
 Every 97th case resets the unit a few cycles into the instruction and checks
 that it comes out of reset idle, and the next case must then pass. Cases
 whose operands would need two layouts for one register, which dispatch
-resolves with a scratch copy, are skipped, so about 2,840 of the 3,000 run.
+resolves with a scratch copy, are skipped. Every case is counted as passed,
+failed, reset or skipped, and the skips are printed with their reason. A case
+that ends without one of these verdicts fails, and so does a run whose counts
+do not add up to the cases. ``make test-permute`` counts 3,001 cases, the
+first-cycle ``vmv.x.s`` and 3,000 random ones: 2,842 passed, 0 failed, 28
+reset in mid-instruction and 131 skipped for two layouts.
 Add ``STOP_ON_FAIL=1`` to stop at the first failure.

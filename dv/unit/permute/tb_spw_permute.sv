@@ -287,6 +287,8 @@ module tb_spw_permute;
   int last_start;
   int last_cycles;
   int resets;
+  int skipped;
+  int skip_reasons[string];
 
   always @(posedge clk) begin
     if (scalar_valid) begin
@@ -330,6 +332,13 @@ module tb_spw_permute;
       $display("%0d passed, %0d failed", passed, failed);
       $fatal(1, "tb_spw_permute failed");
     end
+  endfunction
+
+  // Count a case that cannot be presented to the unit, with its reason
+  function automatic void skip(input string reason);
+    skipped++;
+    if (skip_reasons.exists(reason)) skip_reasons[reason]++;
+    else skip_reasons[reason] = 1;
   endfunction
 
   // Finish the vmv.x.s that was issued with the reset release
@@ -479,6 +488,11 @@ module tb_spw_permute;
     end while (kind inside {C_COMBINE_INT, C_COMBINE_FP, C_RESHUFFLE} ? 1'b0 : !legal(
         word, vtype, vl, vstart, frm
     ) && tries < 1000);
+    if (!(kind inside {C_COMBINE_INT, C_COMBINE_FP, C_RESHUFFLE})
+        && !legal(word, vtype, vl, vstart, frm)) begin
+      skip("no legal instruction in 1000 draws");
+      return;
+    end
 
     if (kind inside {C_COMBINE_INT, C_COMBINE_FP}) begin
       run_combine(index, kind == C_COMBINE_FP, vm, vl, vd, vs1);
@@ -644,7 +658,8 @@ module tb_spw_permute;
         want[0]   = LAYOUT_MASK;
       end
     end
-    if (conflict || !legal(word, vtype, vl, vstart, frm)) begin
+    if (conflict) begin
+      skip("a register read in two layouts, which dispatch resolves with a scratch copy");
       return;
     end
     for (int r = 0; r < 32; r++) begin
@@ -1009,9 +1024,10 @@ module tb_spw_permute;
     rst_n = 1'b0;
     repeat ($urandom_range(1, 3)) @(negedge clk);
     rst_n = 1'b1;
-    resets++;
     if (!insn_ready || done_valid || lane_rd_valid || lane_wr_valid || scalar_valid) begin
       fail(-1, "the unit is not idle after a reset");
+    end else begin
+      resets++;
     end
   endtask
 
@@ -1065,6 +1081,7 @@ module tb_spw_permute;
     passed = 0;
     failed = 0;
     resets = 0;
+    skipped = 0;
     foreach (kind_passed[k]) kind_passed[k] = 0;
     cycle = 0;
     writes_seen = 0;
@@ -1119,15 +1136,31 @@ module tb_spw_permute;
     jitter = 2;
     $display("permute: running %0d random cases", count);
     for (int index = 0; index < count; index++) begin
+      int verdicts;
+      verdicts = passed + failed + resets + skipped;
       run_case(index);
+      if (passed + failed + resets + skipped == verdicts) begin
+        fail(index, "the case ended without a verdict");
+      end
       if ((index + 1) % 500 == 0) begin
         $display("permute: %0d cases, %0d passed, %0d failed", index + 1, passed, failed);
       end
     end
+
+    // Account for every case: the first-cycle move and the random ones
     for (int k = 0; k < int'(C_KINDS); k++) begin
       $display("permute: %-14s %0d passed", case_e'(k), kind_passed[k]);
     end
-    $display("permute: %0d resets in mid-instruction", resets);
+    foreach (skip_reasons[reason]) begin
+      $display("permute: %0d skipped: %s", skip_reasons[reason], reason);
+    end
+    $display("permute: %0d cases (the first-cycle move and %0d random): %0d passed, %0d failed,",
+             count + 1, count, passed, failed);
+    $display("permute: %0d reset in mid-instruction, %0d skipped", resets, skipped);
+    if (passed + failed + resets + skipped != count + 1) begin
+      fail(-1, $sformatf("%0d verdicts for %0d cases", passed + failed + resets + skipped,
+                         count + 1));
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) begin
       $fatal(1, "tb_spw_permute failed");
