@@ -385,7 +385,11 @@ the 114 top-level tests of that run). Every test passed and left its data.
      - 6362 of 6385 (99.6%)
      - 2495 of 2549 (97.9%)
 
-Both totals meet 90%. The exclusions removed 334 points.
+Both totals meet 90%. The exclusions removed 334 points. One unit figure
+is under 90%, the line coverage of ``common`` (35 of 39, 89.7%). The report
+prints it, and it does not fail the target. In the data of the twelve
+measurement tests alone (below), the unhit lines of ``common`` are the
+``clear_i`` arm of ``spw_fifo.sv``.
 
 Every file of the LSU is hit in full. The last arm to be reached was the
 ``page_skip`` arm of ``spw_lsu_store.sv`` that sets ``beats_done_q``. A masked
@@ -451,6 +455,28 @@ points that earlier runs missed:
    * - ``random_intmul.single_width_at_sew``
      - Averaging add and subtract and scaling shifts at SEW 64
      - ``random_intmul_e64``, seed 213
+
+Checking the verdicts
+~~~~~~~~~~~~~~~~~~~~~
+
+The failing side of the target was run on the data of the twelve
+measurement tests (``perf_*``, ``dr12_lmul8_banks`` and
+``dr13_unreported``), merged with ``verilator_coverage`` and reported with
+``dv/coverage/report.py`` and the committed exclusions and known misses.
+The report gave 85.7% of lines and 77.3% of branches and 8 of 91 cover
+points, printed twelve unit figures under 90%, and ended with
+``coverage: FAILED`` and exit status 2. The last step of
+``run_coverage.sh``, run on the same report, failed with ``a target was
+missed``, and with ``the report could not be made`` when the known-misses
+list named a cover point that does not exist.
+
+The passing side and every other verdict were run on small crafted data
+files: totals over 90% with every point hit pass with a unit at 50% printed,
+a branch total of 85% fails, a missed point fails unless it is listed and
+then passes with its reason printed, a listed point that is hit is printed,
+and an unparsed data line, an unparsed known-misses line, a missing data file
+and a missing known-misses list each end the report with exit status 1.
+``make coverage`` itself was not run, because it needs the whole test list.
 
 Run time
 ~~~~~~~~

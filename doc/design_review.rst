@@ -7,6 +7,10 @@ of the plan added the cases marked R2. The table gives each failing case,
 its severity, what was changed and the test or run that covers it. Nothing in
 the reviews was simulated, so the last column is the only evidence.
 
+The cases marked V were found in the finished tree, not in the plan. Each is
+a check of the testbench or of a make target that printed a miss and still
+passed.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 30 8 30 26
@@ -111,3 +115,23 @@ the reviews was simulated, so the last column is the only evidence.
      - major
      - Each lane has separate LSU read and LSU write ports beside the cross-lane read and write ports.
      - ``test-top`` (``perf_copy``)
+   * - V-1
+     - ``report_perf`` printed ``MISS`` and the test still passed, so an SGEMM loop at 89% FMA busy or a copy at 79% of 32 bytes per cycle would have passed ``make test-top``. Only ``perf_fmacc_vv`` failed on its figure.
+     - major
+     - A miss of any figure with a target is a mismatch, so the test fails.
+     - ``test-top`` (``perf_sgemm``, ``perf_sgemm_wide``, ``perf_chain``, ``perf_copy``, ``perf_fmacc_vv``, ``perf_strided_load``, ``perf_indexed_load``, ``perf_strided_store``, ``perf_indexed_store``). A copy of the tree with the strided-load threshold raised to 95% fails ``perf_strided_load`` (doc/verification.rst, Measurements)
+   * - V-2
+     - ``make coverage`` printed ``MISSED`` for a line or branch total under 90% and for a missed cover point, and exited with 0.
+     - major
+     - The target fails on a total under 90% and on a missed cover point that ``dv/coverage/known_misses.txt`` does not list with a reason. A unit under 90% is printed.
+     - ``make coverage``. The report of the data of a few tests fails, and crafted data checks every verdict (doc/coverage.rst, When the target fails)
+   * - V-3
+     - ``compare_registers`` returned without comparing when a test made no register dump, so ``perf_copy`` never compared its registers.
+     - major
+     - A test fails unless its last checkpoint was compared after its last instruction, or it prints why it cannot store its registers. ``perf_copy`` stores them after its measured window.
+     - Every top-level test (``test-top``), ``perf_copy``
+   * - V-4
+     - The permute testbench counted 2,842 passed, 0 failed and 28 resets of 3,000 cases. The passes included the first-cycle ``vmv.x.s``, and the other 131 random cases, which needed one register in two layouts, were counted nowhere.
+     - minor
+     - Each case is counted as passed, failed, reset or skipped with its reason, and a case without a verdict, or counts that do not add up, fail the testbench.
+     - ``test-permute``
