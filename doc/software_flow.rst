@@ -165,15 +165,9 @@ registers, because Spike starts them at zero and the block does not.
        not NaN-boxed, strided, indexed and segment accesses, and a
        fault-only-first load that does not fault
 
-``saxpy_fp`` and ``int_mix`` use only the instruction classes that the block
-executes today: ``vsetvl*``, CSRs, the integer ALU, FP add, compare and sign,
-the FMA with its widening forms, unit-stride, whole-register and mask
-accesses, and the scalar and whole-register moves. They run through both
-testbenches. ``ref_mix`` is listed in ``ref_only`` in ``dv/sw/run_sw.sh`` and
-runs through the reference testbench only, until the block executes its
-classes. It uses the ordered FP sum only, because Spike adds ``vfredusum``
-in element order while the model and the block use the tree of the interface
-document.
+Every program runs through both testbenches. ``ref_mix`` uses the ordered
+FP sum only, because Spike adds ``vfredusum`` in element order while the
+model and the block use the tree of the interface document.
 
 Limits
 ------

@@ -22,15 +22,9 @@ known_count=0
 
 mapfile -t programs < <(cd "$programs_dir" && ls -- *.S | sed 's/\.S$//')
 
-# Programs with instruction classes that the block does not execute yet are checked on the model only
-ref_only=(ref_mix)
-replayed=()
-for program in "${programs[@]}"; do
-  [[ " ${ref_only[*]} " == *" $program "* ]] || replayed+=("$program")
-done
 tests=(sw_estimate_sweep)
 for program in "${programs[@]}"; do tests+=("sw_ref_$program"); done
-for program in "${replayed[@]}"; do tests+=("sw_replay_$program"); done
+for program in "${programs[@]}"; do tests+=("sw_replay_$program"); done
 
 # Record one result, with known failures kept apart
 result() {
@@ -162,7 +156,7 @@ if [ ! -x "$tb_top" ]; then
   echo "test-sw: $tb_top is missing (make tb-top builds it)"
   replay_built=0
 fi
-for program in "${replayed[@]}"; do
+for program in "${programs[@]}"; do
   name=sw_replay_$program
   if [ $replay_built = 0 ]; then
     result "$name" fail "(not built)"
