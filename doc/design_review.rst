@@ -119,7 +119,7 @@ passed.
      - ``report_perf`` printed ``MISS`` and the test still passed, so an SGEMM loop at 89% FMA busy or a copy at 79% of 32 bytes per cycle would have passed ``make test-top``. Only ``perf_fmacc_vv`` failed on its figure.
      - major
      - A miss of any figure with a target is a mismatch, so the test fails.
-     - ``test-top`` (``perf_sgemm``, ``perf_sgemm_wide``, ``perf_chain``, ``perf_copy``, ``perf_fmacc_vv``, ``perf_strided_load``, ``perf_indexed_load``, ``perf_strided_store``, ``perf_indexed_store``). A copy of the tree with the strided-load threshold raised to 95% fails ``perf_strided_load`` (doc/verification.rst, Measurements)
+     - ``test-top`` (``perf_sgemm``, ``perf_sgemm_wide``, ``perf_chain``, ``perf_copy``, ``perf_fmacc_vv``, ``perf_strided_load``, ``perf_indexed_load``, ``perf_strided_store``, ``perf_indexed_store``). A copy of the tree with the strided-load threshold raised to 95% fails ``perf_strided_load`` (doc/verification.rst, Checks that fail on a miss)
    * - V-2
      - ``make coverage`` printed ``MISSED`` for a line or branch total under 90% and for a missed cover point, and exited with 0.
      - major
@@ -129,9 +129,9 @@ passed.
      - ``compare_registers`` returned without comparing when a test made no register dump, so ``perf_copy`` never compared its registers.
      - major
      - A test fails unless its last checkpoint was compared after its last instruction, or it prints why it cannot store its registers. ``perf_copy`` stores them after its measured window.
-     - Every top-level test (``test-top``), ``perf_copy``
+     - Every top-level test (``test-top``), ``perf_copy``. ``smoke`` fails in a copy of the tree without its dump (doc/verification.rst, Checks that fail on a miss)
    * - V-4
      - The permute testbench counted 2,842 passed, 0 failed and 28 resets of 3,000 cases. The passes included the first-cycle ``vmv.x.s``, and the other 131 random cases, which needed one register in two layouts, were counted nowhere.
      - minor
      - Each case is counted as passed, failed, reset or skipped with its reason, and a case without a verdict, or counts that do not add up, fail the testbench.
-     - ``test-permute``
+     - ``test-permute``. In a copy of the tree that drops the skip, the cases without a verdict fail

@@ -98,6 +98,16 @@ waits for the last report, the testbench raises ``drain_req_i`` until
 * ``store_count_o`` (zero), ``err_irq_o`` (equal to the model's error record)
   and the translation port (nothing outstanding).
 
+Every test must end with a checkpoint that is compared. A test fails with
+``no register dump was compared`` when it made none, when its last
+checkpoint was never compared, or when instructions were issued after the
+last comparison. A test that cannot store its registers at the end calls
+``skip_final_dump`` with the reason, which the log prints as
+``no final register dump:`` and the reason, and the test plan gives it too.
+No test of the list needs it. ``perf_copy`` was the only test of the list
+without a checkpoint, and it now stores its registers after the measured
+window, as the access-rate tests do.
+
 Traps and resume
 ~~~~~~~~~~~~~~~~
 
@@ -537,8 +547,10 @@ cycle with up to 32 unreported instructions. They read only these top-level
 nets: ``u_vpu.fma_uop_valid``, ``u_vpu.fma_uop``, ``u_vpu.fpu_uop_valid``,
 ``u_vpu.fpu_uop``, ``u_vpu.lane_report`` and the ports. Each prints a
 ``PERF`` line with its figure, its target and ``met``, ``MISS`` or
-``reported``. A miss does not fail the test, and it is listed under Known
-issues.
+``reported``. A miss is also a mismatch, so the test fails on it. A test
+that misses its target on the current design stays in the list and is
+entered in the known-failure list with the figure. The figures without a
+target (``perf_sgemm_single`` and ``dr12_lmul8_banks``) are only reported.
 
 .. list-table::
    :header-rows: 1
@@ -752,6 +764,47 @@ its target.
      - 46.3%
      - at least 45%
      - met
+
+Checks that fail on a miss
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With a miss failing its test, the ten ``perf_*`` tests and
+``dr12_lmul8_banks`` were run one at a time on the build of ``make tb-top``,
+each with its seed from the test list, as ``run_one`` in
+``dv/tb/run_top.sh`` runs them. Every one passed with the figures of the two
+tables above (90.6%, 95.9%, 58.6%, 1 cycle, 80.4%,
+99.6% at each SEW, 54.7%, 91.8% and 46.3%), so no test is entered in the
+known-failure list for a missed target. ``perf_copy`` gave 80.4% with its new
+register dump after the window. ``smoke``, ``csr_forward``, ``axi_errors``,
+``reset_mid_traffic`` (seed 3), ``drain``, ``ordered_store``,
+``model_ordered_load``, ``mem_traps``, ``dr07_flush`` and ``random_int``
+(seed 11) passed on the same build with the final-dump check. The whole list
+was not run on it.
+
+The failing side was shown on a copy of the tree under ``build/``, with
+deliberate test bugs that exist only in that copy:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug in the copy
+     - Run
+     - Result
+   * - Strided-load threshold raised from 85% to 95%, above the measured 91.8%
+     - ``perf_strided_load`` seed 96
+     - ``PERF strided_load_e32_rate 91.8 % of one element per cycle target >= 95.0 MISS``, then the mismatch and ``TEST FAILED perf_strided_load: 1 mismatches``
+   * - ``add_dump`` removed from ``smoke``
+     - ``smoke`` seed 1
+     - ``no register dump was compared, and the test gives no reason``, and ``TEST FAILED smoke: 1 mismatches``
+   * - LSU testbench copy-rate threshold raised from 80% to 95%
+     - ``make test-lsu``
+     - ``copy rate 0.916 below 0.95``, ``test copy_rate: FAIL``, and the testbench ended with ``61 passed, 1 failed``
+   * - The skip of a two-layout case removed from the permute testbench
+     - ``make test-permute PERMUTE_COUNT=400``
+     - 21 cases failed with ``the case ended without a verdict``, and the testbench ended with ``376 passed, 21 failed``
+
+The LSU testbench already failed its ``copy_rate`` case below 80%, so it is
+unchanged in the tree.
 
 Run time
 ~~~~~~~~
