@@ -9,7 +9,7 @@ the reviews was simulated, so the last column is the only evidence.
 
 The cases marked V were found in the finished tree, not in the plan. Each is
 a check of the testbench or of a make target that printed a miss and still
-passed.
+passed, or that was not run for a reason that no longer held.
 
 .. list-table::
    :header-rows: 1
@@ -135,3 +135,8 @@ passed.
      - minor
      - Each case is counted as passed, failed, reset or skipped with its reason, and a case without a verdict, or counts that do not add up, fail the testbench.
      - ``test-permute``. In a copy of the tree that drops the skip, the cases without a verdict fail
+   * - V-5
+     - ``make test-sw`` replayed only ``saxpy_fp`` and ``int_mix`` on the block. ``ref_mix`` (permutes, reductions, divides, conversions, strided, indexed and segment accesses) ran on the reference model only, because the block was said not to execute those classes, which it now does.
+     - minor
+     - Every program of ``dv/tests/cases/programs`` is replayed on the block.
+     - ``test-sw`` (``sw_replay_ref_mix``), 7 passed and 0 failed
