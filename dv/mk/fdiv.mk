@@ -20,4 +20,4 @@ test-fdiv:
 	@set -o pipefail; $(FDIV_BUILD)/obj/Vtb_fdiv_unit +vectors=$(FDIV_BUILD)/vectors.txt \
 	  +verilator+rand+reset+2 +verilator+seed+$(FDIV_SEED) +verilator+quiet \
 	  $(if $(STOP_ON_FAIL),+stop_on_fail) | grep -v 'Verilog \$$finish$$' | tee $(FDIV_BUILD)/run.log
-	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(FDIV_BUILD)/run.log
+	@grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(FDIV_BUILD)/run.log

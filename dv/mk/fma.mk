@@ -35,4 +35,4 @@ test-fma:
 	@set -o pipefail; $(FMA_BUILD)/obj/Vtb_fma_unit +manifest=$(FMA_BUILD)/manifest.txt \
 	  +seed=$(FMA_SEED) +verilator+rand+reset+2 +verilator+seed+$(FMA_SEED) +verilator+quiet \
 	  $(if $(STOP_ON_FAIL),+stop_on_fail) | grep -v 'Verilog \$$finish$$' | tee $(FMA_BUILD)/run.log
-	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(FMA_BUILD)/run.log
+	@grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(FMA_BUILD)/run.log

@@ -16,4 +16,4 @@ test-sequencer:
 	@echo "test-sequencer: running directed and random tests"
 	@set -o pipefail; $(SEQ_BUILD)/obj/Vtb_spw_sequencer +verilator+rand+reset+2 \
 		+verilator+seed+7 $(if $(STOP_ON_FAIL),+stop_on_fail) | tee $(SEQ_BUILD)/run.log
-	@grep -q '^[0-9]* passed, 0 failed$$' $(SEQ_BUILD)/run.log
+	@grep -q '^[1-9][0-9]* passed, 0 failed$$' $(SEQ_BUILD)/run.log
