@@ -140,3 +140,8 @@ passed, or that was not run for a reason that no longer held.
      - minor
      - Every program of ``dv/tests/cases/programs`` is replayed on the block.
      - ``test-sw`` (``sw_replay_ref_mix``), 7 passed and 0 failed
+   * - V-6
+     - ``make test-sequencer``, ``test-fma`` and ``test-fdiv`` passed on a closing ``0 passed, 0 failed`` line, so a run in which no case ran would have passed.
+     - minor
+     - The closing line must count at least one passed case.
+     - ``test-sequencer``, ``test-fma``, ``test-fdiv``
