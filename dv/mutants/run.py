@@ -26,8 +26,12 @@ FAILURE_REPORTS = [
     ("assertion", re.compile(r"^(\[[0-9]+\] )?%Error: .*Assertion failed.*$", re.M)),
 ]
 
-# Closing line of an eqy run that proved every partition
+# Closing line of an eqy or sby run that proved every partition or property
 PROOF_PASSED = re.compile(r"^.*DONE \(PASS, rc=0\)\s*$", re.M)
+
+# Verdicts that pass a row, by the words they begin with
+VERDICT_KINDS = [("killed", "killed"), ("proved", "proved"), ("waived", "waived"),
+                 ("survived, listed open", "open")]
 
 # Slowest tests, started first to shorten the tail
 SLOWEST_FIRST = ["test-lane", "test-fma", "test-sequencer"]
@@ -123,8 +127,11 @@ def prove(root, row, timeout):
     # Run the equivalence proofs of the row side by side in its copy, beside the unmutated file
     # under gold/, because a row with several proofs would otherwise be the last to finish
     def prove_one(name):
-        workdir = f"eqy_{Path(name).stem}"
-        command = ["eqy", "-f", "-j", "1", "-d", workdir, f"dv/mutants/{name}"]
+        tool = "sby" if name.endswith(".sby") else "eqy"
+        workdir = f"{tool}_{Path(name).stem}"
+        command = [tool, "-f", "-d", workdir, f"dv/mutants/{name}"]
+        if tool == "eqy":
+            command[2:2] = ["-j", "1"]
         returncode, log, timed_out = run_command(command, root, timeout)
         (root / f"{workdir}.log").write_text(log)
         return timed_out or returncode != 0 or not PROOF_PASSED.search(log)
@@ -143,7 +150,7 @@ def compiler_cache(work):
                                  "CCACHE_NOHASHDIR": "true"}
 
 
-def run_one(row, work, timeout):
+def run_one(row, work, timeout, proof_timeout):
     root = work / row["id"]
     if not prepare(root, row):
         return row, "line gone", "", 0.0
@@ -160,7 +167,7 @@ def run_one(row, work, timeout):
 
     # Rerun the proofs of a survivor, so that a proof broken by a later edit fails the row
     if outcome == "survived" and row.get("proof", "").strip():
-        failed = prove(root, row, timeout)
+        failed = prove(root, row, proof_timeout)
         if failed:
             outcome, evidence = "survived, proof failed", " ".join(failed)
         else:
@@ -176,6 +183,8 @@ def main():
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--proof-timeout", type=int, default=3600,
+                        help="wall-clock limit of one eqy or sby proof")
     parser.add_argument("--no-baseline", action="store_true",
                         help="skip the runs of the unmutated tree")
     args = parser.parse_args()
@@ -194,9 +203,11 @@ def main():
         return 1
 
     # Stop before any run when a proof cannot be rerun
-    if any(row.get("proof", "").strip() for row in rows) and not shutil.which("eqy"):
-        print("mutants: eqy is missing, so the proved rows cannot be checked")
-        return 1
+    proofs = " ".join(row.get("proof", "") for row in rows).split()
+    for tool, suffix in (("eqy", ".eqy"), ("sby", ".sby")):
+        if any(name.endswith(suffix) for name in proofs) and not shutil.which(tool):
+            print(f"mutants: {tool} is missing, so the proved rows cannot be checked")
+            return 1
 
     # Run every test once on the unmutated tree with the same switches, so a kill means something
     tests = sorted({row["test"] for row in rows})
@@ -221,7 +232,7 @@ def main():
     outcomes = {}
     start = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = [pool.submit(run_one, row, work, args.timeout) for row in jobs]
+        runs = [pool.submit(run_one, row, work, args.timeout, args.proof_timeout) for row in jobs]
         for run in as_completed(runs):
             row, outcome, evidence, elapsed = run.result()
             outcomes[row["id"]] = (outcome, evidence)
@@ -232,6 +243,7 @@ def main():
 
     # A failing baseline voids every kill of its test
     failures = 0
+    counts = {"killed": 0, "proved": 0, "waived": 0, "open": 0, "failed": 0}
     print("mutants: verdicts")
     for row in baselines:
         if outcomes[row["id"]][0] != "survived":
@@ -254,12 +266,19 @@ def main():
             verdict = f"survived, listed open in the known issues ({listed})"
         else:
             verdict = outcome
-        if not (verdict.startswith("killed") or verdict.startswith("waived")
-                or verdict.startswith("proved") or verdict.startswith("survived, listed open")):
+        kind = next((name for prefix, name in VERDICT_KINDS if verdict.startswith(prefix)), None)
+        if kind is None:
             failures += 1
+            kind = "failed"
+        counts[kind] += 1
         print(f"mutants: {row['id']} {row['unit']} {row['test']} -> {verdict}")
     minutes = (time.monotonic() - start) / 60
     print(f"mutants: finished in {minutes:.1f} minutes")
+
+    # Count every row of the table, so rows left to other targets are never silently dropped
+    outside = len(table) - len(rows)
+    print("mutants: counts: " + ", ".join(f"{count} {name}" for name, count in counts.items())
+          + f", {outside} outside this run")
     print(f"{len(jobs) - failures} passed, {failures} failed")
     return 1 if failures else 0
 
