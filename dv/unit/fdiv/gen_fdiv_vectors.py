@@ -192,6 +192,51 @@ def element(op, fmt, rng, rm):
     return a, b, result, flags
 
 
+def scale_row_divisor(fmt, rng, low):
+    """A divisor whose significand lies in [1.875, 1.9375), the last but one prescale row."""
+    exp = random_exp(fmt, rng, bias(fmt) - 4, bias(fmt) + 4)
+    return fmt.pack(rng.getrandbits(1), exp, (0b1110 << (fmt.man_w - 4)) | low)
+
+
+def scale_row_ops(fmt, rng):
+    """Divide micro-ops whose divisors all fall in one prescale row.
+
+    The f16 ops take every divisor significand of the row against every dividend significand.
+    The wider formats take the two ends of the row and random significands between them.
+    """
+    low_bits = fmt.man_w - 4
+    elements = []
+    if fmt.name == "f16":
+        for low in range(1 << low_bits):
+            for man in range(1 << fmt.man_w):
+                exp = random_exp(fmt, rng, bias(fmt) - 4, bias(fmt) + 4)
+                elements.append((fmt.pack(rng.getrandbits(1), exp, man), scale_row_divisor(fmt, rng, low)))
+    else:
+        ends = (0, (1 << low_bits) - 1)
+        for index in range(4096):
+            low = ends[index % 2] if index % 4 < 2 else rng.getrandbits(low_bits)
+            man = rng.choice((0, fmt.man_mask, rng.getrandbits(fmt.man_w)))
+            exp = random_exp(fmt, rng, bias(fmt) - 4, bias(fmt) + 4)
+            elements.append((fmt.pack(rng.getrandbits(1), exp, man), scale_row_divisor(fmt, rng, low)))
+
+    lines = []
+    slots = SLOTS[fmt.name]
+    for index in range(0, len(elements), slots):
+        rm = (index // slots) % 5
+        a_word = b_word = result_word = 0
+        flags = [0] * 4
+        for slot, (dividend, divisor) in enumerate(elements[index:index + slots]):
+            result, flags[slot] = divide(fmt, rm, dividend, divisor)
+            if fmt.is_nan(result):
+                result = fmt.qnan
+            a_word |= dividend << (fmt.width * slot)
+            b_word |= divisor << (fmt.width * slot)
+            result_word |= result << (fmt.width * slot)
+        lines.append(f"{OPS['div']} {FMT_CODES[fmt.name]} {rm} {a_word:016x} {b_word:016x} "
+                     f"{result_word:016x} {flags[0]:02x} {flags[1]:02x} {flags[2]:02x} {flags[3]:02x}\n")
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description="Generate divide and square root micro-op vectors")
     parser.add_argument("--count", type=int, required=True, help="micro-ops per operation and format")
@@ -224,6 +269,13 @@ def main():
             names = ("nx", "uf", "of", "dz", "nv")
             summary = " ".join(f"{name}={count}" for name, count in zip(names, flag_counts))
             print(f"gen_fdiv_vectors: {args.count} {op} {fmt_name} micro-ops, flags {summary}")
+
+    # Add the divisors of one prescale row, on a generator of their own
+    rng = random.Random(args.seed + 1)
+    for fmt_name in ("f16", "f32", "f64"):
+        row_lines = scale_row_ops(Format(fmt_name), rng)
+        lines += row_lines
+        print(f"gen_fdiv_vectors: {len(row_lines)} div {fmt_name} micro-ops with divisors in [1.875, 1.9375)")
 
     try:
         with open(args.out, "w", encoding="ascii") as handle:
