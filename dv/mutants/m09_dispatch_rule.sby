@@ -1,4 +1,4 @@
-# M09 dispatch rule: no allocation at the first clock edge after reset
+# M09 rule of the dispatch unit at the first clock edge after reset
 
 [options]
 mode prove
