@@ -252,6 +252,19 @@ the covergroup ``layout``.
      - a page or access fault in a field past 0 of a unit-stride, strided and indexed segment, a misaligned element of a strided and an indexed load and store, a unit-stride, strided and indexed segment load and a segment store completed from a nonzero ``vstart``, a fault-only-first segment load whose trim the next report sees, an error read beat and an error write response on an active element, a masked-off element on a faulting page of a load and a store
      - trap reports (``cause``, ``tval``, ``vstart``), the model's registers, ``vstart`` and ``vl``, and the model's translation and memory callbacks
 
+   * - ``random_robust``
+     - an illegal instruction that is a reserved encoding, an illegal EEW and LMUL combination or an illegal overlap, a vector instruction under ``vill``, an instruction completed at ``vl`` = 0 and with ``vstart`` at or past ``vl``, a completed FP instruction with a signaling NaN source element, a signaling NaN ``.vf`` scalar or an improperly boxed one, with a subnormal source at FP16, FP32 and FP64 and as the narrow input of a widening form at FP16 and FP32, a misaligned load and store, a page or access fault at element 0 and past it, a fault-only-first trim, SLVERR and DECERR read beats and write responses, and the error record read back valid
+     - reports and the model state, the reference decoder, the R and B channels
+
+``random_robust`` names why an instruction is illegal with the reference
+decoder (``spw_ref_dec_pkg``). A word that the decoder rejects whatever the
+state is a reserved encoding. A legal encoding is an overlap when it becomes
+legal once its register fields are moved apart (to v8, v16 and v24 plus their
+offsets within a group of eight, so that alignment is kept), and otherwise an
+EEW and LMUL combination. An instruction that is legal at ``vstart`` 0 and a
+valid ``frm`` counts in neither bin. Whole-register accesses and moves, which
+ignore ``vl``, count in neither the ``vl`` = 0 nor the ``vstart`` bin.
+
 The two element-wise covergroups compute the address of every field from
 the scalar operands and the model's registers, as the specification defines
 it, and never from the AXI requests. A fault counts as past field 0 when
@@ -262,8 +275,10 @@ model's memory callback reports. A masked-off element counts when the
 model's translation of its address faults. The fault-only-first trim is
 taken from the next report, as for ``fault_only_first``.
 
-The regression cases of the random failures, the Spike replays, the
-design-review tests and the stress tests have no cover points of their own,
+``random_robust_reset`` has no covergroup of its own and fills the bins of
+``random_robust`` and ``reset_mid_traffic``. The regression cases of the
+random failures, the Spike replays, the design-review tests and the stress
+tests have no cover points of their own,
 since the test itself is the check. ``reset_mid_write``,
 ``random_intmul_e64`` and ``random_permute_mf8`` have none either. They
 fill bins of ``reset_mid_traffic``, ``random_intmul`` and

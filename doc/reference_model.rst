@@ -42,6 +42,9 @@ You supply memory and translation by extending ``ref_mem_cb``:
    * - ``write_byte(paddr, value)``
      - 1 when the byte gets an AXI error, in which case the callback must not
        store it
+   * - ``error_resp(paddr)``
+     - The response of a byte that gets an AXI error, 2'b10 (SLVERR) or
+       2'b11 (DECERR). Optional, SLVERR unless the callback overrides it
 
 Then you create ``ref_model`` with your callback, and call ``step`` for every
 instruction the core issues, in program order, with the operands the core
@@ -167,7 +170,7 @@ error.
    * - 2
      - is_write
    * - 4:3
-     - response, always SLVERR (``2'b10``) in the model
+     - response, from the callback's ``error_resp``
    * - 15:8
      - tag of the instruction
 

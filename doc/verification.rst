@@ -16,6 +16,8 @@ nets listed under Measurements.
      - Top level, checker, probes and run control
    * - ``dv/tb/spw_top_tests.svh``
      - Directed, random and measurement tests, included in ``tb_top``
+   * - ``dv/tb/spw_robust_tests.svh``
+     - The robustness stream (``random_robust``), included in ``tb_top``
    * - ``dv/tb/spw_core_bfm.sv``
      - Core model: issue, reports, traps, flush and resume
    * - ``dv/tb/spw_tlb_bfm.sv``
@@ -452,6 +454,10 @@ legality rule.
      - An LMUL=8 ``vfdiv.vv`` at e32, a ``vse32.v`` of one register of its result, then two ``vluxei64.v`` at e8 whose index groups fill all sixteen index buffer slots each
      - index reads of younger loads while an older store's data reads wait on a slow producer
      - run
+   * - ``random_robust``, ``random_robust_reset``
+     - One random stream that draws every bad input of the requirements' robustness list among ordinary instructions of every class, with page faults, AXI errors, stray flushes and random drains. ``random_robust_reset`` also asserts reset at random points of two segments (see Robustness stream)
+     - ``random_robust``: each item of the robustness list
+     - SEEDS_PENDING
    * - ``perf_strided_load``, ``perf_indexed_load``, ``perf_strided_store``, ``perf_indexed_store``
      - Rates of strided and indexed accesses (see Measurements)
      - DR-11
@@ -460,6 +466,74 @@ legality rule.
      - RV64GCV programs run on Spike, their vector stream replayed into the block
      - whole programs
      - see Spike comparison
+
+Robustness stream
+~~~~~~~~~~~~~~~~~
+
+The requirements list the bad inputs on which the block must never hang or
+corrupt state. ``random_robust`` draws all of them in one stream, in
+``dv/tb/spw_robust_tests.svh`` with the generator functions at the end of
+``dv/tb/spw_tb_pkg.sv``. The test runs six segments of 50 slots. In each slot
+it draws, with even odds, either an ordinary instruction or one bad input.
+An ordinary instruction is a configuration change or CSR access, an integer
+ALU, FP, memory, strided, indexed or segment, divide and conversion, multiply
+and fixed-point, or permute and reduction instruction from the generators of
+the other random tests, so every class runs at every SEW and LMUL that the
+configuration changes reach. Each segment ends with ``csrrwi vstart, 0`` and a
+checkpoint. The testbench then drains, compares the registers, every written
+byte, ``store_count_o`` and ``err_irq_o`` with the model, reads
+``spwerraddr`` and ``spwerrinfo`` back through the stream and clears the
+record seven times in ten.
+
+.. list-table:: Bad inputs and how the stream draws them
+   :header-rows: 1
+
+   * - Item
+     - Drawn as
+   * - Reserved encodings
+     - Random OP-V words (any ``funct6``, ``vm``, register fields and minor opcode but OPCFG), loads and stores with ``mew`` set, reserved ``lumop`` and ``sumop`` values, a unit-stride store with the fault-only-first code, whole-register accesses with 3, 5, 6 or 7 fields, a width or a mask, mask accesses that are wide, masked or segmented, and masked forms of ``vmv.x.s``, ``vcompress``, ``vmv<nr>r.v`` and the mask logicals
+   * - Illegal EEW and LMUL combinations
+     - A ``vsetvli`` and then a unit-stride, strided or fault-only-first access with a data EMUL above 8, a segment group above eight registers, an index EMUL above 8, widening at LMUL 8, FP widening and any narrowing at SEW 64, narrowing at LMUL 8, an extension whose source EEW would be below 8, ``vrgatherei16`` at e8 m8, FP at SEW 8, or a register group not aligned to LMUL
+   * - Illegal source and destination overlaps
+     - A widening destination over the lowest part of a source, a narrowing destination over the upper half of its source, masked writes over v0 (arithmetic, a masked load, ``vadc``, ``vmerge``, ``vsbc``), ``vslideup``, ``vslide1up``, ``vrgather``, ``vcompress``, ``viota`` and ``vmsbf`` over their sources, a mask destination inside a source group above its base, and indexed loads over their index
+   * - ``vill``
+     - ``vsetvl`` with LMUL encoding 100, SEW 128 and above, a reserved upper bit, a fractional LMUL below SEW/ELEN or ``vill`` set, or ``vsetvli``/``vsetivli`` with a reserved immediate bit, then one to four instructions (vector instructions and ``vmv.x.s``, which are illegal, whole-register accesses and moves and CSR reads, which are not), then a valid ``vsetvli``
+   * - ``vl`` = 0
+     - ``vsetvli`` or ``vsetivli`` with an AVL of 0 at a random shape, then one to four instructions of every kind, loads, stores, fault-only-first, scalar and whole-register moves included
+   * - ``vstart`` at or past ``vl``
+     - ``csrrwi`` or ``csrrw`` of ``vstart`` to ``vl`` plus 0 to 7, or to a value from VLMAX to 511, then one instruction of any class
+   * - Signaling NaNs and improperly boxed ``.vf`` scalars
+     - ``.vf`` and ``.wf`` forms of add, compare, FMA and widening operations, ``vfmerge``, ``vfmv.v.f``, ``vfslide1*`` and ``vfmv.s.f`` with a scalar that is a signaling NaN or a subnormal, boxed correctly, with random upper bits, or an FP16 value boxed as FP32
+   * - Subnormals in every format, widening inputs included
+     - Two ``vle`` of a page per FP width in which four values in ten are subnormal and two are signaling NaNs, then FP arithmetic, compares, square root, estimates, conversions, widening arithmetic and conversions and reductions on the two loaded groups
+   * - Misaligned element addresses
+     - Unit-stride loads and stores, segment loads and whole-register loads with a misaligned base, strided accesses whose stride is not a multiple of the element size, and indexed accesses with one odd offset
+   * - Page faults at any element
+     - A page or access fault (one in five for stores only) on a page of the data area, met at a random element by a unit-stride, strided, segment (fault in a random field), whole-register, mask or indexed access, or by a fault-only-first load, single or segment, that trims ``vl``. The generator's memory instructions meet the same faults and one more random fault per segment
+   * - SLVERR and DECERR
+     - Three segments in four begin with one erroring 32-byte block on a page of its own and one access that meets it exactly once: a unit-stride load over it, a strided load or store with one element in it, a unit-stride store inside it, or an indexed load with one element in it. Successive blocks give SLVERR to a load, DECERR to a load, SLVERR to a store and DECERR to a store, in turn. The rest of the segment runs behind the access
+
+The access that meets the error block is the first of its segment, so no
+trap can discard it, and the error pages lie 4 MiB above the data area, out
+of reach of every other access of the stream. The first error of the record
+is therefore defined. The record is compared in full. The AXI model tells the
+reference model the response of each erroring byte through the memory
+callback's ``error_resp``, so ``spwerrinfo`` carries SLVERR or DECERR in
+both. A record that was not cleared meets the next segment's error, which
+sets the overflow bit in both.
+
+Two processes run beside the stream. The core model pulses ``flush_i`` in the
+cycle of every trap report and at random cycles outside traps (1% to 4% of
+cycles), both of which the block must ignore. ``drain_req_i`` rises and falls
+at random, three cycles in ten on average, with the checks of
+``stress_drain_elem`` on every acknowledge. The timing draws come from a
+generator of their own, so a design change never changes the stream.
+
+``random_robust_reset`` runs the same stream and asserts reset between
+clock edges in two of the first five segments, once the core model has
+issued up to a random position, for 1 to 5 cycles. The model then restarts
+from the memory the block left, and the next segment, which loads every
+register first, is presented while reset is still asserted.
 
 Design-review findings
 ~~~~~~~~~~~~~~~~~~~~~~

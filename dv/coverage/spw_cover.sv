@@ -704,6 +704,40 @@ module spw_cover
     masked_off_on_faulting_page: coverpoint masked_fault {bins load = {1}; bins store = {2};}
   endgroup
 
+  covergroup random_robust with function sample (
+      logic [1:0] illegal_kind,
+      logic [1:0] configuration,
+      logic [1:0] fp_input,
+      logic [2:0] subnormal,
+      logic [1:0] misaligned,
+      logic [1:0] fault,
+      logic [2:0] axi_error
+  );
+    illegal_instruction: coverpoint illegal_kind {
+      bins reserved_encoding = {1}; bins eew_lmul_combination = {2}; bins overlap = {3};
+    }
+    configuration_edge: coverpoint configuration {
+      bins vill = {1}; bins vl_zero = {2}; bins vstart_at_or_past_vl = {3};
+    }
+    nan_and_boxing: coverpoint fp_input {
+      bins signaling_nan_element = {1}; bins signaling_nan_scalar = {2}; bins improperly_boxed = {3};
+    }
+    subnormal_input: coverpoint subnormal {
+      bins f16 = {1}; bins f32 = {2}; bins f64 = {3}; bins widening_f16 = {4}; bins widening_f32 = {5};
+    }
+    misaligned_element: coverpoint misaligned {bins load = {1}; bins store = {2};}
+    translation_fault: coverpoint fault {
+      bins at_element_0 = {1}; bins past_element_0 = {2}; bins fault_only_first_trim = {3};
+    }
+    axi_error: coverpoint axi_error {
+      bins read_slverr = {1};
+      bins read_decerr = {2};
+      bins write_slverr = {3};
+      bins write_decerr = {4};
+      bins record_read_back = {5};
+    }
+  endgroup
+
   smoke smoke_cov = new();
   reset_first_cycle reset_first_cycle_cov = new();
   reset_mid_traffic reset_mid_traffic_cov = new();
@@ -734,6 +768,7 @@ module spw_cover
   subnormal_formats subnormal_formats_cov = new();
   elem_shapes elem_shapes_cov = new();
   elem_faults elem_faults_cov = new();
+  random_robust random_robust_cov = new();
 
   // ---------------------------------------------------------------------------
   // Port tracking
@@ -798,6 +833,8 @@ module spw_cover
       random_mem_cov.sample(3'd4);
     end
     if (b_fire && axi_resp_i.b.resp[1]) axi_errors_cov.sample(2'd2);
+    if (r_fire && axi_resp_i.r.resp[1]) sample_robust(0, 0, 0, 0, 0, 0, 3'(axi_resp_i.r.resp[0]) + 3'd1);
+    if (b_fire && axi_resp_i.b.resp[1]) sample_robust(0, 0, 0, 0, 0, 0, 3'(axi_resp_i.b.resp[0]) + 3'd3);
     if ((r_fire && axi_resp_i.r.resp[1] || b_fire && axi_resp_i.b.resp[1]) && err_irq_o) begin
       axi_errors_cov.sample(2'd3);
     end
@@ -880,6 +917,7 @@ module spw_cover
     if (trim_check) begin
       fault_only_first_cov.sample(model_vl() < trim_vl);
       if (model_vl() < trim_vl) random_mem_ext_cov.sample(3'd0, 2'd3);
+      if (model_vl() < trim_vl) sample_robust(0, 0, 0, 0, 0, 2'd3, 0);
       if (model_vl() < trim_vl && trim_fields > 1) begin
         elem_faults_cov.sample(2'd0, 3'd0, 3'd0, 1'b1, 2'd0, 2'd0);
       end
@@ -898,6 +936,7 @@ module spw_cover
     if (is_vector_mem(insn)) sample_memory(insn, report);
     if (is_vector_mem(insn) && element_wise(insn)) sample_element_wise(issue, report);
     if (is_arith(insn)) sample_arith(issue, done, illegal);
+    sample_bad_input(issue, report);
     if (done && is_load(insn) && insn[27:26] == 2'b00 && insn[24:20] == 5'b10000) begin
       trim_check = 1'b1;
       trim_vl = model_vl();
@@ -1571,6 +1610,143 @@ module spw_cover
       OPIVI:   vrgather_past_vlmax_cov.sample(2'd2);
       default: vrgather_past_vlmax_cov.sample(2'd0);
     endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bad inputs of the robustness list
+  // ---------------------------------------------------------------------------
+
+  function automatic void sample_robust(logic [1:0] illegal_kind, logic [1:0] configuration,
+                                        logic [1:0] fp_input, logic [2:0] subnormal,
+                                        logic [1:0] misaligned, logic [1:0] fault,
+                                        logic [2:0] axi_error);
+    random_robust_cov.sample(illegal_kind, configuration, fp_input, subnormal, misaligned, fault,
+                             axi_error);
+  endfunction
+
+  // Rename the register fields of an instruction apart, keeping their alignment, so that only
+  // overlaps between its groups change
+  function automatic logic [31:0] registers_apart(logic [31:0] insn);
+    logic [31:0] renamed;
+    renamed = insn;
+    renamed[11:7] = 5'd8 + 5'(insn[9:7]);
+    if (is_arith(insn)) renamed[24:20] = 5'd16 + 5'(insn[22:20]);
+    if (is_vector_mem(insn) && insn[26]) renamed[24:20] = 5'd16 + 5'(insn[22:20]);
+    if (is_arith(insn) && has_vector_vs1(insn)) renamed[19:15] = 5'd24 + 5'(insn[17:15]);
+    return renamed;
+  endfunction
+
+  // Name why an instruction is illegal, from the reference decoder: 1 reserved encoding, 2 an
+  // EEW and LMUL combination, 3 an overlap, 0 anything else (vill, vstart, frm, CSRs)
+  function automatic logic [1:0] illegal_kind(logic [31:0] insn);
+    spw_ref_dec_pkg::dec_t decoded;
+    logic [63:0] vtype;
+    if (tb_top.model == null || !(is_arith(insn) || is_vector_mem(insn))) return 2'd0;
+    decoded = spw_ref_dec_pkg::ref_dec::decode(insn);
+    if (decoded.grp == spw_ref_dec_pkg::GRP_ILLEGAL) return 2'd1;
+    vtype = tb_top.model.vtype;
+    if (vtype[63]) return 2'd0;
+    if (spw_ref_dec_pkg::ref_dec::insn_legal(insn, vtype, model_vl(), 0, 3'd0)) return 2'd0;
+    if (spw_ref_dec_pkg::ref_dec::insn_legal(registers_apart(insn), vtype, model_vl(), 0, 3'd0)) begin
+      return 2'd3;
+    end
+    return 2'd2;
+  endfunction
+
+  // FP operand kinds of the active body elements of one source group
+  function automatic bit source_has(logic [31:0] insn, logic [4:0] base, int unsigned sew,
+                                    fp_kind_e kind);
+    for (int i = model_vstart(); i < int'(model_vl()); i++) begin
+      if (!element_active(insn, i)) continue;
+      if (fp_kind(model_element(base, sew, i), sew) == kind) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void sample_bad_input(issue_t issue, report_t report);
+    logic [31:0] insn;
+    logic [5:0] f6;
+    logic [2:0] f3;
+    bit done;
+    bit whole;
+    int unsigned sew;
+    insn = issue.insn;
+    f6 = funct6(insn);
+    f3 = funct3(insn);
+    done = report.status == RPT_DONE;
+    sew = model_sew();
+    whole = (is_vector_mem(insn) && insn[27:26] == 2'b00 && insn[24:20] == 5'b01000)
+        || (is_arith(insn) && f3 == OPIVI && f6 == F6_VMVNR);
+
+    // Illegal instructions and the configuration they met
+    if (report.status == RPT_ILLEGAL) begin
+      sample_robust(illegal_kind(insn), 0, 0, 0, 0, 0, 0);
+      if (model_vill() && (is_arith(insn) || is_vector_mem(insn))) sample_robust(0, 2'd1, 0, 0, 0, 0, 0);
+    end
+    if (done && !whole && (is_arith(insn) || is_vector_mem(insn)) && !model_vill()) begin
+      if (model_vl() == 0) sample_robust(0, 2'd2, 0, 0, 0, 0, 0);
+      if (model_vstart() != 0 && model_vstart() >= model_vl()) sample_robust(0, 2'd3, 0, 0, 0, 0, 0);
+    end
+
+    // Traps of memory accesses
+    if (report.status == RPT_MEM_TRAP) begin
+      if (report.cause == CAUSE_LOAD_MISALIGNED) sample_robust(0, 0, 0, 0, 2'd1, 0, 0);
+      else if (report.cause == CAUSE_STORE_MISALIGNED) sample_robust(0, 0, 0, 0, 2'd2, 0, 0);
+      else sample_robust(0, 0, 0, 0, 0, (report.vstart == 0) ? 2'd1 : 2'd2, 0);
+    end
+
+    // Error record read back after the drain
+    if (done && is_csr(insn) && insn[31:20] == CSR_SPWERRINFO && report.result[0]) begin
+      sample_robust(0, 0, 0, 0, 0, 0, 3'd5);
+    end
+
+    if (!done || !is_fp_op(insn) || tb_top.model == null) return;
+    sample_fp_input(issue, sew);
+  endfunction
+
+  // Signaling NaNs, boxing and subnormals of a completed FP instruction
+  function automatic void sample_fp_input(issue_t issue, int unsigned sew);
+    logic [31:0] insn;
+    logic [5:0] f6;
+    logic [4:0] code;
+    int unsigned source_sew;
+    bit conversion;
+    bit widening;
+    bit vs2_fp;
+    insn = issue.insn;
+    f6 = funct6(insn);
+    code = insn[19:15];
+    if (sew < 16) return;
+    conversion = f6 == F6_VFUNARY0 && funct3(insn) == OPFVV;
+    source_sew = (is_wide_source(insn) || (conversion && code[4:3] == 2'b10)) ? 2 * sew : sew;
+
+    // Narrow FP sources of widening forms, widening reductions and widening conversions
+    widening = (is_widening(insn) && !is_wide_source(insn)) || f6 == F6_VFWREDUSUM
+        || f6 == F6_VFWREDOSUM || (conversion && code[4:3] == 2'b01 && code[2:1] != 2'b01);
+
+    // vs2 holds integers for conversions from integer, and nothing for vfmv.v.f
+    vs2_fp = !(conversion && code[2:1] == 2'b01) && !(f6 == 6'b010111 && insn[25]);
+
+    if (funct3(insn) == OPFVF) begin
+      if (sew < 64 && (issue.frs1 | ((64'd1 << sew) - 64'd1)) != '1) begin
+        sample_robust(0, 0, 2'd3, 0, 0, 0, 0);
+      end else begin
+        if (fp_kind(issue.frs1, sew) == KindSignalingNan) sample_robust(0, 0, 2'd2, 0, 0, 0, 0);
+        if (fp_kind(issue.frs1, sew) == KindSubnormal) begin
+          sample_robust(0, 0, 0, 3'(width_code(sew)), 0, 0, 0);
+          if (widening) sample_robust(0, 0, 0, 3'(width_code(sew)) + 3'd3, 0, 0, 0);
+        end
+      end
+    end
+    if (!vs2_fp || source_sew > 64 || model_vl() == 0) return;
+    if (source_has(insn, insn[24:20], source_sew, KindSignalingNan)
+        || (funct3(insn) == OPFVV && source_has(insn, insn[19:15], sew, KindSignalingNan))) begin
+      sample_robust(0, 0, 2'd1, 0, 0, 0, 0);
+    end
+    if (source_has(insn, insn[24:20], source_sew, KindSubnormal)) begin
+      sample_robust(0, 0, 0, 3'(width_code(source_sew)), 0, 0, 0);
+      if (widening) sample_robust(0, 0, 0, 3'(width_code(sew)) + 3'd3, 0, 0, 0);
+    end
   endfunction
 
 endmodule

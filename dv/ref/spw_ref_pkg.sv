@@ -12,6 +12,11 @@ package spw_ref_pkg;
                                         output longint unsigned paddr);
     pure virtual function bit read_byte(longint unsigned paddr, output byte unsigned value);
     pure virtual function bit write_byte(longint unsigned paddr, byte unsigned value);
+
+    // Response of a failing byte, SLVERR (2'b10) unless the testbench tells DECERR apart
+    virtual function logic [1:0] error_resp(longint unsigned paddr);
+      return 2'b10;
+    endfunction
   endclass
 
   typedef struct packed {
@@ -179,7 +184,7 @@ package spw_ref_pkg;
       err_info = '0;
       err_info[0] = 1'b1;
       err_info[2] = is_write;
-      err_info[4:3] = RESP_SLVERR;
+      err_info[4:3] = mem.error_resp(paddr);
       err_info[15:8] = cur_tag;
     endfunction
 

@@ -1809,6 +1809,475 @@ package spw_tb_pkg;
       if (insn.insn[6:0] == OpcodeV && coin(40)) stream.push_back(v_op("vxor.vv", pick_reg(cur_lmul), vd, vd));
     endfunction
 
+    // ---------------------------------------------------------------------------
+    // Bad inputs of the robustness stream
+    // ---------------------------------------------------------------------------
+
+    // Shape that vsetvli accepts, with LMUL between floor and ceiling where SEW allows it
+    function void pick_shape(output int unsigned sew, output int lmul_log2, input int floor,
+                             input int ceiling);
+      int low;
+      sew = 8 << rnd(4);
+      low = $clog2(sew) - 6;
+      if (low < floor) low = floor;
+      if (ceiling < low) ceiling = low;
+      lmul_log2 = low + int'(rnd(ceiling - low + 1));
+    endfunction
+
+    // Signaling NaN with a random sign and a nonzero payload
+    function logic [63:0] fp_signaling(int unsigned sew);
+      logic [63:0] payload;
+      payload = rnd64() | 64'd1;
+      case (sew)
+        16: return {48'd0, 1'(rnd(2)), 5'h1f, 1'b0, payload[8:0]};
+        32: return {32'd0, 1'(rnd(2)), 8'hff, 1'b0, payload[21:0]};
+        default: return {1'(rnd(2)), 11'h7ff, 1'b0, payload[50:0]};
+      endcase
+    endfunction
+
+    // Subnormal with a random sign and a nonzero fraction, often a single low bit
+    function logic [63:0] fp_subnormal(int unsigned sew);
+      logic [63:0] fraction;
+      fraction = coin(25) ? 64'd1 << rnd(10) : rnd64() >> rnd(12);
+      if (fraction[9:0] == '0) fraction[0] = 1'b1;
+      case (sew)
+        16: return {48'd0, 1'(rnd(2)), 5'h00, fraction[9:0]};
+        32: return {32'd0, 1'(rnd(2)), 8'h00, fraction[22:0]};
+        default: return {1'(rnd(2)), 11'h000, fraction[51:0]};
+      endcase
+    endfunction
+
+    // FP value of a page that feeds the bad-input stream
+    function logic [63:0] fp_edge(int unsigned sew);
+      case (rnd(10))
+        0, 1, 2, 3: return fp_subnormal(sew);
+        4, 5: return fp_signaling(sew);
+        6, 7: return fp_special(sew);
+        default: return rnd64();
+      endcase
+    endfunction
+
+    // A .vf scalar that is a signaling NaN or a subnormal, or that is not NaN-boxed
+    function logic [63:0] bad_fp_scalar(int unsigned sew);
+      logic [63:0] value;
+      logic [63:0] upper;
+      value = coin(50) ? fp_signaling(sew) : fp_subnormal(sew);
+      if (sew == 64) return value;
+      upper = rnd64() & ~(64'd1 << 63);
+      case (rnd(4))
+        0, 1: return (sew == 16) ? box16(value[15:0]) : box32(value[31:0]);
+        2: return (sew == 16) ? {upper[63:16], value[15:0]} : {upper[63:32], value[31:0]};
+        default: return (sew == 16) ? box32({16'h0000, value[15:0]}) : {32'd0, value[31:0]};
+      endcase
+    endfunction
+
+    // FP instruction or scalar move that takes a bad .vf scalar
+    function tb_insn_t bad_scalar_fp_insn();
+      string op;
+      string form;
+      int dst_log2;
+      int src2_log2;
+      bit masked;
+      logic [63:0] scalar;
+      masked = coin(25);
+      dst_log2 = cur_lmul;
+      src2_log2 = cur_lmul;
+      scalar = bad_fp_scalar(cur_sew);
+      form = "vf";
+      case (rnd(9))
+        0: op = pick('{"vfadd", "vfsub", "vfrsub", "vfmin", "vfmax", "vfsgnj", "vfsgnjn", "vfsgnjx"});
+        1: op = pick('{"vfmul", "vfdiv", "vfrdiv"});
+        2: begin
+          op = pick('{"vmfeq", "vmfne", "vmflt", "vmfle", "vmfgt", "vmfge"});
+          dst_log2 = 0;
+        end
+        3: op = pick('{"vfmacc", "vfnmacc", "vfmsac", "vfnmsac", "vfmadd", "vfnmadd", "vfmsub",
+                       "vfnmsub"});
+        4: begin
+          op = pick('{"vfwadd", "vfwsub", "vfwmul", "vfwmacc", "vfwnmacc", "vfwmsac", "vfwnmsac"});
+          dst_log2 = cur_lmul + 1;
+          if ((op == "vfwadd" || op == "vfwsub") && coin(50)) begin
+            form = "wf";
+            src2_log2 = cur_lmul + 1;
+          end
+        end
+        5: return v_op("vfmerge.vfm", pick_reg(dst_log2), pick_reg(src2_log2), scalar);
+        6: return v_mv("vfmv.v.f", pick_reg(dst_log2), scalar);
+        7: op = pick('{"vfslide1up", "vfslide1down"});
+        default: return vfmv_s_f(rnd(32), scalar);
+      endcase
+      return v_op({op, ".", form}, pick_reg(dst_log2), pick_reg(src2_log2), scalar, masked);
+    endfunction
+
+    // FP instruction that reads the given source groups, widening forms included
+    function tb_insn_t fp_insn_on(int unsigned vs2, int unsigned vs1);
+      bit masked;
+      int wide_log2;
+      masked = coin(25);
+      wide_log2 = cur_lmul + 1;
+      case (rnd(8))
+        0: return v_op(pick('{"vfadd.vv", "vfsub.vv", "vfmul.vv", "vfdiv.vv", "vfmin.vv", "vfmax.vv",
+                              "vfsgnjx.vv"}), pick_reg(cur_lmul), vs2, vs1, masked);
+        1: return v_op(pick('{"vmfeq.vv", "vmfne.vv", "vmflt.vv", "vmfle.vv"}), rnd(32), vs2, vs1,
+                       masked);
+        2: return v_op(pick('{"vfmacc.vv", "vfnmsac.vv", "vfmadd.vv", "vfnmsub.vv"}),
+                       pick_reg(cur_lmul), vs2, vs1, masked);
+        3: return vfunary(pick('{"vfsqrt.v", "vfrec7.v", "vfrsqrt7.v", "vfcvt.x.f.v",
+                                 "vfcvt.rtz.xu.f.v"}), pick_reg(cur_lmul), vs2, masked);
+        4: return v_op(pick('{"vfwadd.vv", "vfwsub.vv", "vfwmul.vv", "vfwmacc.vv", "vfwnmsac.vv"}),
+                       pick_reg(wide_log2), vs2, vs1, masked);
+        5: return vfunary(pick('{"vfwcvt.f.f.v", "vfwcvt.x.f.v", "vfwcvt.rtz.xu.f.v"}),
+                          pick_reg(wide_log2), vs2, masked);
+        6: return v_op(pick('{"vfredusum.vs", "vfredosum.vs", "vfredmin.vs", "vfredmax.vs",
+                              "vfwredusum.vs", "vfwredosum.vs"}), rnd(32), vs2, vs1, masked);
+        default: return vfclass(pick_reg(cur_lmul), vs2, masked);
+      endcase
+    endfunction
+
+    // Reserved encoding: a random OP-V word, or a load or store with a reserved field
+    function tb_insn_t reserved_insn(longint unsigned base);
+      int unsigned eew;
+      logic [4:0] code;
+      logic [4:0] codes[$];
+      eew = 8 << rnd(4);
+      case (rnd(8))
+        0, 1, 2:
+        return raw(enc_opv(6'(rnd(64)), 1'(rnd(2)), rnd(32), rnd(32), 3'(rnd(7)), rnd(32)), rnd64(),
+                   0, fp_scalar(cur_sew));
+
+        // mew set
+        3:
+        return raw(enc_mem(coin(50), 1 + rnd(8), 2'(rnd(4)), 1'(rnd(2)), 5'(rnd(32)), eew, rnd(32))
+                   | 32'h1000_0000, base, 64'd8);
+
+        // Reserved lumop or sumop, and a unit-stride store with the fault-only-first code
+        4: begin
+          for (int c = 0; c < 32; c++) begin
+            if (!(c inside {0, 8, 11, 16})) codes.push_back(5'(c));
+          end
+          code = coin(15) ? 5'b10000 : codes[rnd(codes.size())];
+          return raw(enc_mem(code == 5'b10000 || coin(50), 1, 2'b00, 1'(rnd(2)), code, eew, rnd(32)),
+                     base);
+        end
+
+        // Whole-register access with a reserved field count, width or mask
+        5: begin
+          int unsigned odd_counts[4] = '{3, 5, 6, 7};
+          case (rnd(3))
+            0:
+            return raw(enc_mem(coin(50), odd_counts[rnd(4)], 2'b00, 1'b1, 5'b01000, eew, 8 * rnd(4)),
+                       base);
+            1: return raw(enc_mem(1'b1, 1 << rnd(4), 2'b00, 1'b1, 5'b01000, 16 << rnd(3), 8), base);
+            default: return raw(enc_mem(coin(50), 1, 2'b00, 1'b0, 5'b01000, eew, 8), base);
+          endcase
+        end
+
+        // Mask access that is wide, masked or segmented
+        6: begin
+          case (rnd(3))
+            0: return raw(enc_mem(coin(50), 1, 2'b00, 1'b1, 5'b01011, 16 << rnd(3), rnd(32)), base);
+            1: return raw(enc_mem(coin(50), 1, 2'b00, 1'b0, 5'b01011, 8, 1 + rnd(31)), base);
+            default:
+            return raw(enc_mem(coin(50), 2 + rnd(7), 2'b00, 1'b1, 5'b01011, 8, rnd(24)), base);
+          endcase
+        end
+
+        // Masked forms that must be unmasked
+        default: begin
+          case (rnd(4))
+            0: return raw(enc_opv(6'b010000, 1'b0, rnd(32), 0, OpMvv, XRd));
+            1: return raw(enc_opv(6'b010111, 1'b0, 8, 16, OpMvv, 24));
+            2: return raw(enc_opv(6'b100111, 1'b0, 8, 1, OpIvi, 16));
+            default: return raw(enc_opv(6'(24 + rnd(8)), 1'b0, rnd(32), rnd(32), OpMvv, rnd(32)));
+          endcase
+        end
+      endcase
+    endfunction
+
+    // A vtype and an instruction whose operand EEW and EMUL it cannot hold
+    function void add_bad_shape(ref tb_program_t stream, input longint unsigned base);
+      int unsigned avl;
+      int unsigned sew;
+      int unsigned eew;
+      int ratio;
+      int lmul_log2;
+      avl = 1 + rnd(64);
+      case (rnd(9))
+
+        // Data EMUL above 8
+        0: begin
+          sew = 8 << rnd(3);
+          ratio = 1 + int'(rnd(4 - $clog2(sew / 4)));
+          eew = sew << ratio;
+          lmul_log2 = 4 - ratio + int'(rnd(ratio));
+          stream.push_back(set_vtype(avl, sew, lmul_log2));
+          case (rnd(4))
+            0: stream.push_back(vle(eew, 8 * rnd(4), base, coin(30)));
+            1: stream.push_back(vse(eew, 8 * rnd(4), base, coin(30)));
+            2: stream.push_back(vstrided(coin(50), eew, 8 * rnd(4), base, eew / 8));
+            default: stream.push_back(vleff(eew, 8 * rnd(4), base));
+          endcase
+        end
+
+        // Segment group above eight registers
+        1: begin
+          int unsigned regs;
+          sew = 8 << rnd(4);
+          lmul_log2 = 1 + int'(rnd(3));
+          regs = 1 << lmul_log2;
+          stream.push_back(set_vtype(avl, sew, lmul_log2));
+          stream.push_back(vle(sew, 0, base, 1'b0, 8 / regs + 1 + rnd(8 - 8 / regs)));
+        end
+
+        // Index EMUL above 8
+        2: begin
+          lmul_log2 = 1 + int'(rnd(3));
+          ratio = 4 - lmul_log2 + int'(rnd(lmul_log2));
+          stream.push_back(set_vtype(avl, 8, lmul_log2));
+          stream.push_back(vindexed(coin(40), coin(50), 8 << ratio, 8 * rnd(2), base, 16));
+        end
+
+        // Widening at LMUL 8
+        3: begin
+          sew = 8 << rnd(3);
+          stream.push_back(set_vtype(avl, sew, 3));
+          if (sew > 8 && coin(50)) stream.push_back(v_op(pick('{"vfwadd.vv", "vfwmul.vv"}), 0, 8, 16));
+          else stream.push_back(v_op(pick('{"vwadd.vv", "vwmulu.vv", "vwaddu.wv"}), 0, 8, 16));
+        end
+
+        // FP widening and narrowing at SEW 64, integer narrowing at SEW 64
+        4: begin
+          stream.push_back(set_vtype(avl, 64, int'(rnd(3))));
+          case (rnd(4))
+            0: stream.push_back(v_op("vfwadd.vv", 0, 8, 16));
+            1: stream.push_back(vfunary("vfwcvt.f.f.v", 0, 8));
+            2: stream.push_back(v_op("vfwmacc.vf", 0, 8, bad_fp_scalar(64)));
+            default: stream.push_back(v_op(pick('{"vnsrl.wi", "vnclipu.wi"}), 0, 8, 1));
+          endcase
+        end
+
+        // Narrowing at LMUL 8, whose wide source would need sixteen registers
+        5: begin
+          sew = 8 << rnd(3);
+          stream.push_back(set_vtype(avl, sew, 3));
+          if (sew > 8 && coin(50)) stream.push_back(vfunary("vfncvt.f.f.w", 0, 16));
+          else stream.push_back(v_op(pick('{"vnsrl.wv", "vnsra.wi", "vnclip.wx"}), 0, 16, 8));
+        end
+
+        // Extension with a source EEW below 8
+        6: begin
+          sew = 8 << rnd(3);
+          stream.push_back(set_vtype(avl, sew, 0));
+          case (sew)
+            8: stream.push_back(vext(pick('{"vzext.vf2", "vsext.vf4", "vzext.vf8"}), 8, 16));
+            16: stream.push_back(vext(pick('{"vsext.vf4", "vzext.vf8"}), 8, 16));
+            default: stream.push_back(vext(pick('{"vzext.vf8", "vsext.vf8"}), 8, 16));
+          endcase
+        end
+
+        // vrgatherei16 index EMUL above 8
+        7: begin
+          stream.push_back(set_vtype(avl, 8, 3));
+          stream.push_back(v_op("vrgatherei16.vv", 0, 8, 16));
+        end
+
+        // FP at SEW 8, or a group not aligned to LMUL
+        default: begin
+          if (coin(50)) begin
+            stream.push_back(set_vtype(avl, 8, int'(rnd(3))));
+            stream.push_back(random_fp_insn());
+          end else begin
+            int unsigned regs;
+            lmul_log2 = 1 + int'(rnd(3));
+            regs = 1 << lmul_log2;
+            stream.push_back(set_vtype(avl, 8 << rnd(4), lmul_log2));
+            stream.push_back(v_op(pick('{"vadd.vv", "vmul.vv", "vsll.vv"}), regs * rnd(32 / regs) + 1,
+                                  regs * rnd(32 / regs), regs * rnd(32 / regs)));
+          end
+        end
+      endcase
+    endfunction
+
+    // A shape and an instruction whose source and destination overlap against the rules
+    function void add_bad_overlap(ref tb_program_t stream, input longint unsigned base);
+      int unsigned sew;
+      int lmul_log2;
+      int unsigned regs;
+      int unsigned group;
+      pick_shape(sew, lmul_log2, -1, 2);
+      if (sew == 64) sew = 32;
+      if (lmul_log2 < 0 && sew > 16) lmul_log2 = 0;
+      regs = (lmul_log2 > 0) ? 1 << lmul_log2 : 1;
+      group = 2 * regs * rnd(16 / regs);
+      stream.push_back(set_vtype(1 + rnd(vlmax_of(sew, lmul_log2)), sew, lmul_log2));
+      case (rnd(6))
+
+        // Widening destination over the lowest part of a source
+        0: begin
+          if (sew > 8 && coin(40))
+            stream.push_back(v_op(pick('{"vfwadd.vv", "vfwmul.vv", "vfwmacc.vv"}), group, group,
+                                  group + 2 * regs));
+          else if (coin(50))
+            stream.push_back(v_op(pick('{"vwadd.vv", "vwmulu.vv", "vwmacc.vv"}), group,
+                                  group + 2 * regs, group));
+          else stream.push_back(v_op(pick('{"vwaddu.vx", "vwsub.vx"}), group, group, rnd64()));
+        end
+
+        // Narrowing destination over the upper part of its source
+        1: begin
+          if (lmul_log2 < 0) stream.push_back(set_vtype(16, sew, 0));
+          if (sew > 8 && coin(40)) stream.push_back(vfunary("vfncvt.f.f.w", group + regs, group));
+          else stream.push_back(v_op(pick('{"vnsrl.wv", "vnsra.wi", "vnclipu.wx"}), group + regs,
+                                     group, 2 * regs + group));
+        end
+
+        // Masked write over v0, and v0 as the carry destination
+        2: begin
+          case (rnd(4))
+            0: stream.push_back(v_op(pick('{"vadd.vv", "vsub.vv", "vmul.vv"}), 0, 2 * regs,
+                                     4 * regs, 1'b1));
+            1: stream.push_back(vle(sew, 0, base, 1'b1));
+            2: stream.push_back(v_op(pick('{"vadc.vvm", "vmerge.vvm", "vsbc.vvm"}), 0, 2 * regs,
+                                     4 * regs));
+            default: stream.push_back(vext("vzext.vf2", 0, 2 * regs, 1'b1));
+          endcase
+        end
+
+        // Destination over a source where the instruction forbids any overlap
+        3: begin
+          case (rnd(5))
+            0: stream.push_back(v_op(pick('{"vslideup.vx", "vslide1up.vx"}), group, group, rnd(8),
+                                     coin(30)));
+            1: stream.push_back(v_op("vrgather.vv", group, 2 * regs + group, group));
+            2: stream.push_back(vcompress(group, 2 * regs + group, group));
+            3: stream.push_back(vmunary("viota.m", group, group));
+            default: stream.push_back(vmunary(pick('{"vmsbf.m", "vmsif.m", "vmsof.m"}), 4, 4));
+          endcase
+        end
+
+        // Mask destination inside a source group but not at its base
+        4: begin
+          if (regs == 1) begin
+            stream.push_back(set_vtype(1 + rnd(32), sew, 1));
+            regs = 2;
+          end
+          stream.push_back(v_op(pick('{"vmseq.vv", "vmslt.vx", "vmadc.vv"}), group + 1, group,
+                                2 * regs + group));
+        end
+
+        // Indexed segment load over its index, or a wider data group over a narrower index
+        default: begin
+          if (coin(50)) stream.push_back(vindexed(1'b0, coin(50), sew, group, base, group, 1'b0, 2));
+          else if (sew > 8) stream.push_back(vindexed(1'b0, coin(50), 8, group, base, group));
+          else stream.push_back(vindexed(1'b0, coin(50), 8, group, base, group, 1'b0, 3));
+        end
+      endcase
+    endfunction
+
+    // Reserved vtype, then instructions under vill, then a valid vtype again
+    function void add_vill(ref tb_program_t stream, input longint unsigned base);
+      logic [63:0] bad;
+      int unsigned sew;
+      int lmul_log2;
+      case (rnd(6))
+        0: bad = 64'h4 | (64'(rnd(4)) << 3);
+        1: bad = 64'h20 | 64'(rnd(32));
+        2: bad = (64'd1 << (8 + rnd(55))) | 64'(rnd(64));
+        3: begin
+          logic [7:0] fractions[6] = '{8'h1f, 8'h1e, 8'h1d, 8'h16, 8'h15, 8'h0d};
+          bad = 64'(fractions[rnd(6)]);
+        end
+        4: bad = {1'b1, 63'(rnd64())};
+        default: bad = '0;
+      endcase
+      if (bad == '0) begin
+        if (coin(50)) stream.push_back(vsetvli(1 + rnd(64), 11'h100 << rnd(3) | 11'(rnd(64))));
+        else stream.push_back(vsetivli(rnd(32), 10'h100 << rnd(2) | 10'(rnd(64))));
+      end else begin
+        stream.push_back(vsetvl(rnd(600), bad));
+      end
+
+      // Vector instructions are illegal under vill, whole-register moves and accesses are not
+      for (int i = 0; i < 1 + int'(rnd(4)); i++) begin
+        case (rnd(8))
+          0: stream.push_back(random_int_insn());
+          1: stream.push_back(random_fp_insn());
+          2: stream.push_back(random_mem_insn());
+          3: stream.push_back(vlre(1 << rnd(4), 8 << rnd(4), 8 * rnd(4), base));
+          4: stream.push_back(vmv_nr(1 << rnd(4), 8 * rnd(2), 16 + 8 * rnd(2)));
+          5: stream.push_back(vmv_x_s(rnd(32)));
+          6: stream.push_back(csr_read(coin(50) ? CsrVtype : CsrVl));
+          default: stream.push_back(coin(50) ? vlm(rnd(32), base) : vsr(1 << rnd(4), 0, base));
+        endcase
+      end
+      pick_shape(sew, lmul_log2, -3, 3);
+      stream.push_back(set_vtype(1 + rnd(vlmax_of(sew, lmul_log2)), sew, lmul_log2));
+    endfunction
+
+    // vl of zero, then instructions of every kind that must write nothing
+    function void add_vl_zero(ref tb_program_t stream, input longint unsigned base);
+      int unsigned sew;
+      int lmul_log2;
+      pick_shape(sew, lmul_log2, -3, 3);
+      if (coin(50)) stream.push_back(set_vtype(0, sew, lmul_log2, coin(50), coin(50)));
+      else stream.push_back(vsetivli(0, 10'(vtypei(sew, lmul_log2, coin(50), coin(50)))));
+      cur_sew  = sew;
+      cur_lmul = lmul_log2;
+      for (int i = 0; i < 1 + int'(rnd(4)); i++) begin
+        case (rnd(7))
+          0: stream.push_back(random_int_insn());
+          1: stream.push_back(random_fp_insn());
+          2: stream.push_back(random_mem_insn());
+          3: stream.push_back(vstrided(coin(50), sew, pick_reg(lmul_log2), base, sew / 8 * rnd(4)));
+          4: stream.push_back(random_permute_insn());
+          5: stream.push_back(coin(50) ? vleff(sew, pick_reg(lmul_log2), base) : vlm(rnd(32), base));
+          default: begin
+            case (rnd(5))
+              0: stream.push_back(vmv_s_x(rnd(32), rnd64()));
+              1: stream.push_back(vmv_x_s(rnd(32)));
+              2: stream.push_back(vfmv_s_f(rnd(32), bad_fp_scalar(sew < 16 ? 16 : sew)));
+              3: stream.push_back(vfmv_f_s(rnd(32)));
+              default: stream.push_back(vmv_nr(1 << rnd(4), 8 * rnd(4), 8 * rnd(4)));
+            endcase
+          end
+        endcase
+      end
+    endfunction
+
+    // vstart at or past vl, also past VLMAX, then one instruction
+    function void add_vstart_past_vl(ref tb_program_t stream, input longint unsigned base);
+      int unsigned sew;
+      int lmul_log2;
+      int unsigned vlmax;
+      int unsigned vl;
+      int unsigned start;
+      pick_shape(sew, lmul_log2, -3, 3);
+      vlmax = vlmax_of(sew, lmul_log2);
+      vl = rnd((vlmax < 24) ? vlmax + 1 : 25);
+      stream.push_back(set_vtype(vl, sew, lmul_log2, coin(50), coin(50)));
+      start = coin(70) ? vl + rnd(8) : vlmax + rnd(512 - vlmax);
+      if (start > 511) start = 511;
+      if (start < 32 && coin(70)) stream.push_back(csr_op("csrrwi", CsrVstart, start));
+      else stream.push_back(csr_op("csrrw", CsrVstart, start));
+      case (rnd(8))
+        0: stream.push_back(random_int_insn());
+        1: stream.push_back(random_fp_insn());
+        2: stream.push_back(random_mem_insn());
+        3: stream.push_back(vstrided(coin(50), sew, pick_reg(lmul_log2), base, sew / 8 * rnd(4)));
+        4: stream.push_back(random_fdiv_insn());
+        5: stream.push_back(random_intmul_insn());
+        6: stream.push_back(random_permute_insn());
+        default: begin
+          case (rnd(4))
+            0: stream.push_back(vle(sew, pick_reg(lmul_log2), base, coin(30)));
+            1: stream.push_back(vse(sew, pick_reg(lmul_log2), base, coin(30)));
+            2: stream.push_back(vleff(sew, pick_reg(lmul_log2), base));
+            default: stream.push_back(vmv_nr(1 << rnd(4), 8 * rnd(4), 8 * rnd(4)));
+          endcase
+        end
+      endcase
+    endfunction
+
   endclass
 
 endpackage
