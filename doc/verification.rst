@@ -456,8 +456,8 @@ legality rule.
      - run
    * - ``random_robust``, ``random_robust_reset``
      - One random stream that draws every bad input of the requirements' robustness list among ordinary instructions of every class, with page faults, AXI errors, stray flushes and random drains. ``random_robust_reset`` also asserts reset at random points of two segments (see Robustness stream)
-     - ``random_robust``: each item of the robustness list
-     - SEEDS_PENDING
+     - one per item of the robustness list: illegal instruction (reserved encoding, EEW and LMUL, overlap), configuration edge (``vill``, ``vl`` = 0, ``vstart`` at or past ``vl``), NaN and boxing, subnormal input (every width and widening), misaligned element, translation fault (element 0, later element, fault-only-first trim), AXI error (SLVERR and DECERR on reads and writes, record read back)
+     - run, seeds 401 and 402
    * - ``perf_strided_load``, ``perf_indexed_load``, ``perf_strided_store``, ``perf_indexed_store``
      - Rates of strided and indexed accesses (see Measurements)
      - DR-11
@@ -473,8 +473,8 @@ Robustness stream
 The requirements list the bad inputs on which the block must never hang or
 corrupt state. ``random_robust`` draws all of them in one stream, in
 ``dv/tb/spw_robust_tests.svh`` with the generator functions at the end of
-``dv/tb/spw_tb_pkg.sv``. The test runs six segments of 50 slots. In each slot
-it draws, with even odds, either an ordinary instruction or one bad input.
+``dv/tb/spw_tb_pkg.sv``. The test runs six segments of 50 slots. Each slot
+holds one bad input (45%) or one ordinary instruction (55%).
 An ordinary instruction is a configuration change or CSR access, an integer
 ALU, FP, memory, strided, indexed or segment, divide and conversion, multiply
 and fixed-point, or permute and reduction instruction from the generators of
@@ -802,6 +802,19 @@ and failed at the same store (see Known issues). ``reset_mid_write`` (seeds 305 
 ``random_intmul_e64`` and ``random_permute_mf8`` passed when run alone on a
 build of commit ``d1dfe60``, in 41 s to 66 s each. Every measurement meets
 its target.
+
+``random_robust`` and ``random_robust_reset`` were run alone on the coverage
+build, two at a time at low priority on a shared machine with a load average
+of 20 to 36. On a build of an earlier version of the test, which drew the
+error kind at random, put the error pages 96 pages above the data area and did
+not watch for a hang before a reset point, seeds 401 to 412 passed (six of
+each test), and so did ``random_mixed`` seeds 41 and 42 and
+``stress_axi_error_elem`` seed 311 on the same build, whose generator, model
+and cover points are those of the current tree. On a build of commit
+``0b01e38``, seeds 401, 402 and 413 to 420 passed (five of each test). A seed
+took 160 s to 480 s of wall-clock time under that load. Together the two seeds
+of the list hit every bin of ``random_robust`` (seed 402 alone misses DECERR
+on a write, because it draws only three error accesses).
 
 .. list-table:: Access rates
    :header-rows: 1
