@@ -4,6 +4,7 @@ dv/tb/spw_tb_pkg.sv
 dv/tb/spw_axi_mem_bfm.sv
 dv/tb/spw_tlb_bfm.sv
 dv/tb/spw_core_bfm.sv
+dv/tb/spw_order_monitor.sv
 dv/sw/spw_sw_trace_pkg.sv
 dv/formal/spw_scoreboard_window.sv
 dv/sva/spw_scoreboard_sva.sv

@@ -101,6 +101,21 @@ module tb_top;
       .axi_resp_o(axi_resp)
   );
 
+  // Memory-order invariant and per-instruction flags
+  spw_order_monitor u_order (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .issue_valid_i(issue_valid),
+      .issue_ready_i(issue_ready),
+      .issue_i(issue),
+      .report_valid_i(report_valid),
+      .report_ready_i(report_ready),
+      .report_i(report),
+      .flush_i(flush),
+      .axi_req_i(axi_req),
+      .axi_resp_i(axi_resp)
+  );
+
   // Reference model memory, kept apart from the DUT's memory
   class tb_mem_cb extends ref_mem_cb;
     tb_page_map  map;
@@ -167,11 +182,26 @@ module tb_top;
     ref_report_t expected;
     report_t observed;
     string where;
+    bit own_flags;
+    logic [4:0] accrued;
     observed = record.report;
+
+    // Step the model from clear flags, so that its flags are this instruction's alone. CSR
+    // instructions are left out, because they read and write the accrued flags.
+    own_flags = record.entry.insn[6:0] != OpcodeSystem;
+    accrued = model.fflags;
+    if (own_flags) model.fflags = '0;
     expected = model.step(record.entry.insn, record.entry.rs1, record.entry.rs2, record.entry.frs1,
                           observed.tag);
     checked_reports++;
     where = $sformatf("tag %0d '%s' (%08h)", observed.tag, record.entry.text, record.entry.insn);
+
+    // Compare them with the flags of the instruction's completion, whenever it comes
+    if (own_flags) begin
+      u_order.expect_flags(observed.tag, model.fflags,
+                           observed.status == RPT_DONE && expected.status == STATUS_DONE, where);
+      model.fflags = model.fflags | accrued;
+    end
 
     // Name what the model finds illegal, to check that a directed stream is what it means to be
     if (show_illegal && expected.status == STATUS_ILLEGAL) $display("  ILLEGAL %s", where);
@@ -711,6 +741,9 @@ module tb_top;
   endtask
 
   // Drain handshake, then every AXI transaction must have completed
+  assert property (@(posedge clk) disable iff (!rst_n) drain_req && drain_ack |-> store_count == 0)
+  else $error("drain acknowledged with store count %0d", store_count);
+
   task automatic drain();
     longint unsigned waited;
     bit ok;
@@ -721,6 +754,13 @@ module tb_top;
       waited++;
     end
     if (!drain_ack) mismatch("drain never acknowledged");
+
+    // Check the counts in the cycle of the acknowledge, which covers every older instruction
+    if (drain_ack && (store_count != 0 || u_mem.outstanding_reads != 0
+                      || u_mem.outstanding_writes != 0)) begin
+      mismatch($sformatf("drain acknowledged with store count %0d, %0d reads and %0d writes outstanding",
+                         store_count, u_mem.outstanding_reads, u_mem.outstanding_writes));
+    end
     u_mem.wait_idle(100, ok);
     if (!ok) mismatch("AXI transactions outstanding after drain acknowledge");
     @(negedge clk);
@@ -776,7 +816,36 @@ module tb_top;
     repeat (2) @(negedge clk);
   endtask
 
+  // Drain once more at the end, then every count must be back at zero and every flag set met
+  task automatic final_checks();
+    bit ok;
+    int unsigned waited;
+    wait_core_quiet(ok);
+    if (!ok) mismatch("core model still busy at the end of the test");
+    drain();
+    if (store_count != 0 || u_mem.outstanding_reads != 0 || u_mem.outstanding_writes != 0
+        || !u_mem.idle()) begin
+      mismatch($sformatf("at the end: store count %0d, %0d reads and %0d writes outstanding",
+                         store_count, u_mem.outstanding_reads, u_mem.outstanding_writes));
+    end
+    waited = 0;
+    while (u_order.unmatched_flags() != 0 && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (u_order.unmatched_flags() != 0) begin
+      mismatch($sformatf("%0d instructions with FP flags expected never completed",
+                         u_order.unmatched_flags()));
+    end
+    $display("  %s", u_order.summary());
+  endtask
+
   task automatic end_test();
+    if (mismatches == 0) final_checks();
+    if (u_order.flag_errors != 0) begin
+      mismatch($sformatf("%0d instructions completed with other FP flags than the model's",
+                         u_order.flag_errors));
+    end
     $display(
         "  %0d reports checked, %0d issued, %0d traps, %0d discarded, %0d AXI reads, %0d writes",
         checked_reports, u_core.issued_count, u_core.trap_count, u_core.discard_count,
