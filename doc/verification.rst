@@ -18,6 +18,8 @@ nets listed under Measurements.
      - Directed, random and measurement tests, included in ``tb_top``
    * - ``dv/tb/spw_core_bfm.sv``
      - Core model: issue, reports, traps, flush and resume
+   * - ``dv/tb/spw_order_monitor.sv``
+     - Memory-order invariant monitor and per-instruction FP flags
    * - ``dv/tb/spw_tlb_bfm.sv``
      - Translation model with latency, backpressure and faults
    * - ``dv/tb/spw_axi_mem_bfm.sv``
@@ -195,6 +197,137 @@ request is valid in reset or in the first cycle after its release, that
 report stays stable until taken, that control outputs are never unknown out of
 reset, and that ``drain_ack_o`` is never high while an AXI transaction is
 outstanding.
+
+Invariants
+----------
+
+The requirements name four invariants. Each is carried by the checks in the
+table below, and the sections after it describe the ones that belong to the
+top-level testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Carried by
+   * - 1. No younger instruction writes the register file or sends a store
+       before an older memory instruction's translation outcome is reported
+     - The order monitor (``spw_order_monitor``) in every top-level test,
+       which fails in the cycle of the write. The register and memory
+       comparison with the model catches the cases in which the older
+       instruction then traps.
+   * - 2. A chained read never sees an element group before its producer
+       writes it, and no group is overwritten before every older reader has
+       it
+     - The scoreboard proof of ``make formal`` and its bind assertions
+       (``older_write_reported``, ``older_read_reported``) in
+       ``test-sequencer`` and ``test-top``, and the register and memory
+       comparison with the model, which a group read too early or
+       overwritten too soon makes differ
+   * - 3. Every AXI request receives exactly one response, and the
+       outstanding counts return to zero
+     - The AXI model, which answers each request once and asserts that no
+       response comes without an outstanding request, the ID tracker proof
+       and its bind assertions, the acknowledge checks below at every drain,
+       and the final drain of every test
+   * - 4. Each FP result is rounded exactly once, bit-exact in all five
+       rounding modes, with flags ORed per element
+     - The comparison of every register and stored byte with the reference
+       model, whose FP arithmetic ``test-ref_fp`` checks bit for bit against
+       softfloat vectors in all five rounding modes, the FP unit testbenches,
+       and the per-instruction flag check below
+
+Order monitor
+~~~~~~~~~~~~~
+
+``spw_order_monitor`` is instantiated in ``tb_top`` and so runs in every
+top-level test. It stops the run with an ``order monitor`` error in the cycle
+in which a lane writes a register-file word, or the block presents an AW
+request or a W beat, for an instruction that is younger than a memory
+instruction whose report has not yet been taken at the report port.
+
+Program order is the order of the core model's issue handshakes. A memory
+instruction is any instruction with the LOAD-FP or STORE-FP major opcode and a
+vector width, from its issue handshake until the handshake of its report. One
+that turns out to be illegal is therefore held to the same rule until its
+illegal report. After a trap report, whether a memory trap or an illegal
+instruction, every younger instruction counts as discarded, and instructions
+issued before the flush that follows are left out.
+
+The monitor reads a few signals inside the block by hierarchy to tie each
+write to its instruction:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - Use
+   * - Allocation port of the report queue in dispatch
+     - The iid of every entry, with its core tag, or the mark of an internal
+       entry (reshuffle, scratch copy or reduction fold)
+   * - Micro-op and raw write inputs of the lanes
+     - The iid of each result, queued per lane and writeback source
+   * - ``wb_done`` and ``wb_entry`` of each lane, and the write ports of
+       ``spw_lane_vrf``
+     - The cycle and word of each register-file write with a byte enable set,
+       and the source it came from
+   * - ``any_fire`` and ``fire_qidx`` of ``spw_lsu_store``
+     - The store that starts each AXI write, whose AW request and W beats
+       then follow in order
+   * - Completion port of the sequencer
+     - The FP flags of each instruction
+
+An internal entry is placed just after the last reported instruction
+allocated before it. A reshuffle inserted for a load is therefore older than
+that load and may write before the load's report, while a reshuffle, scratch
+copy or fold inserted for a later instruction is held to the rule like that
+instruction. Writes to the hidden scratch and accumulator registers are
+checked like any other. The monitor also stops the run on a write by an
+instruction discarded behind a trap, and on any write, AW request or W beat
+that it cannot tie to an allocated instruction.
+
+It cannot see the following:
+
+* a write whose byte enables are all low, which changes nothing;
+* the mask accumulator of a lane taking a result before the last micro-op of
+  a mask word, which is not a register-file write;
+* AXI reads, which need no permission;
+* instructions issued in the cycle of a flush or between a trap report and
+  its flush, which the block drops;
+* the stronger rule of the interface document, under which an instruction
+  waits for the reports of every older instruction, since only memory
+  instructions are waited for here.
+
+Each test prints a line with the number of register-file writes, AW requests
+and W beats checked, and how many of them came while a memory instruction was
+unreported.
+
+Counts and flags
+~~~~~~~~~~~~~~~~
+
+At every drain acknowledge, whether raised by ``drain()``, the locator or a
+test of its own, ``store_count_o`` must be zero and no AXI read or write may
+be outstanding in the AXI model. This follows from the interface document,
+because the acknowledge in cycle t+1 needs every memory instruction finished
+in cycle t and the store count in cycle t+1 counts the stores pending in
+cycle t. At the end of every test that has no mismatch so far, ``end_test``
+waits until the core model is quiet, drains once more and requires the store
+count, both outstanding counts and the AXI model's queues to be empty.
+
+FP flags are compared per instruction. The checker steps the model for each
+report from clear flags, so that the model's flags afterwards are those of
+that instruction alone, and ORs them back into the model's accrued flags.
+Instructions with the SYSTEM major opcode (the forwarded CSR accesses) are left
+out, because they read and write the accrued flags themselves. The monitor
+ORs the flags of the instruction's completion on the sequencer's completion
+port with those of the internal entries allocated just before it (the fold
+of a split reduction), and compares them with the model's once both the
+completion and the report have been seen. A difference counts as a mismatch
+of the test. At the end of the test, an instruction that reported without a
+trap and whose expected flags are nonzero must have completed. Before this
+check the flags were seen only through the ``fflags`` and ``fcsr`` reads in
+the instruction streams, where the flags of many instructions are already
+ORed together.
 
 Test plan
 ---------
