@@ -1,30 +1,5 @@
 // Memory-order invariant monitor
 
-// Fails in the cycle a lane writes a register-file word, or the block sends an AW request or a W
-// beat, for an instruction that is younger in program order than a memory instruction whose
-// report has not yet been taken at the report port. A memory instruction is any instruction with
-// the LOAD-FP or STORE-FP major opcode and a vector width, so one that turns out illegal is held
-// to the same rule until its illegal report. Program order is the order of the core model's issue
-// handshakes. The monitor also fails on a write by an instruction discarded behind a trap, and it
-// collects the FP flags of every instruction for the per-instruction flag check.
-//
-// What it reads inside the block:
-//   report queue allocation   iid, core tag and whether the entry is internal
-//   lane inputs               iid of every micro-op and raw write, per port
-//   lane writeback            done per source and the word it takes
-//   lane register file        bank write enables, rows and byte enables
-//   store path                the queue entry of every write it starts (AW and W order)
-//   sequencer completions     iid and FP flags
-// Internal entries (reshuffles, scratch copies and reduction folds) take their place just after
-// the last reported instruction allocated before them, so a reshuffle inserted for a load is
-// older than that load and a fold is younger than every instruction before its reduction.
-//
-// What it cannot see: a write with every byte enable low, which changes nothing; mask-accumulator
-// updates before the last micro-op of a mask word, which are not register-file writes; AXI reads,
-// which need no permission; an instruction issued in the cycle of a flush or between a trap
-// report and its flush, which the block drops; and the permission that the interface gives on
-// every older report, since only memory instructions are waited for here.
-
 module spw_order_monitor
   import spw_pkg::*;
   import spw_if_pkg::*;
@@ -41,6 +16,32 @@ module spw_order_monitor
     input axi_req_t axi_req_i,
     input axi_resp_t axi_resp_i
 );
+
+  // Fails in the cycle a lane writes a register-file word, or the block sends an AW request or a W
+  // beat, for an instruction that is younger in program order than a memory instruction whose
+  // report has not yet been taken at the report port. A memory instruction is any instruction with
+  // the LOAD-FP or STORE-FP major opcode and a vector width, so one that turns out illegal is held
+  // to the same rule until its illegal report. Program order is the order of the core model's issue
+  // handshakes. The monitor also fails on a write by an instruction discarded behind a trap, and it
+  // collects the FP flags of every instruction for the per-instruction flag check.
+  //
+  // What it reads inside the block:
+  //   report queue allocation   iid, core tag and whether the entry is internal
+  //   lane inputs               iid of every micro-op and raw write, per port
+  //   lane writeback            done per source and the word it takes
+  //   lane register file        bank write enables, rows and byte enables
+  //   store path                the queue entry of every write it starts (AW and W order)
+  //   sequencer completions     iid and FP flags
+  // Internal entries (reshuffles, scratch copies and reduction folds) take their place just after
+  // the last reported instruction allocated before them, so a reshuffle inserted for a load is
+  // older than that load and a fold is younger than every instruction before its reduction.
+  //
+  // What it cannot see:
+  //   a write with every byte enable low, which changes nothing
+  //   a mask-accumulator update before the last micro-op of a mask word, not a register write
+  //   AXI reads, which need no permission
+  //   instructions issued in a flush cycle or between a trap report and its flush
+  //   the interface's stronger rule that waits for every older report, not only memory ones
 
   // Writeback sources of a lane: the three unit ports, then the LSU and cross-lane raw writes
   localparam int unsigned NumSources = 5;
@@ -266,6 +267,24 @@ module spw_order_monitor
     return count;
   endfunction
 
+  // Name the first few of them, with what the completion side has seen
+  function automatic void print_unmatched(int unsigned limit);
+    int unsigned count;
+    count = 0;
+    foreach (expected[seq]) begin
+      if (!expected[seq].compare || expected[seq].flags == '0 || count >= limit) continue;
+      count++;
+      if (dut_flags.exists(seq)) begin
+        $display("  unmatched flags: issue %0d %s, expected %05b, completion %0d, %0d parts open",
+                 seq, expected[seq].where, expected[seq].flags, dut_flags[seq].own_done,
+                 dut_flags[seq].open_parts);
+      end else begin
+        $display("  unmatched flags: issue %0d %s, expected %05b, never allocated", seq,
+                 expected[seq].where, expected[seq].flags);
+      end
+    end
+  endfunction
+
   function automatic void add_flags(longint unsigned seq, logic [4:0] flags, bit own);
     if (!dut_flags.exists(seq)) dut_flags[seq] = '{allocated: 1'b0, own_done: 1'b0, open_parts: 0,
                                                    flags: '0};
@@ -360,6 +379,7 @@ module spw_order_monitor
 
           // Give the internal entries before it to this instruction
           foreach (orphans[i]) begin
+            if (slots[orphans[i]].discarded) continue;
             slots[orphans[i]].owner = seq;
             slots[orphans[i]].owner_known = 1'b1;
             if (slots[orphans[i]].early_done) dut_flags[seq].flags |= slots[orphans[i]].early_flags;
@@ -387,6 +407,7 @@ module spw_order_monitor
           foreach (slots[i]) if (slots[i].live && slots[i].key > 2 * longint'(seq)) begin
             slots[i].discarded = 1'b1;
           end
+          orphans.delete();
           dropping = 1'b1;
         end
       end

@@ -836,6 +836,7 @@ module tb_top;
     if (u_order.unmatched_flags() != 0) begin
       mismatch($sformatf("%0d instructions with FP flags expected never completed",
                          u_order.unmatched_flags()));
+      u_order.print_unmatched(5);
     end
     $display("  %s", u_order.summary());
   endtask
