@@ -298,9 +298,21 @@ It cannot see the following:
   waits for the reports of every older instruction, since only memory
   instructions are waited for here.
 
-Each test prints a line with the number of register-file writes, AW requests
-and W beats checked, and how many of them came while a memory instruction was
-unreported.
+Each test prints an ``order monitor`` line with the number of register-file
+writes, AW requests and W beats checked, the number of these checked while
+some memory instruction was unreported, and the number of flag sets compared.
+In ``smoke``, 314 of 411 checked writes came while a memory instruction was
+unreported, and in ``dr06_slow_translation`` nearly all of them did.
+
+Two deliberate test bugs in copies of the tree (rows M92 and M93 of the
+mutant table, see the mutant README) show the monitor at work. Under M92,
+which gives write permission to the entry just after the report queue's head,
+the monitor fires in ``xlate_queue_full``, ``segment_resume``,
+``random_mem`` and ``dr06_indexed``, each of which otherwise passes, so only
+the monitor sees the fault there. Under M93, which lets the store path use
+the permission of the iid before each store, it fires in ``random_mem`` seed
+32 on the AW request of a store discarded behind a trap, and that test also
+passes otherwise.
 
 Counts and flags
 ~~~~~~~~~~~~~~~~
