@@ -314,6 +314,19 @@ the permission of the iid before each store, it fires in ``random_mem`` seed
 32 on the AW request of a store discarded behind a trap, and that test also
 passes otherwise.
 
+On the tree that added the monitor, 92 lines of the test list (and the BFM
+self-test) were run with it and passed with the monitor silent, 75 of them on
+the current monitor and the rest on its first version, which differed only in
+the flag bookkeeping. ``stress_mem_chain`` seeds 341 and 342 were stopped at
+the 3,600 s wall-clock limit of ``run_top.sh`` on a machine at a load average
+of about 25, with the monitor silent until then. ``stress_mem_chain`` seed
+343, both ``stress_drain_elem`` seeds, ``random_mem_ext``,
+``random_permute``, ``random_fdiv``, ``random_intmul`` (seeds 211 and 212),
+``random_int`` seed 12, ``reset_mid_write`` seed 306, ``stress_reset_elem``
+seed 302, ``perf_sgemm_wide``, ``perf_sgemm_single``,
+``vrgather_past_vlmax``, ``ordered_store`` and ``elem_order_hold`` were not
+run with the monitor.
+
 Counts and flags
 ~~~~~~~~~~~~~~~~
 
