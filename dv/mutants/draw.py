@@ -60,11 +60,22 @@ def rtl_files(file_list):
     return files
 
 
-def candidates(unit):
+def line_ranges(specs):
+    ranges = {}
+    for spec in specs or []:
+        name, _, span = spec.rpartition(":")
+        first, _, last = span.partition("-")
+        ranges.setdefault(name, []).append((int(first), int(last or first)))
+    return ranges
+
+
+def candidates(unit, ranges=None):
     file_list, _kind, _test, *prefix = UNITS[unit]
     rows = []
     for name in rtl_files(file_list):
         if "/pkg/" in name or (prefix and not Path(name).name.startswith(prefix[0])):
+            continue
+        if ranges is not None and name not in ranges:
             continue
         in_assertions = False
         for number, text in enumerate(Path(name).read_text().splitlines(), 1):
@@ -73,6 +84,9 @@ def candidates(unit):
             if text.strip().startswith("`endif"):
                 in_assertions = False
             if in_assertions or SKIP.search(text) or not CANDIDATE.search(text):
+                continue
+            if ranges is not None and not any(first <= number <= last
+                                              for first, last in ranges[name]):
                 continue
             if mutate(text) is not None:
                 rows.append(f"{unit}\t{name}\t{number}")
@@ -102,6 +116,11 @@ def main():
     parser.add_argument("--kinds", nargs="+", default=["control", "datapath"])
     parser.add_argument("--units", nargs="+", default=list(UNITS),
                         help="draw only from these units, for a unit that joins later")
+    parser.add_argument("--lines", nargs="+", metavar="FILE:FIRST-LAST",
+                        help="draw only from these line ranges of the units' files")
+    parser.add_argument("--test", help="test target of the new rows, instead of the unit's own")
+    parser.add_argument("--first-id", type=int,
+                        help="number of the first new row, where lower numbers are held for other rows")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -114,11 +133,12 @@ def main():
     # Never draw a line twice, even after it moved or for another unit that shares its file
     taken = {(row.split("\t")[2], row.split("\t")[4]) for row in existing}
 
+    ranges = line_ranges(args.lines) if args.lines else None
     pools = {"control": [], "datapath": []}
     for unit, (_file_list, kind, *_rest) in UNITS.items():
         if unit not in args.units:
             continue
-        pools[kind] += [row for row in candidates(unit)
+        pools[kind] += [row for row in candidates(unit, ranges)
                         if (row.split("\t")[1], line_text(*row.split("\t")[1:])) not in taken]
 
     drawn = []
@@ -135,13 +155,15 @@ def main():
 
     rows = existing[:]
     next_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
+    next_id = max(next_id, args.first_id or 0)
     for line in drawn:
         unit, name, number = line.split("\t")
         text = Path(name).read_text().splitlines()[int(number) - 1]
         new = mutate(text)
         if new is None:
             continue
-        fields = [f"M{next_id:02d}", unit, name, number, text.strip(), new.strip(), UNITS[unit][2]]
+        test = args.test or UNITS[unit][2]
+        fields = [f"M{next_id:02d}", unit, name, number, text.strip(), new.strip(), test]
         columns = header.split("\t")
         fields += [""] * (len(columns) - len(fields))
 
