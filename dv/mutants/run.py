@@ -193,6 +193,10 @@ def main():
         print("mutants: no mutant selected")
         return 1
 
+    # Leave the rows of the top-level tests to make mutants-top, which runs outside CI
+    outside = [row for row in rows if row["test"] == "test-top"]
+    rows = [row for row in rows if row["test"] != "test-top"]
+
     # Stop before any run when a proof cannot be rerun
     if any(row.get("proof", "").strip() for row in rows) and not shutil.which("eqy"):
         print("mutants: eqy is missing, so the proved rows cannot be checked")
@@ -258,9 +262,11 @@ def main():
                 or verdict.startswith("proved") or verdict.startswith("survived, listed open")):
             failures += 1
         print(f"mutants: {row['id']} {row['unit']} {row['test']} -> {verdict}")
+    for row in outside:
+        print(f"mutants: {row['id']} {row['unit']} {row['test']} -> outside CI, run by make mutants-top")
     minutes = (time.monotonic() - start) / 60
     print(f"mutants: finished in {minutes:.1f} minutes")
-    print(f"{len(jobs) - failures} passed, {failures} failed")
+    print(f"{len(jobs) - failures} passed, {failures} failed, {len(outside)} outside CI")
     return 1 if failures else 0
 
 
