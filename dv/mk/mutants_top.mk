@@ -1,0 +1,9 @@
+# Mutants judged by the top-level tests, outside CI
+MUTANT_TOP_JOBS ?= 2
+MUTANT_TOP_ROW_JOBS ?= 1
+MUTANT_TOP_IDS ?=
+.PHONY: mutants-top
+mutants-top:
+	nice -n 19 python3 dv/mutants/run_top.py --work $(BUILD)/mutants-top --jobs $(MUTANT_TOP_JOBS) \
+	  --row-jobs $(MUTANT_TOP_ROW_JOBS) --build-jobs $(MUTANT_TOP_ROW_JOBS) \
+	  $(if $(MUTANT_TOP_IDS),--ids $(MUTANT_TOP_IDS))
