@@ -86,7 +86,7 @@ def read_known(path):
     return known
 
 
-def test_order(row, tests):
+def test_order(row, tests, first_only=False):
     first = FIRST_TESTS.get(row["file"])
     if first is None:
         first = next((names for folder, names in FIRST_BY_FOLDER.items()
@@ -95,6 +95,8 @@ def test_order(row, tests):
     # Start with the smoke test, then the row's own tests, then the rest with the longest last
     names = ["smoke"] + [name for name in first if name != "smoke"]
     order = [test for name in names for test in tests if test[0] == name]
+    if first_only:
+        return order
     middle = [test for test in tests if test not in order and test[0] not in LAST_TESTS]
     last = [test for name in LAST_TESTS for test in tests if test[0] == name and test not in order]
     return order + middle + last
@@ -168,7 +170,7 @@ class Stopper:
 
     def start(self, command, cwd, log, env=None):
         with self.lock:
-            if self.stopped:
+            if self.stopped or STOPPING.is_set():
                 return None
             process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
                                        env=clean_env(env), start_new_session=True)
@@ -197,6 +199,25 @@ class Stopper:
 
 
 STOPPERS = []
+STOPPING = threading.Event()
+PRIMED = threading.Event()
+FIRST_BUILD = threading.Lock()
+
+
+def build(row, root, work, stopper, args):
+    wait_for_memory(row["id"])
+    print(f"mutants-top: {row['id']} building tb_top in {root}", flush=True)
+
+    # Leave out the precompiled header, whose contents differ from build to build, because
+    # ccache would then miss every object of another copy
+    env = dict(cache_env(work), JOBS=str(args.build_jobs),
+               MAKEFLAGS="VK_PCH_I_FAST= VK_PCH_I_SLOW=")
+    with open(root / "build.log", "w") as log:
+        process = stopper.start(["bash", "dv/tb/run_top.sh", "build/tb", "build"], root, log, env)
+        if process is None:
+            return None
+        timed_out = stopper.wait(process, args.build_timeout)
+    return not timed_out and process.returncode == 0
 
 
 def run_row(row, work, tests, known, spike, args):
@@ -204,26 +225,28 @@ def run_row(row, work, tests, known, spike, args):
     start = time.monotonic()
     stopper = Stopper()
     STOPPERS.append(stopper)
+    if STOPPING.is_set():
+        return row, "not run", "", 0, 0.0
     if not prepare(root, row):
         return row, "line gone", "", 0, time.monotonic() - start
 
-    # Build tb_top in the copy, through the compiler cache
-    wait_for_memory(row["id"])
-    print(f"mutants-top: {row['id']} building tb_top in {root}", flush=True)
-    with open(root / "build.log", "w") as log:
-        process = stopper.start(["bash", "dv/tb/run_top.sh", "build/tb", "build"], root, log,
-                                dict(cache_env(work), JOBS=str(args.build_jobs)))
-        if process is None:
-            return row, "not run", "", 0, time.monotonic() - start
-        timed_out = stopper.wait(process, args.build_timeout)
-    if timed_out or process.returncode != 0:
+    # Build tb_top in the copy, the first copy alone, so that it fills the cache for the others
+    if PRIMED.is_set():
+        built = build(row, root, work, stopper, args)
+    else:
+        with FIRST_BUILD:
+            built = build(row, root, work, stopper, args)
+            PRIMED.set()
+    if built is None:
+        return row, "not run", "", 0, time.monotonic() - start
+    if not built:
         return row, "no kill (build error)", "see build.log", 0, time.monotonic() - start
     binary = root / "build/tb/obj/Vtb_top"
     (root / "logs").mkdir(exist_ok=True)
     print(f"mutants-top: {row['id']} built after {time.monotonic() - start:.0f} s", flush=True)
 
     # Run the tests, the row's likely killers first, and stop at the first kill
-    order = test_order(row, tests)
+    order = test_order(row, tests, args.first_only)
     lock = threading.Lock()
     state = {"kill": None, "ran": 0, "no_kill": []}
 
@@ -278,6 +301,9 @@ def run_row(row, work, tests, known, spike, args):
     if state["no_kill"]:
         return row, "no kill", "; ".join(state["no_kill"]), state["ran"], elapsed
 
+    if args.first_only:
+        return row, "undecided, only its first tests ran", f"{len(order)} passed", state["ran"], elapsed
+
     # Rerun the proofs of a survivor, as make mutants does
     if row.get("proof", "").strip():
         failed = prove(root, row, args.timeout)
@@ -294,9 +320,11 @@ def main():
     parser.add_argument("--work", default="build/mutants-top")
     parser.add_argument("--jobs", type=int, default=2, help="rows at a time")
     parser.add_argument("--row-jobs", type=int, default=1, help="tests of one row at a time")
-    parser.add_argument("--build-jobs", type=int, default=1, help="compile jobs of one build")
+    parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of one build")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one test")
     parser.add_argument("--build-timeout", type=int, default=7200)
+    parser.add_argument("--first-only", action="store_true",
+                        help="run only the smoke test and the row's own tests, as a quick first pass")
     args = parser.parse_args()
 
     rows = [row for row in read_table(args.table) if row["test"] == "test-top"]
@@ -316,21 +344,26 @@ def main():
     print(f"mutants-top: running {len(rows)} rows against {len(tests)} top-level tests, "
           f"{args.jobs} rows at a time and {args.row_jobs} tests per row", flush=True)
 
+    # Stop the builds and tests of every row on a termination, since each runs in its own session
+    def terminate(_signal, _frame):
+        STOPPING.set()
+        for stopper in STOPPERS:
+            stopper.stop()
+        sys.exit(1)
+
+    signal.signal(signal.SIGTERM, terminate)
+    signal.signal(signal.SIGINT, terminate)
+
     outcomes = {}
     start = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         runs = [pool.submit(run_row, row, work, tests, known, spike, args) for row in rows]
-        try:
-            for run in as_completed(runs):
-                row, outcome, evidence, ran, elapsed = run.result()
-                outcomes[row["id"]] = (outcome, evidence, ran)
-                detail = f": {evidence}" if evidence else ""
-                print(f"mutants-top: {row['id']} {row['file']}:{row['line']} -> {outcome} after "
-                      f"{ran} tests and {elapsed:.0f} s{detail}", flush=True)
-        except KeyboardInterrupt:
-            for stopper in STOPPERS:
-                stopper.stop()
-            raise
+        for run in as_completed(runs):
+            row, outcome, evidence, ran, elapsed = run.result()
+            outcomes[row["id"]] = (outcome, evidence, ran)
+            detail = f": {evidence}" if evidence else ""
+            print(f"mutants-top: {row['id']} {row['file']}:{row['line']} -> {outcome} after "
+                  f"{ran} tests and {elapsed:.0f} s{detail}", flush=True)
 
     # Only a kill, a proof, a waiver or a row listed open passes
     failures = 0
