@@ -201,10 +201,11 @@ class Stopper:
 STOPPERS = []
 STOPPING = threading.Event()
 PRIMED = threading.Event()
+REFERENCE = {}
 FIRST_BUILD = threading.Lock()
 
 
-def build(row, root, work, stopper, args):
+def build(row, root, work, stopper, args, objects):
     wait_for_memory(row["id"])
     print(f"mutants-top: {row['id']} building tb_top in {root}", flush=True)
 
@@ -212,6 +213,13 @@ def build(row, root, work, stopper, args):
     # ccache would then miss every object of another copy
     env = dict(cache_env(work), JOBS=str(args.build_jobs),
                MAKEFLAGS="VK_PCH_I_FAST= VK_PCH_I_SLOW=")
+
+    # Copy the objects of unchanged sources from an earlier build, because Verilator rewrites
+    # every source and a mutant changes only a few
+    if objects and Path(objects).is_dir():
+        env.update(VERILATOR=str(Path(__file__).resolve().parent / "verilator_reuse.sh"),
+                   VERILATOR_REAL=os.environ.get("VERILATOR", "verilator"),
+                   MUTANT_OBJECTS=str(Path(objects).resolve()))
     with open(root / "build.log", "w") as log:
         process = stopper.start(["bash", "dv/tb/run_top.sh", "build/tb", "build"], root, log, env)
         if process is None:
@@ -232,11 +240,17 @@ def run_row(row, work, tests, known, spike, args):
 
     # Build tb_top in the copy, the first copy alone, so that it fills the cache for the others
     if PRIMED.is_set():
-        built = build(row, root, work, stopper, args)
+        built = build(row, root, work, stopper, args, REFERENCE.get("objects"))
     else:
         with FIRST_BUILD:
-            built = build(row, root, work, stopper, args)
-            PRIMED.set()
+            if PRIMED.is_set():
+                built = build(row, root, work, stopper, args, REFERENCE.get("objects"))
+            else:
+                # A copy that fails to build leaves the first build to the next row
+                built = build(row, root, work, stopper, args, args.objects)
+                if built:
+                    REFERENCE["objects"] = root / "build/tb/obj"
+                    PRIMED.set()
     if built is None:
         return row, "not run", "", 0, time.monotonic() - start
     if not built:
@@ -323,6 +337,8 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of one build")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one test")
     parser.add_argument("--build-timeout", type=int, default=7200)
+    parser.add_argument("--objects", default="build/tb/obj",
+                        help="objects of an earlier tb_top build for the first copy to reuse")
     parser.add_argument("--first-only", action="store_true",
                         help="run only the smoke test and the row's own tests, as a quick first pass")
     args = parser.parse_args()
