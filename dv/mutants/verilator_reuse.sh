@@ -35,4 +35,9 @@ for source in "$mdir"/*.cpp; do
     reused=$((reused + 1))
   fi
 done
+
+# Copy the runtime library objects, which depend only on Verilator and the flags
+for object in "$reference"/verilated*.o; do
+  [ -f "$object" ] && cp "$object" "$mdir/" && reused=$((reused + 1))
+done
 echo "verilator_reuse: reused $reused objects of $reference"
