@@ -235,11 +235,20 @@ def run_row(row, work, tests, known, spike, args):
     STOPPERS.append(stopper)
     if STOPPING.is_set():
         return row, "not run", "", 0, 0.0
-    if not prepare(root, row):
+
+    # Keep a copy whose build finished in an earlier run, when asked to
+    binary = root / "build/tb/obj/Vtb_top"
+    kept = (args.keep_builds and binary.exists() and (root / "build.log").exists()
+            and "tb_top ready" in (root / "build.log").read_text())
+    if kept:
+        print(f"mutants-top: {row['id']} keeps its earlier build", flush=True)
+    elif not prepare(root, row):
         return row, "line gone", "", 0, time.monotonic() - start
 
     # Build tb_top in the copy, the first copy alone, so that it fills the cache for the others
-    if PRIMED.is_set():
+    if kept:
+        built = True
+    elif PRIMED.is_set():
         built = build(row, root, work, stopper, args, REFERENCE.get("objects"))
     else:
         with FIRST_BUILD:
@@ -247,7 +256,7 @@ def run_row(row, work, tests, known, spike, args):
                 built = build(row, root, work, stopper, args, REFERENCE.get("objects"))
             else:
                 # A copy that fails to build leaves the first build to the next row
-                built = build(row, root, work, stopper, args, args.objects)
+                built = build(row, root, work, stopper, args, None)
                 if built:
                     REFERENCE["objects"] = root / "build/tb/obj"
                     PRIMED.set()
@@ -255,7 +264,6 @@ def run_row(row, work, tests, known, spike, args):
         return row, "not run", "", 0, time.monotonic() - start
     if not built:
         return row, "no kill (build error)", "see build.log", 0, time.monotonic() - start
-    binary = root / "build/tb/obj/Vtb_top"
     (root / "logs").mkdir(exist_ok=True)
     print(f"mutants-top: {row['id']} built after {time.monotonic() - start:.0f} s", flush=True)
 
@@ -339,6 +347,8 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=7200)
     parser.add_argument("--objects", default="build/tb/obj",
                         help="objects of an earlier tb_top build for the first copy to reuse")
+    parser.add_argument("--keep-builds", action="store_true",
+                        help="keep the copies whose tb_top build finished in an earlier run")
     parser.add_argument("--first-only", action="store_true",
                         help="run only the smoke test and the row's own tests, as a quick first pass")
     args = parser.parse_args()
@@ -369,6 +379,11 @@ def main():
 
     signal.signal(signal.SIGTERM, terminate)
     signal.signal(signal.SIGINT, terminate)
+
+    # With the objects of an earlier build at hand, every copy can build at once
+    if Path(args.objects).is_dir():
+        REFERENCE["objects"] = Path(args.objects)
+        PRIMED.set()
 
     outcomes = {}
     start = time.monotonic()
