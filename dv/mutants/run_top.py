@@ -229,7 +229,15 @@ def build(row, root, work, stopper, args, objects):
 
 
 def run_row(row, work, tests, known, spike, args):
-    root = work / row["id"]
+    # Report a failure of the runner itself as the row's outcome, which is no kill
+    try:
+        return run_copy(row, work, tests, known, spike, args)
+    except Exception as error:  # noqa: BLE001
+        return row, "no kill (runner error)", repr(error), 0, 0.0
+
+
+def run_copy(row, work, tests, known, spike, args):
+    root = (work / row["id"]).resolve()
     start = time.monotonic()
     stopper = Stopper()
     STOPPERS.append(stopper)
