@@ -59,7 +59,7 @@ LAST_TESTS = ["stress_mem_chain", "stress_drain_elem", "stress_reset_elem", "str
 PASSED = re.compile(r"^TEST PASSED\b", re.M)
 FAILURES = [
     ("assertion", re.compile(r"^(\[[0-9]+\] )?%Error: .*$")),
-    ("watchdog", re.compile(r"^\s*MISMATCH \[[0-9]+\] hang: .*$")),
+    ("watchdog", re.compile(r"^\s*MISMATCH \[[0-9]+\] (hang: .*|.*never acknowledged.*)$")),
     ("mismatch", re.compile(r"^\s*MISMATCH \[[0-9]+\] .*$")),
     ("mismatch", re.compile(r"^TEST FAILED .*$")),
 ]
