@@ -202,6 +202,10 @@ def main():
         print("mutants: no mutant selected")
         return 1
 
+    # Leave the rows of the top-level tests to make mutants-top, which runs outside CI
+    outside = [row for row in rows if row["test"] == "test-top"]
+    rows = [row for row in rows if row["test"] != "test-top"]
+
     # Stop before any run when a proof cannot be rerun
     proofs = " ".join(row.get("proof", "") for row in rows).split()
     for tool, suffix in (("eqy", ".eqy"), ("sby", ".sby")):
@@ -272,13 +276,14 @@ def main():
             kind = "failed"
         counts[kind] += 1
         print(f"mutants: {row['id']} {row['unit']} {row['test']} -> {verdict}")
+    for row in outside:
+        print(f"mutants: {row['id']} {row['unit']} {row['test']} -> outside CI, run by make mutants-top")
     minutes = (time.monotonic() - start) / 60
     print(f"mutants: finished in {minutes:.1f} minutes")
-
     # Count every row of the table, so rows left to other targets are never silently dropped
-    outside = len(table) - len(rows)
+    left_out = len(table) - len(rows)
     print("mutants: counts: " + ", ".join(f"{count} {name}" for name, count in counts.items())
-          + f", {outside} outside this run")
+          + f", {left_out} outside this run ({len(outside)} of them top-level rows for make mutants-top)")
     print(f"{len(jobs) - failures} passed, {failures} failed")
     return 1 if failures else 0
 
