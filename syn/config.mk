@@ -31,6 +31,23 @@ export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Hold repair at CTS and after global route
+export HOLD_SLACK_MARGIN ?= 10
+export SPW_MAX_BUFFER_PERCENT ?= 50
+export PRE_CTS_TCL = $(SPW_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SPW_ROOT)/syn/hold_repair.tcl
+
+# Layout settings of each block that was routed
+ifeq ($(DESIGN_NAME),spw_trap_ctrl)
+export CORE_UTILIZATION = 20
+export PLACE_DENSITY = 0.40
+export SPW_MAX_BUFFER_PERCENT = 100
+endif
+ifeq ($(DESIGN_NAME),spw_fp_add_unit)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+endif
+
 # Keep the units of a lane, the sequencer and the permute unit as modules of their own, so the cell
 # table can list them and ABC maps each one alone. The names are the ones slang gives each instance.
 lane_units = spw_lane_vrf spw_fma_unit spw_fp_add_unit spw_fdiv_unit spw_fcvt_unit \

@@ -1,0 +1,149 @@
+# Gate-level simulation of the synthesis netlists, outside CI
+
+NETLIST_BUILD := $(BUILD)/netlist
+NETLIST_UNITS := fp_add fma fdiv fcvt int
+NETLIST_RESET_UNITS := fp_add fma fdiv fcvt int dispatch trap_ctrl reduce
+NETLIST_SEED ?= 7
+CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(sort $(wildcard $(CELL_DIR)/*RVT*.v)) $(CELL_DIR)/empty.v
+VERILATOR_CELL_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_MODELS)) dv/netlist/asap7_flops.v
+
+netlist_design = spw_$(1)$(if $(filter fp_add fma fdiv fcvt int reduce,$(1)),_unit)
+netlist_file = $(BUILD)/flow/$(call netlist_design,$(1))/results/asap7/$(call netlist_design,$(1))/base/1_2_yosys.v
+
+# The cell models draw many style and timing warnings, which stay in the build log
+NETLIST_JOBS ?= 2
+NETLIST_VFLAGS = --binary -j $(NETLIST_JOBS) --timing --timescale 1ns/1ps --x-initial unique --x-assign unique \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+NETLIST_RUN_ARGS = +verilator+rand+reset+2 +verilator+seed+$(NETLIST_SEED) $(if $(STOP_ON_FAIL),+stop_on_fail)
+
+# Unit testbenches and their packages
+netlist_tb_fp_add := -f rtl/pkg/pkg.f dv/unit/fp_add/tb_fp_add.sv
+netlist_tb_fma := -f rtl/pkg/pkg.f dv/unit/fma/tb_fma_unit.sv
+netlist_tb_fdiv := -f rtl/pkg/pkg.f dv/unit/fdiv/tb_fdiv_unit.sv
+netlist_tb_fcvt := -f rtl/pkg/pkg.f dv/unit/fcvt/tb_fcvt_unit.sv
+netlist_tb_int := -f rtl/pkg/pkg.f rtl/lane/spw_int_pkg.sv dv/netlist/spw_int_unit_netlist.sv \
+	dv/unit/int/tb_spw_int_unit.sv
+netlist_top_fp_add := tb_fp_add
+netlist_top_fma := tb_fma_unit
+netlist_top_fdiv := tb_fdiv_unit
+netlist_top_fcvt := tb_fcvt_unit
+netlist_top_int := tb_spw_int_unit
+
+.PHONY: netlist-test netlist-reset netlist-synth $(addprefix netlist-test-,$(NETLIST_UNITS)) \
+	$(addprefix netlist-reset-,$(NETLIST_RESET_UNITS)) $(addprefix netlist-synth-,$(NETLIST_RESET_UNITS))
+
+netlist-test: $(addprefix netlist-test-,$(NETLIST_UNITS))
+	@echo "netlist-test: every unit passed on its netlist"
+
+netlist-reset: $(addprefix netlist-reset-,$(NETLIST_RESET_UNITS))
+	@echo "netlist-reset: every unit left reset with known outputs"
+
+# Synthesize a unit through the flow's synthesis step, which does nothing when it is up to date
+$(addprefix netlist-synth-,$(NETLIST_RESET_UNITS)): netlist-synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "netlist: FLOW_HOME is not set"; exit 1; }
+	@echo "netlist: synthesizing $(call netlist_design,$*)"
+	$(MAKE) --no-print-directory netlist-synth FLOW_DESIGN=$(call netlist_design,$*)
+
+netlist-synth:
+	$(MAKE) $(flow_args) synth
+
+# Build a unit testbench on the netlist, renaming the integer unit for its wrapper
+define netlist_build
+	@mkdir -p $(NETLIST_BUILD)/$(1)
+	@echo "netlist-test-$(1): building the testbench on $(call netlist_file,$(1)), log in $(NETLIST_BUILD)/$(1)/build.log"
+	@sed 's/^module spw_int_unit(/module spw_int_unit_gates(/' $(call netlist_file,$(1)) > $(NETLIST_BUILD)/$(1)/netlist.v
+	@$(VERILATOR) $(NETLIST_VFLAGS) --top-module $(netlist_top_$(1)) -Mdir $(NETLIST_BUILD)/$(1)/obj -o sim \
+	  $(netlist_tb_$(1)) $(NETLIST_BUILD)/$(1)/netlist.v $(VERILATOR_CELL_MODELS) > $(NETLIST_BUILD)/$(1)/build.log 2>&1 \
+	  || { tail -20 $(NETLIST_BUILD)/$(1)/build.log; exit 1; }
+endef
+
+# Run and fail on anything but a pass line with no failures
+define netlist_run
+	@echo "netlist-test-$(1): running, log in $(NETLIST_BUILD)/$(1)/run.log"
+	@set -o pipefail; $(NETLIST_BUILD)/$(1)/obj/sim $(NETLIST_RUN_ARGS) $(2) 2>&1 | tee $(NETLIST_BUILD)/$(1)/run.log \
+	  | grep -E 'passed|FAIL|Error|error' | tail -40
+	@grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(NETLIST_BUILD)/$(1)/run.log \
+	  || { echo "netlist-test-$(1): FAILED"; exit 1; }
+	@echo "netlist-test-$(1): passed"
+endef
+
+# Every file of make test-fp_add, cut to its first 100 vectors
+netlist-test-fp_add: netlist-synth-fp_add
+	@rm -rf $(NETLIST_BUILD)/fp_add/vectors && mkdir -p $(NETLIST_BUILD)/fp_add/vectors
+	@echo "netlist-test-fp_add: generating vectors"
+	@seed=1; \
+	( for fmt in f16 f32 f64; do for op in $(FP_ADD_OPS); do \
+	    echo "--op $$op --fmt $$fmt --count 100 --seed $$seed --out $(NETLIST_BUILD)/fp_add/vectors/$${op}_$${fmt}.vec"; \
+	    seed=$$((seed + 1)); \
+	  done; done; \
+	  for fmt in f16 f32; do for op in add sub; do \
+	    echo "--op $$op --fmt $$fmt --wide --count 100 --seed $$seed --out $(NETLIST_BUILD)/fp_add/vectors/$${op}_$${fmt}_w.vec"; \
+	    echo "--op $$op --fmt $$fmt --wide --wide-a --count 100 --seed $$((seed + 50)) --out $(NETLIST_BUILD)/fp_add/vectors/$${op}_$${fmt}_wa.vec"; \
+	    seed=$$((seed + 1)); \
+	  done; done ) | xargs -P 2 -L 1 python3 dv/tests/gen_fp_vectors.py > $(NETLIST_BUILD)/fp_add/generate.log
+	$(call netlist_build,fp_add)
+	$(call netlist_run,fp_add,+vecdir=$(NETLIST_BUILD)/fp_add/vectors)
+
+# The random sets of make test-fma cut to 500 vectors each, and every directed set
+netlist-test-fma: netlist-synth-fma
+	@rm -rf $(NETLIST_BUILD)/fma/vectors && mkdir -p $(NETLIST_BUILD)/fma/vectors
+	@echo "netlist-test-fma: generating vectors"
+	@set -e; manifest=$(NETLIST_BUILD)/fma/vectors/manifest.txt; \
+	for set in $(FMA_RANDOM_SETS); do \
+	  set -- $$set; file=$(NETLIST_BUILD)/fma/vectors/random_$$1_$$2_$$3.txt; \
+	  python3 dv/tests/gen_fp_vectors.py --op $$1 --fmt $$2 $$([ $$3 = 1 ] && echo --wide) \
+	    --count 500 --seed $$5 --out $$file >> $(NETLIST_BUILD)/fma/generate.log; \
+	  echo "$$1 $$2 $$3 $$file" >> $$manifest; \
+	done; \
+	for set in $(FMA_DIRECTED_SETS); do \
+	  set -- $$set; file=$(NETLIST_BUILD)/fma/vectors/directed_$$1_$$2_$$3.txt; \
+	  python3 dv/unit/fma/fma_directed.py --op $$1 --fmt $$2 $$([ $$3 = 1 ] && echo --wide) \
+	    --out $$file >> $(NETLIST_BUILD)/fma/generate.log; \
+	  echo "$$1 $$2 $$3 $$file" >> $$manifest; \
+	done
+	$(call netlist_build,fma)
+	$(call netlist_run,fma,+manifest=$(NETLIST_BUILD)/fma/vectors/manifest.txt +seed=$(FMA_SEED))
+
+# 40 micro-ops per operation and format, with the seed of make test-fdiv
+netlist-test-fdiv: netlist-synth-fdiv
+	@mkdir -p $(NETLIST_BUILD)/fdiv
+	@echo "netlist-test-fdiv: generating vectors"
+	python3 dv/unit/fdiv/gen_fdiv_vectors.py --count 40 --seed $(FDIV_SEED) --out $(NETLIST_BUILD)/fdiv/vectors.txt \
+	  > $(NETLIST_BUILD)/fdiv/generate.log
+	$(call netlist_build,fdiv)
+	$(call netlist_run,fdiv,+vectors=$(NETLIST_BUILD)/fdiv/vectors.txt)
+
+# Every kind of make test-fcvt, cut to its first 100 vectors, without the exhaustive FP16 estimates
+netlist-test-fcvt: netlist-synth-fcvt
+	@rm -rf $(NETLIST_BUILD)/fcvt/vectors && mkdir -p $(NETLIST_BUILD)/fcvt/vectors
+	@echo "netlist-test-fcvt: generating vectors"
+	@seed=100; \
+	( for kind in $$(python3 $(FCVT_GEN) --list); do \
+	    echo "--kind $$kind --count 100 --seed $$seed --out $(NETLIST_BUILD)/fcvt/vectors/$$kind.vec"; \
+	    seed=$$((seed + 1)); \
+	  done ) | xargs -P 2 -L 1 python3 $(FCVT_GEN) > $(NETLIST_BUILD)/fcvt/generate.log
+	@for kind in $$(python3 $(FCVT_GEN) --list); do echo "$$kind $$kind.vec"; done \
+	  > $(NETLIST_BUILD)/fcvt/vectors/index.txt
+	$(call netlist_build,fcvt)
+	$(call netlist_run,fcvt,+vecdir=$(NETLIST_BUILD)/fcvt/vectors)
+
+# Four words per op, element width and vxrm, with the seed of make test-int
+netlist-test-int: netlist-synth-int
+	@mkdir -p $(NETLIST_BUILD)/int
+	@echo "netlist-test-int: generating vectors"
+	python3 dv/unit/int/gen_int_vectors.py --count 4 --seed 5 --out $(NETLIST_BUILD)/int/vectors.txt \
+	  > $(NETLIST_BUILD)/int/generate.log
+	$(call netlist_build,int)
+	$(call netlist_run,int,+vectors=$(NETLIST_BUILD)/int/vectors.txt)
+
+# Icarus on the netlist from X: every flop starts at X, as the cell models leave it
+$(addprefix netlist-reset-,$(NETLIST_RESET_UNITS)): netlist-reset-%: netlist-synth-%
+	@mkdir -p $(NETLIST_BUILD)/reset
+	@echo "netlist-reset-$*: compiling dv/netlist/reset_$*.sv on $(call netlist_file,$*)"
+	@iverilog -g2012 -o $(NETLIST_BUILD)/reset/$*.vvp -I dv/netlist dv/netlist/reset_$*.sv \
+	  $(call netlist_file,$*) $(CELL_MODELS) > $(NETLIST_BUILD)/reset/$*.build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(NETLIST_BUILD)/reset/$*.build.log | tail -20; exit 1; }
+	@set -o pipefail; vvp -n $(NETLIST_BUILD)/reset/$*.vvp | tee $(NETLIST_BUILD)/reset/$*.log | grep -v '^VCD'
+	@grep -q '^reset_$*: PASSED$$' $(NETLIST_BUILD)/reset/$*.log \
+	  || { echo "netlist-reset-$*: FAILED"; exit 1; }
