@@ -74,23 +74,32 @@ index logic of lanes 1 to 3 is timed with the constants of lane 0.
 
 To place and route, run::
 
-   make pnr JOBS=4
+   make pnr JOBS=2
 
-The lane with its register slices is over 40,000 cells, so ``make pnr``
-lays out its functional units one by one (``spw_fp_add_unit``,
-``spw_fma_unit``, ``spw_int_unit`` and ``spw_lane_vrf``). Set
-``PNR_DESIGNS`` to choose other blocks, for example the whole lane::
+``make pnr`` lays out the blocks that a machine with 24 GiB can route, one
+after the other and smallest first: ``spw_trap_ctrl``, the lane's
+``spw_fp_add_unit``, ``spw_fcvt_unit``, ``spw_fdiv_unit`` and
+``spw_lane_vrf``, ``spw_reduce_unit``, ``spw_fma_unit``, ``spw_dispatch``
+and ``spw_int_unit``. It stops at the first block that fails. Set
+``PNR_DESIGNS`` to choose the blocks, for example one unit::
 
-   make pnr PNR_DESIGNS=spw_lane JOBS=4
+   make pnr PNR_DESIGNS=spw_fp_add_unit JOBS=2
 
 Each block runs through detailed route and the final report. The timing
 script then reads the extracted parasitics of ``6_final`` and prints setup
 and hold slack at both corners, and ``syn/report.sh`` adds the router's
-violation count.
+violation count. The target fails on negative slack or on any router
+violation.
 
-Note that ``JOBS`` sets ``NUM_CORES`` of the flow, and that routing 60,000
-cells needs about 18 GiB of memory. Keep ``JOBS`` at 4 on a shared machine,
-and run one layout at a time.
+The lane (about 370,000 cells), ``spw_lsu``, ``spw_sequencer`` and
+``spw_permute_unit`` are beyond what such a machine routes, because about
+60,000 ASAP7 cells already take 18 GiB in the router. Their figures are the
+post-synthesis ones under Results. Run one layout at a time, and note that
+``JOBS`` sets ``NUM_CORES`` of the flow.
+
+The flow does not notice a change of ``syn/config.mk``. To lay out a block
+again with new settings, delete the stage files from ``2_`` on in its
+``results``, ``logs`` and ``reports`` folders first.
 
 Constraints
 -----------
@@ -147,6 +156,22 @@ The settings below differ from the flow's defaults.
    * - ``ADDER_MAP_FILE``
      - empty
      - Yosys keeps its own adder architecture.
+   * - ``HOLD_SLACK_MARGIN``
+     - 10 ps
+     - Hold repair at CTS and after global route aims 10 ps above zero, so
+       that the extracted parasitics after detailed route still leave
+       positive hold slack.
+   * - ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``
+     - ``syn/hold_repair.tcl``
+     - Raises the share of buffers that hold repair may add from the
+       flow's 20% of the instances to ``SPW_MAX_BUFFER_PERCENT`` (50% by
+       default). Every input carries a 20 ps minimum delay from the ideal
+       clock, while the capturing flop sees the propagated clock tree, so
+       each input-fed flop needs hold buffers.
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+     - 45%, 0.55, lower per block
+     - A block that routes with lower values keeps them in its own section
+       of ``syn/config.mk``, listed under Place and route.
 
 Before placement the reset nets are not buffered and hold has not been
 repaired, so the floorplan timing of ``make synth`` covers setup to data pins
@@ -1088,3 +1113,69 @@ timing above), which is positive but leaves no margin for placement. The
 chaining path has since been shortened, and the unit now meets timing alone
 with +189.5 ps at WC at 176,803 cells (section Sequencer chaining path
 above).
+
+Gate-level simulation
+---------------------
+
+The synthesis netlists of the flow (``1_2_yosys.v`` of stage ``1_synth`` in
+a block's ``results`` folder) are simulated with the platform's Verilog cell
+models from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v``
+files and ``empty.v``. Both targets below run the flow's synthesis step of
+each block first, which does nothing when the netlist is up to date. Neither
+target is part of CI.
+
+Netlist test
+~~~~~~~~~~~~
+
+To run the lane's unit testbenches on their netlists, run::
+
+   make netlist-test
+
+Each of ``netlist-test-fp_add``, ``-fma``, ``-fdiv``, ``-fcvt`` and ``-int``
+builds the unit's own testbench from ``dv/unit`` unchanged, with the netlist
+in place of the RTL, in Verilator with ``--x-initial unique --x-assign
+unique``, and runs it with ``+verilator+rand+reset+2``, so every flop starts
+from a random value. The vectors come from the same generators and seeds as
+the unit tests, cut to the counts in the table. Every file of the FP units
+cycles through the five rounding modes and mixes special, tiny and random
+operands, so each format, each rounding mode and the special values are
+reached. The integer unit's generator covers every op, element width and
+``vxrm``.
+
+Two files of ``dv/netlist`` stand in for what Verilator cannot take from the
+library:
+
+* ``spw_int_unit_netlist.sv`` gives the netlist of ``spw_int_unit``, which
+  the flow synthesizes with its default ``LaneId`` of 0 and without the
+  parameter, its ``LaneId`` back for the testbench, and refuses any other
+  lane.
+* ``asap7_flops.v`` models the three flip-flops of the library
+  (``DFFHQx4``, ``DFFHQNx1`` and ``DFFASRHQNx1``) with non-blocking
+  assignments. Verilator updates the library's UDP flops in the active
+  region, so a testbench that samples at the rising edge sees some results a
+  cycle early. With the library's own flops, ``netlist-test-fcvt`` failed
+  5,956 of 6,100 vectors with exactly this one-cycle skew. Icarus keeps the
+  library's flops.
+
+NETLIST_TEST_TABLE
+
+Reset from X
+~~~~~~~~~~~~
+
+To start each netlist from X in Icarus, run::
+
+   make netlist-reset
+
+Icarus leaves the state of every UDP flop of the cell models at X at time
+zero. Each testbench in ``dv/netlist`` (``reset_<unit>.sv``) holds the inputs
+idle, asserts ``rst_ni`` one cycle in, releases it three cycles later at a
+falling edge, and from the next cycle on checks at every falling edge that no
+valid, ready or other control output is X. It then runs the unit's first
+operations and compares their results bit for bit, so an X in a result also
+fails. The expected values are exact IEEE results of small numbers, and the
+architectural results of the RISC-V vector specification for dispatch, the
+trap controller and a reduction with ``vl`` of zero. Note that the
+testbenches spell out the field widths and operation codes of the packages,
+because Icarus does not read ``spw_pkg``.
+
+NETLIST_RESET_TABLE
