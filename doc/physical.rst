@@ -1157,7 +1157,47 @@ library:
   5,956 of 6,100 vectors with exactly this one-cycle skew. Icarus keeps the
   library's flops.
 
-NETLIST_TEST_TABLE
+The results below are from ``make netlist-test`` on the netlists of the
+tree at commit bc82d22.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Vectors run
+     - Result
+   * - ``netlist-test-fp_add``
+     - 20,676
+     - The first 100 vectors of each of the 53 file runs of ``make
+       test-fp_add``, the 26 directed special cases and a reset under
+       traffic
+     - 5,327 passed, 0 failed
+   * - ``netlist-test-fma``
+     - 43,071
+     - The first 500 vectors of each of the 10 random sets of ``make
+       test-fma`` and every one of its 10 directed sets (7,636 vectors)
+     - 12,636 passed, 0 failed
+   * - ``netlist-test-fdiv``
+     - 29,276
+     - 40 micro-ops per operation (divide, reverse divide, square root) and
+       format, with seed 41 of ``make test-fdiv``, and their latencies
+     - 360 passed, 0 failed
+   * - ``netlist-test-fcvt``
+     - 26,730
+     - The first 100 vectors of each of the 60 kinds of ``make test-fcvt``,
+       without its exhaustive FP16 estimate files, and the first kind again
+       with a reset in its traffic
+     - 6,100 passed, 0 failed
+   * - ``netlist-test-int``
+     - 64,501
+     - Four words per op, element width and ``vxrm`` with seed 5 of ``make
+       test-int`` (944 vectors), run back to back and again with random
+       gaps, and a reset in the middle of a divide before and after them
+     - 1,892 passed, 0 failed
+
+Each run takes under two seconds in Verilator. The build takes five to
+fifteen minutes on a busy machine, most of it in the C++ compiler.
 
 Reset from X
 ~~~~~~~~~~~~
@@ -1178,4 +1218,67 @@ trap controller and a reduction with ``vl`` of zero. Note that the
 testbenches spell out the field widths and operation codes of the packages,
 because Icarus does not read ``spw_pkg``.
 
-NETLIST_RESET_TABLE
+The results below are from ``make netlist-reset`` on the netlists of the
+tree at commit bc82d22, whose RTL this document's branch does not change.
+A result counts as checked when its value and its flags, or its report
+fields, were compared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Control outputs checked for X
+     - First operations
+     - Result
+   * - ``netlist-reset-fp_add``
+     - ``valid_o``
+     - Additions in f64, packed f32 and packed f16
+     - Passed, 25 cycles, 11 results
+   * - ``netlist-reset-fma``
+     - ``valid_o``
+     - f64 multiply-add and multiply, packed f32 multiply-add
+     - Passed, 34 cycles, 11 results
+   * - ``netlist-reset-fdiv``
+     - ``valid_o``, ``ready_o``
+     - f64 divide and square root, packed f32 divide
+     - Passed, 72 cycles, 15 results
+   * - ``netlist-reset-fcvt``
+     - ``valid_o``
+     - Signed 64-bit integer to f64, f64 to unsigned 64-bit integer,
+       packed signed 32-bit integers to f32
+     - Passed, 28 cycles, 11 results
+   * - ``netlist-reset-int``
+     - ``valid_o``, ``ready_o``
+     - 64-bit additions, one of them wrapping, and a packed 8-bit addition
+     - Passed, 25 cycles, 12 results
+   * - ``netlist-reset-dispatch``
+     - ``issue_ready_o``, ``report_valid_o``, ``insn_valid_o``,
+       ``mem_valid_o``, ``mem_in_dispatch_o``, ``stores_in_dispatch_o``,
+       ``permit_o``, ``discard_o``, ``err_clear_o``, and the tag and status
+       of each report
+     - ``vsetvli`` at SEW 32 and LMUL 1 with AVL 10 and 100 (``vl`` 10 and
+       16), then ``csrr`` of ``vl`` and ``vtype``
+     - Passed, 32 cycles, 18 results
+   * - ``netlist-reset-trap_ctrl``
+     - Every output, since all of them are registers with reset
+     - A trap report, a fault-only-first trap past element 0 turned into a
+       trim to ``vl`` 7, a bus error recorded and cleared, a drain and the
+       store count
+     - Passed, 16 cycles, 15 results
+   * - ``netlist-reset-reduce``
+     - ``rd_valid_o``, ``data_pop_o``, ``wr_valid_o``, ``done_o``, and
+       ``done_fflags_o`` at ``done_o``
+     - Two reductions with ``vl`` of zero, which must end without a read or
+       a write
+     - Passed, 20 cycles, 7 results
+
+No control output of these eight netlists was X after reset, so no X was
+found in a control path. The reduction unit's first operations are the
+empty case only, because a reduction with data needs the request and data
+protocol of the permute unit, which the testbench does not model. Its data
+path was not run from X.
+
+``spw_vpu`` was not run from X and was not tried. ``make synth-full``
+keeps the top and the unit netlists apart, so no single netlist of it
+exists, and at about 2.2 million cells (Full design above) it is far larger
+than the 64,501 cells of the largest netlist run here.

@@ -105,11 +105,11 @@ netlist-test-fma: netlist-synth-fma
 	$(call netlist_build,fma)
 	$(call netlist_run,fma,+manifest=$(NETLIST_BUILD)/fma/vectors/manifest.txt +seed=$(FMA_SEED))
 
-# 40 micro-ops per operation and format, with the seed of make test-fdiv
+# 60 micro-ops per operation and format, enough to reach the reset of the testbench at micro-op 500
 netlist-test-fdiv: netlist-synth-fdiv
 	@mkdir -p $(NETLIST_BUILD)/fdiv
 	@echo "netlist-test-fdiv: generating vectors"
-	python3 dv/unit/fdiv/gen_fdiv_vectors.py --count 40 --seed $(FDIV_SEED) --out $(NETLIST_BUILD)/fdiv/vectors.txt \
+	python3 dv/unit/fdiv/gen_fdiv_vectors.py --count 60 --seed $(FDIV_SEED) --out $(NETLIST_BUILD)/fdiv/vectors.txt \
 	  > $(NETLIST_BUILD)/fdiv/generate.log
 	$(call netlist_build,fdiv)
 	$(call netlist_run,fdiv,+vectors=$(NETLIST_BUILD)/fdiv/vectors.txt)
