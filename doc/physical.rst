@@ -688,49 +688,59 @@ bank is now an array of its own.
 Place and route
 ~~~~~~~~~~~~~~~
 
-The lane is far over 40,000 cells, so ``make pnr`` lays out its functional
-units one by one. ``spw_fp_add_unit`` (20,676 cells) was started first,
-because it was the only unit of the lane with a finished synthesis at the
-time.
+The blocks below were laid out with ``make pnr PNR_DESIGNS=<block> JOBS=2``,
+one at a time, on the tree at commit bc82d22 and on a shared machine. Each
+block gets two attempts. A block that does not route in two is listed as a
+miss with its best figure and the reason. The settings that differ from the
+defaults of ``syn/config.mk`` are kept in the block's own section of that
+file.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
+     - Cells after synthesis
+     - Settings
      - Result
+   * - ``spw_trap_ctrl``
+     - 676
+     - ``CORE_UTILIZATION`` 20, ``PLACE_DENSITY`` 0.40,
+       ``SPW_MAX_BUFFER_PERCENT`` 100
+     - Miss. Both attempts stopped in hold repair at CTS when the buffer
+       limit was reached, at the flow's 20% after 265 hold buffers with
+       -124.9 ps of hold slack left, and at 100% after 1,369 buffers with
+       -51.5 ps left.
    * - ``spw_fp_add_unit``
-     - Through global route, with 1,374 hold buffers inserted at CTS.
-       A later ``make pnr PNR_DESIGNS=spw_fp_add_unit JOBS=2`` on a busy
-       machine was still in detailed route after about two hours, with the
-       violation count falling from 7,157 to about 1,300, when it had to be
-       stopped.
-   * - ``spw_fma_unit``, ``spw_int_unit``, ``spw_lane_vrf``
-     - not run
+     - 20,676
+     - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45
+     - FP_ADD_RESULT
+   * - ``spw_fcvt_unit``, ``spw_fdiv_unit``, ``spw_lane_vrf``,
+       ``spw_reduce_unit``, ``spw_fma_unit``, ``spw_dispatch``,
+       ``spw_int_unit``
+     - 26,730 to 64,501
+     - none
+     - Not run. The one layout at a time of the session went to the blocks
+       above.
 
-The slack of ``spw_fp_add_unit`` after CTS, measured by ``syn/timing.tcl``
-on ``4_cts`` with placement parasitics, is given below.
+Nearly every flop of the trap controller loads an input port through one
+or two cells, and the flow found 286 endpoints with hold violations. On
+the worst one, from ``lsu_idle_i`` to ``drain_ack_q`` at WC, the data
+arrives at 65 ps (the 20 ps minimum input delay, an input buffer and an
+AND3), while the clock reaches the flop at 124 ps through two buffers of
+the tree. The 50 ps clock uncertainty and the flop's 23 ps hold time put
+the required time at 197 ps, which gives -132 ps before repair. Together these
+flops need more hold buffers than the block has instances, which is the
+most that the flow's repair can add. In the full design these inputs leave flops of the
+neighbouring units on the same clock tree, whose latency covers most of
+that gap. Hold of the unit alone would close with a minimum input delay that
+includes the launching clock's latency, or with less clock uncertainty for
+hold than for setup. Both are changes of ``syn/constraint.sdc`` and were
+not made.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Corner
-     - Setup slack
-     - Hold slack
-   * - WC
-     - +134
-     - +53
-   * - BC
-     - +971
-     - -0.2
-
-The worst setup path is the same first-stage path as after synthesis (input
-``a_i[17]`` to ``g_add_f32[1].u_add.u_far.shift_q[1]``, 31 cells). One hold
-path misses at BC, from input ``a_i[54]`` to
-``g_add_f16[1].u_add.u_far.big_sig_q[6]``. After global route the flow's own
-report gives +59 ps worst setup slack, and its repair found no hold
-violation. These two figures come from the flow's report
-(``5_global_route.rpt``), not from ``syn/timing.tcl``. No block has reached detailed route yet, so there are
-no routed figures and no router DRC count.
+An earlier run of ``spw_fp_add_unit`` at 45% utilization and density 0.55
+got through global route with 1,374 hold buffers and was stopped after about
+two hours of detailed route, with the violation count still falling from
+7,157 to about 1,300. The run above starts from 30% and 0.45 instead.
 
 Timing misses
 ~~~~~~~~~~~~~
@@ -1180,9 +1190,10 @@ tree at commit bc82d22.
      - 12,636 passed, 0 failed
    * - ``netlist-test-fdiv``
      - 29,276
-     - 40 micro-ops per operation (divide, reverse divide, square root) and
-       format, with seed 41 of ``make test-fdiv``, and their latencies
-     - 360 passed, 0 failed
+     - 60 micro-ops per operation (divide, reverse divide, square root) and
+       format, with seed 41 of ``make test-fdiv``, their latencies, and a
+       reset with micro-ops in flight
+     - 540 passed, 0 failed
    * - ``netlist-test-fcvt``
      - 26,730
      - The first 100 vectors of each of the 60 kinds of ``make test-fcvt``,
