@@ -713,14 +713,19 @@ file.
    * - ``spw_fp_add_unit``
      - 20,676
      - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45
-     - FP_ADD_RESULT
+     - Through global route, with 2,258 hold buffers inserted at CTS.
+       ``syn/timing.tcl`` at stage ``5_1_grt`` (placement parasitics)
+       gives +84.5 ps setup and +70.2 ps hold slack at WC, and +976.2 ps
+       setup and +8.7 ps hold slack at BC. Detailed route had not finished
+       when these figures were written down. Its first iteration had reached
+       DRT_PROGRESS, so there is no routed figure and no router count yet.
    * - ``spw_fcvt_unit``, ``spw_fdiv_unit``, ``spw_lane_vrf``,
        ``spw_reduce_unit``, ``spw_fma_unit``, ``spw_dispatch``,
        ``spw_int_unit``
      - 26,730 to 64,501
      - none
-     - Not run. The one layout at a time of the session went to the blocks
-       above.
+     - Not run yet, because layouts run one at a time and the machine's
+       time went to the blocks above.
 
 Nearly every flop of the trap controller loads an input port through one
 or two cells, and the flow found 286 endpoints with hold violations. On
@@ -737,10 +742,45 @@ includes the launching clock's latency, or with less clock uncertainty for
 hold than for setup. Both are changes of ``syn/constraint.sdc`` and were
 not made.
 
+The lane, the LSU, the sequencer and the permute unit are not laid out,
+because they are beyond what a machine with 24 GiB routes (about 60,000
+ASAP7 cells already take 18 GiB). Their figures after synthesis, from the
+sections above, stand instead. They carry no wire parasitics and cover setup
+only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block (measured with)
+     - Cells
+     - WC setup slack
+     - BC setup slack
+   * - ``spw_lane`` (``make synth-full``, 960c540)
+     - 370,625
+     - +678.5
+     - +1611.8
+   * - ``spw_lsu`` (``make synth-unit-spw_lsu``, 58b66ec)
+     - 284,170
+     - +270.2
+     - +833.2
+   * - ``spw_sequencer`` (``make synth-unit-spw_sequencer``, 1d7cba2)
+     - 176,803
+     - +189.5
+     - +727.8
+   * - ``spw_permute_unit`` (``make synth-full``, 960c540)
+     - 123,686
+     - +552.4
+     - +1397.9
+
 An earlier run of ``spw_fp_add_unit`` at 45% utilization and density 0.55
 got through global route with 1,374 hold buffers and was stopped after about
 two hours of detailed route, with the violation count still falling from
-7,157 to about 1,300. The run above starts from 30% and 0.45 instead.
+7,157 to about 1,300. After CTS, ``syn/timing.tcl`` on ``4_cts`` gave that
+run +134 ps setup and +53 ps hold slack at WC, and +971 ps setup and -0.2 ps
+hold slack at BC. The run above starts from 30% and 0.45 instead, and its
+worst setup path after global route is the same first-stage path from input
+``a_i[17]`` to ``g_add_f32[1].u_add.u_far.shift_q[1]`` (38 cells), behind the
+750 ps input budget.
 
 Timing misses
 ~~~~~~~~~~~~~
@@ -753,8 +793,9 @@ in the runs of that section or the earlier unit runs. The only other
 negative slack was the 0.2 ps hold miss of ``spw_fp_add_unit`` at BC after
 CTS, which the flow's hold repair no longer found after global route. The
 requirement of a routed block with no negative setup or hold slack at WC and
-BC and no router violations is not met yet for any block, because no layout
-finished.
+BC and no router violations is not met yet for any block. The trap
+controller missed in hold repair at CTS, and ``spw_fp_add_unit`` had not
+finished detailed route (Place and route above).
 
 Conversion and estimate unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
