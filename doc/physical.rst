@@ -170,8 +170,8 @@ The settings below differ from the flow's defaults.
        each input-fed flop needs hold buffers.
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 45%, 0.55, lower per block
-     - A block that routes with lower values keeps them in its own section
-       of ``syn/config.mk``, listed under Place and route.
+     - A block laid out with other values keeps them in its own section of
+       ``syn/config.mk``, listed under Place and route.
 
 Before placement the reset nets are not buffered and hold has not been
 repaired, so the floorplan timing of ``make synth`` covers setup to data pins
@@ -727,20 +727,20 @@ file.
      - Not run yet, because layouts run one at a time and the machine's
        time went to the blocks above.
 
-Nearly every flop of the trap controller loads an input port through one
-or two cells, and the flow found 286 endpoints with hold violations. On
-the worst one, from ``lsu_idle_i`` to ``drain_ack_q`` at WC, the data
-arrives at 65 ps (the 20 ps minimum input delay, an input buffer and an
-AND3), while the clock reaches the flop at 124 ps through two buffers of
-the tree. The 50 ps clock uncertainty and the flop's 23 ps hold time put
-the required time at 197 ps, which gives -132 ps before repair. Together these
-flops need more hold buffers than the block has instances, which is the
-most that the flow's repair can add. In the full design these inputs leave flops of the
-neighbouring units on the same clock tree, whose latency covers most of
-that gap. Hold of the unit alone would close with a minimum input delay that
+Nearly every flop of the trap controller loads an input port through one or
+two cells, and the flow found 286 endpoints with hold violations. On the
+worst one, from ``lsu_idle_i`` to ``drain_ack_q`` at WC, the data arrives at
+65 ps (the 20 ps minimum input delay, an input buffer and an AND3), while
+the clock reaches the flop at 124 ps through two buffers of the tree. The 50
+ps clock uncertainty and the flop's 23 ps hold time put the required time at
+197 ps, which gives -132 ps before repair. Together these flops need more
+hold buffers than the block has instances, which is the most that the flow's
+repair can add. In the full design these inputs leave flops of the
+neighbouring units on the same clock tree, whose latency covers most of that
+gap. Hold of the unit alone would close with a minimum input delay that
 includes the launching clock's latency, or with less clock uncertainty for
-hold than for setup. Both are changes of ``syn/constraint.sdc`` and were
-not made.
+hold than for setup. Both are changes of ``syn/constraint.sdc`` and were not
+made.
 
 The lane, the LSU, the sequencer and the permute unit are not laid out,
 because they are beyond what a machine with 24 GiB routes (about 60,000
@@ -1200,16 +1200,17 @@ library:
   the flow synthesizes with its default ``LaneId`` of 0 and without the
   parameter, its ``LaneId`` back for the testbench, and refuses any other
   lane.
-* ``asap7_flops.v`` models the three flip-flops of the library
-  (``DFFHQx4``, ``DFFHQNx1`` and ``DFFASRHQNx1``) with non-blocking
-  assignments. Verilator updates the library's UDP flops in the active
-  region, so a testbench that samples at the rising edge sees some results a
-  cycle early. With the library's own flops, ``netlist-test-fcvt`` failed
-  5,956 of 6,100 vectors with exactly this one-cycle skew. Icarus keeps the
-  library's flops.
+* ``asap7_flops.v`` models the two flip-flops that synthesis uses
+  (``DFFHQx4`` and ``DFFASRHQNx1``) with non-blocking assignments, and the
+  library's sequential file is left out. Verilator updates the library's UDP
+  flops in the active region, so a testbench that samples at the rising edge
+  sees some results a cycle early. With the library's own flops,
+  ``netlist-test-fcvt`` failed 5,956 of 6,100 vectors, and the first
+  failures each showed the result of the vector before them. Icarus keeps the library's flops. A netlist with
+  any other sequential cell fails to build, because that cell has no model.
 
-The results below are from ``make netlist-test`` on the netlists of the
-tree at commit bc82d22.
+The results below are from the five targets of ``make netlist-test``, each
+run on its own, on the netlists of the tree at commit bc82d22.
 
 .. list-table::
    :header-rows: 1

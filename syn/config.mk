@@ -37,7 +37,7 @@ export SPW_MAX_BUFFER_PERCENT ?= 50
 export PRE_CTS_TCL = $(SPW_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SPW_ROOT)/syn/hold_repair.tcl
 
-# Layout settings of each block that was routed
+# Layout settings of each block, from its last attempt
 ifeq ($(DESIGN_NAME),spw_trap_ctrl)
 export CORE_UTILIZATION = 20
 export PLACE_DENSITY = 0.40

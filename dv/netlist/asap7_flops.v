@@ -12,14 +12,6 @@ module DFFHQx4_ASAP7_75t_R (
   always @(posedge CLK) Q <= D;
 endmodule
 
-module DFFHQNx1_ASAP7_75t_R (
-    output reg QN,
-    input D,
-    input CLK
-);
-  always @(posedge CLK) QN <= ~D;
-endmodule
-
 module DFFASRHQNx1_ASAP7_75t_R (
     output reg QN,
     input D,
