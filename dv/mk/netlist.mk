@@ -46,6 +46,7 @@ $(addprefix netlist-synth-,$(NETLIST_RESET_UNITS)): netlist-synth-%:
 	$(MAKE) --no-print-directory netlist-synth FLOW_DESIGN=$(call netlist_design,$*)
 
 netlist-synth:
+	@test "$(FLOW_DESIGN)" != spw_vpu || { echo "netlist-synth: use netlist-synth-<unit>"; exit 1; }
 	$(MAKE) $(flow_args) synth
 
 # Build a unit testbench on the netlist, renaming the integer unit for its wrapper
