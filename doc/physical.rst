@@ -717,8 +717,10 @@ file.
        ``syn/timing.tcl`` at stage ``5_1_grt`` (placement parasitics)
        gives +84.5 ps setup and +70.2 ps hold slack at WC, and +976.2 ps
        setup and +8.7 ps hold slack at BC. Detailed route had not finished
-       when these figures were written down. Its first iteration had reached
-       DRT_PROGRESS, so there is no routed figure and no router count yet.
+       when these figures were written down. After about an hour its first
+       of up to 64 iterations had covered 70% of the block with 2,767
+       violations, in 5.3 GB, so there is no routed figure and no router
+       count yet.
    * - ``spw_fcvt_unit``, ``spw_fdiv_unit``, ``spw_lane_vrf``,
        ``spw_reduce_unit``, ``spw_fma_unit``, ``spw_dispatch``,
        ``spw_int_unit``
