@@ -1211,8 +1211,8 @@ library:
   failures each showed the result of the vector before them. Icarus keeps the library's flops. A netlist with
   any other sequential cell fails to build, because that cell has no model.
 
-The results below are from the five targets of ``make netlist-test``, each
-run on its own, on the netlists of the tree at commit bc82d22.
+The results below are from ``make netlist-test NETLIST_JOBS=2`` on the
+netlists of the tree at commit bc82d22, which passed all five.
 
 .. list-table::
    :header-rows: 1
