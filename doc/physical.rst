@@ -74,23 +74,32 @@ index logic of lanes 1 to 3 is timed with the constants of lane 0.
 
 To place and route, run::
 
-   make pnr JOBS=4
+   make pnr JOBS=2
 
-The lane with its register slices is over 40,000 cells, so ``make pnr``
-lays out its functional units one by one (``spw_fp_add_unit``,
-``spw_fma_unit``, ``spw_int_unit`` and ``spw_lane_vrf``). Set
-``PNR_DESIGNS`` to choose other blocks, for example the whole lane::
+``make pnr`` lays out the blocks that a machine with 24 GiB can route, one
+after the other and smallest first: ``spw_trap_ctrl``, the lane's
+``spw_fp_add_unit``, ``spw_fcvt_unit``, ``spw_fdiv_unit`` and
+``spw_lane_vrf``, ``spw_reduce_unit``, ``spw_fma_unit``, ``spw_dispatch``
+and ``spw_int_unit``. It stops at the first block that fails. Set
+``PNR_DESIGNS`` to choose the blocks, for example one unit::
 
-   make pnr PNR_DESIGNS=spw_lane JOBS=4
+   make pnr PNR_DESIGNS=spw_fp_add_unit JOBS=2
 
 Each block runs through detailed route and the final report. The timing
 script then reads the extracted parasitics of ``6_final`` and prints setup
 and hold slack at both corners, and ``syn/report.sh`` adds the router's
-violation count.
+violation count. The target fails on negative slack or on any router
+violation.
 
-Note that ``JOBS`` sets ``NUM_CORES`` of the flow, and that routing 60,000
-cells needs about 18 GiB of memory. Keep ``JOBS`` at 4 on a shared machine,
-and run one layout at a time.
+The lane (about 370,000 cells), ``spw_lsu``, ``spw_sequencer`` and
+``spw_permute_unit`` are beyond what such a machine routes, because about
+60,000 ASAP7 cells already take 18 GiB in the router. Their figures are the
+post-synthesis ones under Results. Run one layout at a time, and note that
+``JOBS`` sets ``NUM_CORES`` of the flow.
+
+The flow does not notice a change of ``syn/config.mk``. To lay out a block
+again with new settings, delete the stage files from ``2_`` on in its
+``results``, ``logs`` and ``reports`` folders first.
 
 Constraints
 -----------
@@ -147,6 +156,22 @@ The settings below differ from the flow's defaults.
    * - ``ADDER_MAP_FILE``
      - empty
      - Yosys keeps its own adder architecture.
+   * - ``HOLD_SLACK_MARGIN``
+     - 10 ps
+     - Hold repair at CTS and after global route aims 10 ps above zero, so
+       that the extracted parasitics after detailed route still leave
+       positive hold slack.
+   * - ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``
+     - ``syn/hold_repair.tcl``
+     - Raises the share of buffers that hold repair may add from the
+       flow's 20% of the instances to ``SPW_MAX_BUFFER_PERCENT`` (50% by
+       default). Every input carries a 20 ps minimum delay from the ideal
+       clock, while the capturing flop sees the propagated clock tree, so
+       each input-fed flop needs hold buffers.
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+     - 45%, 0.55, lower per block
+     - A block laid out with other values keeps them in its own section of
+       ``syn/config.mk``, listed under Place and route.
 
 Before placement the reset nets are not buffered and hold has not been
 repaired, so the floorplan timing of ``make synth`` covers setup to data pins
@@ -663,49 +688,101 @@ bank is now an array of its own.
 Place and route
 ~~~~~~~~~~~~~~~
 
-The lane is far over 40,000 cells, so ``make pnr`` lays out its functional
-units one by one. ``spw_fp_add_unit`` (20,676 cells) was started first,
-because it was the only unit of the lane with a finished synthesis at the
-time.
+The blocks below were laid out with ``make pnr PNR_DESIGNS=<block> JOBS=2``,
+one at a time, on the tree at commit bc82d22 and on a shared machine. Each
+block gets two attempts. A block that does not route in two is listed as a
+miss with its best figure and the reason. The settings that differ from the
+defaults of ``syn/config.mk`` are kept in the block's own section of that
+file.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
+     - Cells after synthesis
+     - Settings
      - Result
+   * - ``spw_trap_ctrl``
+     - 676
+     - ``CORE_UTILIZATION`` 20, ``PLACE_DENSITY`` 0.40,
+       ``SPW_MAX_BUFFER_PERCENT`` 100
+     - Miss. Both attempts stopped in hold repair at CTS when the buffer
+       limit was reached, at the flow's 20% after 265 hold buffers with
+       -124.9 ps of hold slack left, and at 100% after 1,369 buffers with
+       -51.5 ps left.
    * - ``spw_fp_add_unit``
-     - Through global route, with 1,374 hold buffers inserted at CTS.
-       A later ``make pnr PNR_DESIGNS=spw_fp_add_unit JOBS=2`` on a busy
-       machine was still in detailed route after about two hours, with the
-       violation count falling from 7,157 to about 1,300, when it had to be
-       stopped.
-   * - ``spw_fma_unit``, ``spw_int_unit``, ``spw_lane_vrf``
-     - not run
+     - 20,676
+     - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45
+     - Through global route, with 2,258 hold buffers inserted at CTS.
+       ``syn/timing.tcl`` at stage ``5_1_grt`` (placement parasitics)
+       gives +84.5 ps setup and +70.2 ps hold slack at WC, and +976.2 ps
+       setup and +8.7 ps hold slack at BC. Detailed route had not finished
+       when these figures were written down. After about an hour its first
+       of up to 64 iterations had covered 70% of the block with 2,767
+       violations, in 5.3 GB, so there is no routed figure and no router
+       count yet.
+   * - ``spw_fcvt_unit``, ``spw_fdiv_unit``, ``spw_lane_vrf``,
+       ``spw_reduce_unit``, ``spw_fma_unit``, ``spw_dispatch``,
+       ``spw_int_unit``
+     - 26,730 to 64,501
+     - none
+     - Not run yet, because layouts run one at a time and the machine's
+       time went to the blocks above.
 
-The slack of ``spw_fp_add_unit`` after CTS, measured by ``syn/timing.tcl``
-on ``4_cts`` with placement parasitics, is given below.
+Nearly every flop of the trap controller loads an input port through one or
+two cells, and the flow found 286 endpoints with hold violations. On the
+worst one, from ``lsu_idle_i`` to ``drain_ack_q`` at WC, the data arrives at
+65 ps (the 20 ps minimum input delay, an input buffer and an AND3), while
+the clock reaches the flop at 124 ps through two buffers of the tree. The 50
+ps clock uncertainty and the flop's 23 ps hold time put the required time at
+197 ps, which gives -132 ps before repair. Together these flops need more
+hold buffers than the block has instances, which is the most that the flow's
+repair can add. In the full design these inputs leave flops of the
+neighbouring units on the same clock tree, whose latency covers most of that
+gap. Hold of the unit alone would close with a minimum input delay that
+includes the launching clock's latency, or with less clock uncertainty for
+hold than for setup. Both are changes of ``syn/constraint.sdc`` and were not
+made.
+
+The lane, the LSU, the sequencer and the permute unit are not laid out,
+because they are beyond what a machine with 24 GiB routes (about 60,000
+ASAP7 cells already take 18 GiB). Their figures after synthesis, from the
+sections above, stand instead. They carry no wire parasitics and cover setup
+only.
 
 .. list-table::
    :header-rows: 1
 
-   * - Corner
-     - Setup slack
-     - Hold slack
-   * - WC
-     - +134
-     - +53
-   * - BC
-     - +971
-     - -0.2
+   * - Block (measured with)
+     - Cells
+     - WC setup slack
+     - BC setup slack
+   * - ``spw_lane`` (``make synth-full``, 960c540)
+     - 370,625
+     - +678.5
+     - +1611.8
+   * - ``spw_lsu`` (``make synth-unit-spw_lsu``, 58b66ec)
+     - 284,170
+     - +270.2
+     - +833.2
+   * - ``spw_sequencer`` (``make synth-unit-spw_sequencer``, 1d7cba2)
+     - 176,803
+     - +189.5
+     - +727.8
+   * - ``spw_permute_unit`` (``make synth-full``, 960c540)
+     - 123,686
+     - +552.4
+     - +1397.9
 
-The worst setup path is the same first-stage path as after synthesis (input
-``a_i[17]`` to ``g_add_f32[1].u_add.u_far.shift_q[1]``, 31 cells). One hold
-path misses at BC, from input ``a_i[54]`` to
-``g_add_f16[1].u_add.u_far.big_sig_q[6]``. After global route the flow's own
-report gives +59 ps worst setup slack, and its repair found no hold
-violation. These two figures come from the flow's report
-(``5_global_route.rpt``), not from ``syn/timing.tcl``. No block has reached detailed route yet, so there are
-no routed figures and no router DRC count.
+An earlier run of ``spw_fp_add_unit`` at 45% utilization and density 0.55
+got through global route with 1,374 hold buffers and was stopped after about
+two hours of detailed route, with the violation count still falling from
+7,157 to about 1,300. After CTS, ``syn/timing.tcl`` on ``4_cts`` gave that
+run +134 ps setup and +53 ps hold slack at WC, and +971 ps setup and -0.2 ps
+hold slack at BC. The run above starts from 30% and 0.45 instead, and its
+worst setup path after global route is the same first-stage path from input
+``a_i[17]`` to ``g_add_f32[1].u_add.u_far.shift_q[1]`` (38 cells), behind the
+750 ps input budget.
 
 Timing misses
 ~~~~~~~~~~~~~
@@ -718,8 +795,9 @@ in the runs of that section or the earlier unit runs. The only other
 negative slack was the 0.2 ps hold miss of ``spw_fp_add_unit`` at BC after
 CTS, which the flow's hold repair no longer found after global route. The
 requirement of a routed block with no negative setup or hold slack at WC and
-BC and no router violations is not met yet for any block, because no layout
-finished.
+BC and no router violations is not met yet for any block. The trap
+controller missed in hold repair at CTS, and ``spw_fp_add_unit`` had not
+finished detailed route (Place and route above).
 
 Conversion and estimate unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1088,3 +1166,174 @@ timing above), which is positive but leaves no margin for placement. The
 chaining path has since been shortened, and the unit now meets timing alone
 with +189.5 ps at WC at 176,803 cells (section Sequencer chaining path
 above).
+
+Gate-level simulation
+---------------------
+
+The synthesis netlists of the flow (``1_2_yosys.v`` of stage ``1_synth`` in
+a block's ``results`` folder) are simulated with the platform's Verilog cell
+models from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v``
+files and ``empty.v``. Both targets below run the flow's synthesis step of
+each block first, which does nothing when the netlist is up to date. Neither
+target is part of CI.
+
+Netlist test
+~~~~~~~~~~~~
+
+To run the lane's unit testbenches on their netlists, run::
+
+   make netlist-test
+
+Each of ``netlist-test-fp_add``, ``-fma``, ``-fdiv``, ``-fcvt`` and ``-int``
+builds the unit's own testbench from ``dv/unit`` unchanged, with the netlist
+in place of the RTL, in Verilator with ``--x-initial unique --x-assign
+unique``, and runs it with ``+verilator+rand+reset+2``, so every flop starts
+from a random value. The vectors come from the same generators and seeds as
+the unit tests, cut to the counts in the table. Every file of the FP units
+cycles through the five rounding modes and mixes special, tiny and random
+operands, so each format, each rounding mode and the special values are
+reached. The integer unit's generator covers every op, element width and
+``vxrm``.
+
+Two files of ``dv/netlist`` stand in for what Verilator cannot take from the
+library:
+
+* ``spw_int_unit_netlist.sv`` gives the netlist of ``spw_int_unit``, which
+  the flow synthesizes with its default ``LaneId`` of 0 and without the
+  parameter, its ``LaneId`` back for the testbench, and refuses any other
+  lane.
+* ``asap7_flops.v`` models the two flip-flops that synthesis uses
+  (``DFFHQx4`` and ``DFFASRHQNx1``) with non-blocking assignments, and the
+  library's sequential file is left out. Verilator updates the library's UDP
+  flops in the active region, so a testbench that samples at the rising edge
+  sees some results a cycle early. With the library's own flops,
+  ``netlist-test-fcvt`` failed 5,956 of 6,100 vectors, and the first
+  failures each showed the result of the vector before them. Icarus keeps the library's flops. A netlist with
+  any other sequential cell fails to build, because that cell has no model.
+
+The results below are from ``make netlist-test NETLIST_JOBS=2`` on the
+netlists of the tree at commit bc82d22, which passed all five.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Vectors run
+     - Result
+   * - ``netlist-test-fp_add``
+     - 20,676
+     - The first 100 vectors of each of the 53 file runs of ``make
+       test-fp_add``, the 26 directed special cases and a reset under
+       traffic
+     - 5,327 passed, 0 failed
+   * - ``netlist-test-fma``
+     - 43,071
+     - The first 500 vectors of each of the 10 random sets of ``make
+       test-fma`` and every one of its 10 directed sets (7,636 vectors)
+     - 12,636 passed, 0 failed
+   * - ``netlist-test-fdiv``
+     - 29,276
+     - 60 micro-ops per operation (divide, reverse divide, square root) and
+       format, with seed 41 of ``make test-fdiv``, their latencies, and a
+       reset with micro-ops in flight
+     - 540 passed, 0 failed
+   * - ``netlist-test-fcvt``
+     - 26,730
+     - The first 100 vectors of each of the 60 kinds of ``make test-fcvt``,
+       without its exhaustive FP16 estimate files, and the first kind again
+       with a reset in its traffic
+     - 6,100 passed, 0 failed
+   * - ``netlist-test-int``
+     - 64,501
+     - Four words per op, element width and ``vxrm`` with seed 5 of ``make
+       test-int`` (944 vectors), run back to back and again with random
+       gaps, and a reset in the middle of a divide before and after them
+     - 1,892 passed, 0 failed
+
+Each run takes under two seconds in Verilator. The build takes five to
+fifteen minutes on a busy machine, most of it in the C++ compiler.
+
+Reset from X
+~~~~~~~~~~~~
+
+To start each netlist from X in Icarus, run::
+
+   make netlist-reset
+
+Icarus leaves the state of every UDP flop of the cell models at X at time
+zero. Each testbench in ``dv/netlist`` (``reset_<unit>.sv``) holds the inputs
+idle, asserts ``rst_ni`` one cycle in, releases it three cycles later at a
+falling edge, and from the next cycle on checks at every falling edge that no
+valid, ready or other control output is X. It then runs the unit's first
+operations and compares their results bit for bit, so an X in a result also
+fails. The expected values are exact IEEE results of small numbers, and the
+architectural results of the RISC-V vector specification for dispatch, the
+trap controller and a reduction with ``vl`` of zero. Note that the
+testbenches spell out the field widths and operation codes of the packages,
+because Icarus does not read ``spw_pkg``.
+
+The results below are from ``make netlist-reset`` on the netlists of the
+tree at commit bc82d22, whose RTL this document's branch does not change.
+A result counts as checked when its value and its flags, or its report
+fields, were compared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Control outputs checked for X
+     - First operations
+     - Result
+   * - ``netlist-reset-fp_add``
+     - ``valid_o``
+     - Additions in f64, packed f32 and packed f16
+     - Passed, 25 cycles, 11 results
+   * - ``netlist-reset-fma``
+     - ``valid_o``
+     - f64 multiply-add and multiply, packed f32 multiply-add
+     - Passed, 34 cycles, 11 results
+   * - ``netlist-reset-fdiv``
+     - ``valid_o``, ``ready_o``
+     - f64 divide and square root, packed f32 divide
+     - Passed, 72 cycles, 15 results
+   * - ``netlist-reset-fcvt``
+     - ``valid_o``
+     - Signed 64-bit integer to f64, f64 to unsigned 64-bit integer,
+       packed signed 32-bit integers to f32
+     - Passed, 28 cycles, 11 results
+   * - ``netlist-reset-int``
+     - ``valid_o``, ``ready_o``
+     - 64-bit additions, one of them wrapping, and a packed 8-bit addition
+     - Passed, 25 cycles, 12 results
+   * - ``netlist-reset-dispatch``
+     - ``issue_ready_o``, ``report_valid_o``, ``insn_valid_o``,
+       ``mem_valid_o``, ``mem_in_dispatch_o``, ``stores_in_dispatch_o``,
+       ``permit_o``, ``discard_o``, ``err_clear_o``, and the tag and status
+       of each report
+     - ``vsetvli`` at SEW 32 and LMUL 1 with AVL 10 and 100 (``vl`` 10 and
+       16), then ``csrr`` of ``vl`` and ``vtype``
+     - Passed, 32 cycles, 18 results
+   * - ``netlist-reset-trap_ctrl``
+     - Every output, since all of them are registers with reset
+     - A trap report, a fault-only-first trap past element 0 turned into a
+       trim to ``vl`` 7, a bus error recorded and cleared, a drain and the
+       store count
+     - Passed, 16 cycles, 15 results
+   * - ``netlist-reset-reduce``
+     - ``rd_valid_o``, ``data_pop_o``, ``wr_valid_o``, ``done_o``, and
+       ``done_fflags_o`` at ``done_o``
+     - Two reductions with ``vl`` of zero, which must end without a read or
+       a write
+     - Passed, 20 cycles, 7 results
+
+No control output of these eight netlists was X after reset, so no X was
+found in a control path. The reduction unit's first operations are the
+empty case only, because a reduction with data needs the request and data
+protocol of the permute unit, which the testbench does not model. Its data
+path was not run from X.
+
+``spw_vpu`` was not run from X and was not tried. ``make synth-full``
+keeps the top and the unit netlists apart, so no single netlist of it
+exists, and at about 2.2 million cells (Full design above) it is far larger
+than the 64,501 cells of the largest netlist run here.
