@@ -121,10 +121,6 @@ module spw_lsu
     new_ent.stride = mem_i.stride;
     new_ent.masked = !mem_i.vm && (mem_i.mode != MEM_WHOLE) && (mem_i.mode != MEM_MASK);
     new_ent.mask_slot = mask_free_slot;
-    new_ent.unsupported = !((mem_i.mode == MEM_UNIT) || (mem_i.mode == MEM_FOF)
-                            || (mem_i.mode == MEM_WHOLE) || (mem_i.mode == MEM_MASK)
-                            || (mem_i.mode == MEM_STRIDED) || (mem_i.mode == MEM_INDEXED)
-                            || (mem_i.mode == MEM_INDEXED_ORD));
     new_ent.empty = (mem_i.vstart >= mem_i.evl);
     new_ent.eew = (mem_i.mode == MEM_MASK) ? EW8
         : ((mem_i.mode == MEM_INDEXED) || (mem_i.mode == MEM_INDEXED_ORD)) ? mem_i.sew : mem_i.eew;
@@ -671,6 +667,11 @@ module spw_lsu
   assert property (@(posedge clk_i) disable iff (!rst_ni) mask_slot_lost == '0);
   one_entry_per_iid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> same_iid == '0);
+  // Dispatch decodes only the seven named modes, so code 7 never reaches the queue
+  known_memory_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_valid_i |-> mem_i.mode inside {MEM_UNIT, MEM_STRIDED, MEM_INDEXED, MEM_INDEXED_ORD,
+                                       MEM_WHOLE, MEM_MASK, MEM_FOF});
 `endif
 
 endmodule

@@ -59,7 +59,6 @@ package spw_lsu_pkg;
     xlen_t stride;
     logic masked;
     mslot_t mask_slot;
-    logic unsupported;
     logic empty;
     ew_e eew;
     layout_e data_layout;

@@ -61,11 +61,10 @@ module spw_lsu_xlate
   localparam int unsigned RecCountW = $clog2(LOAD_RECS + STORE_RECS + 1);
   localparam int unsigned InflightW = $clog2(ItemDepth + 2);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     ITEM_PAGE,
     ITEM_EMPTY,
     ITEM_MISALIGNED,
-    ITEM_UNSUPPORTED,
     ITEM_ELEM
   } item_kind_e;
 
@@ -175,8 +174,6 @@ module spw_lsu_xlate
       start_special = 1'b0;
     end else if (misaligned) begin
       start_kind = ITEM_MISALIGNED;
-    end else if (start_ent.unsupported) begin
-      start_kind = ITEM_UNSUPPORTED;
     end else begin
       start_special = 1'b0;
     end
@@ -452,7 +449,6 @@ module spw_lsu_xlate
     r2_fault = FAULT_NONE;
     unique case (r2_item_q.kind)
       ITEM_MISALIGNED: r2_fault = FAULT_MISALIGNED;
-      ITEM_UNSUPPORTED: r2_fault = FAULT_ACCESS;
       ITEM_ELEM: begin
         if (r2_item_q.elem.misaligned) begin
           r2_fault = FAULT_MISALIGNED;
@@ -686,9 +682,7 @@ module spw_lsu_xlate
             state_q[q].reported <= 1'b1;
           end
           // A misaligned access without active elements touches nothing, like a trap
-          if (pop_here && !r2_drop
-              && (r2_trap || (r2_item_q.kind == ITEM_MISALIGNED)
-                  || (r2_item_q.kind == ITEM_UNSUPPORTED))) begin
+          if (pop_here && !r2_drop && (r2_trap || (r2_item_q.kind == ITEM_MISALIGNED))) begin
             state_q[q].fault <= 1'b1;
             state_q[q].fault_rblk <= r2_item_q.first_rblk;
             state_q[q].fault_elem <= vl_t'(r2_elem);
