@@ -547,6 +547,14 @@ not happen in the sequencer, where every iid belongs to one stream, but the
 formal harness drives it. The spans themselves are still updated with the
 clears at the end of the cycle.
 
+Word bounds and ages go through one compare chain (``chain_below``), which
+starts at the lowest bit and costs one XOR and one multiplexer per bit. Ages
+are zero-extended to the seven bits of a word index. Synthesis drops the
+stages of the equal constant bits, so the age compare stays five stages long.
+Generic synthesis of ``spw_scoreboard`` (Yosys ``synth -noabc``) gives the
+same cell count and the same longest topological path (30 cells) with the
+shared chain as with two separate ones.
+
 In order, the path is:
 
 #. the lane's registered report and the counter check of each lane, ANDed

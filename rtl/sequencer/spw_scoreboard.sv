@@ -68,24 +68,29 @@ module spw_scoreboard
   logic [Entries-1:0][NumSpans-1:0][WordW-1:0] span_lo_d;
   logic [Entries-1:0] v0_d;
 
+  localparam int unsigned CompareW = (WordW > IdW) ? WordW : IdW;
+
   // Compare from the lowest bit up, so each bit costs one XOR and one multiplexer
-  function automatic logic word_le(input logic [WordW-1:0] a, input logic [WordW-1:0] b);
-    logic le;
-    le = 1'b1;
-    for (int i = 0; i < WordW; i++) begin
-      le = (a[i] ^ b[i]) ? b[i] : le;
+  // Equal values give tie, so one chain serves as less-or-equal and as less-than.
+  function automatic logic chain_below(input logic [CompareW-1:0] a,
+                                       input logic [CompareW-1:0] b, input logic tie);
+    logic below;
+    below = tie;
+    for (int i = 0; i < CompareW; i++) begin
+      below = (a[i] ^ b[i]) ? b[i] : below;
     end
-    return le;
+    return below;
   endfunction
 
-  // Compare ages the same way
+  // Zero-extend words and ages to the chain
+  // The extended bits are equal constants, so synthesis drops their stages and the age compare
+  // on the query path stays IdW stages long.
+  function automatic logic word_le(input logic [WordW-1:0] a, input logic [WordW-1:0] b);
+    return chain_below(CompareW'(a), CompareW'(b), 1'b1);
+  endfunction
+
   function automatic logic age_lt(input logic [IdW-1:0] a, input logic [IdW-1:0] b);
-    logic lt;
-    lt = 1'b0;
-    for (int i = 0; i < IdW; i++) begin
-      lt = (a[i] ^ b[i]) ? b[i] : lt;
-    end
-    return lt;
+    return chain_below(CompareW'(a), CompareW'(b), 1'b0);
   endfunction
 
   // Apply this cycle's progress
