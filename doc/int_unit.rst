@@ -6,7 +6,10 @@ per source and cycle and holds four pipelines side by side: the ALU
 (``spw_int_unit`` itself), the multiplier (``spw_int_mul``), the divider
 (``spw_int_div``) and the fixed-point datapath (``spw_int_fixp``). The op code
 selects the pipeline. Every pipeline registers its own result, and the unit
-ORs the four result registers onto ``result_o`` and ``sat_o``. The lane port
+ORs the four result registers onto ``result_o`` and ``sat_o``. The pipelines
+take their element masks from the helpers of ``spw_int_pkg`` (element starts,
+slot byte and bit masks, element signs and carries), so every pipeline places
+elements in the lane word the same way. The lane port
 issues a micro-op only when its result leaves after that of every older one,
 so no two results ever leave in the same cycle.
 

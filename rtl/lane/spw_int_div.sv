@@ -64,20 +64,6 @@ module spw_int_div
     return result;
   endfunction
 
-  // Spread one flag per element over its bits
-  function automatic lane_word_t element_bits(input slot_mask_t flags, input ew_e ew);
-    lane_word_t result;
-    result = '0;
-    for (int unsigned w = 0; w < 4; w++) begin
-      if (ew == ew_e'(w)) begin
-        for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
-          result[p] = flags[p>>(3+w)];
-        end
-      end
-    end
-    return result;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Acceptance, operand magnitudes
   // ---------------------------------------------------------------------------
@@ -166,14 +152,14 @@ module spw_int_div
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign dividend_magnitude = (dividend_negated & element_bits(
+  assign dividend_magnitude = (dividend_negated & slot_bits(
       dividend_negative, sew_i
-  )) | (a_i & ~element_bits(
+  )) | (a_i & ~slot_bits(
       dividend_negative, sew_i
   ));
-  assign divisor_magnitude = (divisor_negated & element_bits(
+  assign divisor_magnitude = (divisor_negated & slot_bits(
       divisor_negative, sew_i
-  )) | (b_i & ~element_bits(
+  )) | (b_i & ~slot_bits(
       divisor_negative, sew_i
   ));
 
@@ -356,11 +342,11 @@ module spw_int_div
 
   always_comb begin
     if (remainder_q) begin
-      result = (partial_negated & element_bits(negate_remainder_q, ew_q)) |
-          (partial_q & ~element_bits(negate_remainder_q, ew_q));
+      result = (partial_negated & slot_bits(negate_remainder_q, ew_q)) |
+          (partial_q & ~slot_bits(negate_remainder_q, ew_q));
     end else begin
-      result = (quotient_negated & element_bits(negate_quotient_q, ew_q)) |
-          (quotient_q & ~element_bits(negate_quotient_q, ew_q));
+      result = (quotient_negated & slot_bits(negate_quotient_q, ew_q)) |
+          (quotient_q & ~slot_bits(negate_quotient_q, ew_q));
     end
   end
 
