@@ -121,8 +121,7 @@ whole-register, mask and unit-stride fault-only-first accesses are page-wise.
 Strided, indexed and every segment access (``nf`` above 0) are element-wise
 and go to the element walker described in the next section. For a page-wise
 access the walker first checks the special cases in this priority: nothing to
-do (``vstart >= evl``), a misaligned element address, the one unused mode
-code. Otherwise it sends one lookup per page from the page of the first active
+do (``vstart >= evl``) and a misaligned element address. Otherwise it sends one lookup per page from the page of the first active
 byte to the page of the last byte, one per cycle, and records each lookup in
 an item queue. Responses are buffered because the TLB cannot be stalled, and
 every item is resolved in order once its response is there. When no response
@@ -134,7 +133,9 @@ carries the cause (4 or 6 misaligned, 5 or 7 access, 13 or 15 page fault), the
 faulting element as ``vstart`` and its virtual address as ``tval``. The pages
 below the fault are kept, so the elements below the fault complete. Misaligned
 accesses trap at their first active element, ahead of any translation fault.
-The unused mode code traps with an access fault at ``vstart``.
+Dispatch sends only the seven named memory modes, so the LSU has no path for
+the eighth code. The assertion ``known_memory_mode`` of ``spw_lsu`` checks that
+it never arrives.
 
 Masked-off elements never fault. When a masked instruction meets a faulting
 page or a misaligned base, the walker waits for its two v0 words and searches
@@ -371,8 +372,16 @@ Two cycles after the grant the group goes to the lanes through
 * from a block whose beat returned OKAY.
 
 The read slots of a group are released in the cycle its grant is taken, one
-cycle before the buffer is read, because a new read of the slot returns at
-least 30 cycles later. A read slot whose request is never sent (a skip slot,
+cycle before the buffer is read. This holds at any memory latency, including
+one cycle. A freed slot is allocated again in the next cycle at the earliest,
+its read leaves through the ``AR`` register one cycle after that, and AXI
+returns a beat only after its address handshake, so the new beat is written at
+least three cycles after the buffer read. The assertion
+``grant_slot_holds_block`` checks that every block a grant reads is still in
+its slot at the grant, and ``buffer_read_before_reuse`` checks that at the
+buffer read the slot holds the same block or is free, with no read of it on
+``AR``. The test ``fast_slot_reuse`` recycles every slot with a memory that
+answers in one cycle. A read slot whose request is never sent (a skip slot,
 or a slot of a discarded load) is marked bad, so its stale buffer data is
 never enabled. The byte
 enables already exclude such data, because a skip page holds only inactive

@@ -278,8 +278,10 @@ module spw_lsu_load
   assign r_error = r_i.resp[1];
 
   // Slot release
-  // A slot is freed in the cycle its last grant is taken, one cycle before the buffer read. The
-  // buffer entry is safe because a new read of the slot returns at least 30 cycles later.
+  // A slot is freed in the cycle its last grant is taken, one cycle before its buffer entry and
+  // bad mark are read. Its next read is allocated a cycle later at the earliest and sent from the
+  // AR register a cycle after that, and AXI returns a beat only after its AR handshake, so the new
+  // beat lands at least three cycles after the buffer read at any memory latency.
   logic  free_fire;
   logic  free_granted;
   qidx_t free_qidx;
@@ -1117,6 +1119,33 @@ module spw_lsu_load
   unsent_slots_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     w1_valid_q && !w1_elem_q |-> w1_unread_enabled == '0);
+
+  // Check both halves of the slot release argument for every block a page-wise grant reads
+  for (genvar b = 0; b < 2; b++) begin : g_reuse_check
+    rblk_t grant_block;
+    rblk_t w1_block;
+    slot_t w1_slot;
+    logic  w1_reads;
+    assign grant_block = rblk_t'(ldw_i.eg) + rblk_t'(b);
+    assign w1_block = rblk_t'(w1_grant_q.eg) + rblk_t'(b);
+    assign w1_slot = w1_slot_q[b];
+    assign w1_reads = w1_valid_q && !w1_elem_q && !w1_empty_q && w1_need_q[b];
+
+    grant_slot_holds_block :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_fire && !grant_empty && !grant_elem && grant_need[b]
+          |-> slot_valid_q[grant_slot[b]] && (slot_qidx_q[grant_slot[b]] == grant_qidx)
+              && (slot_rblk_q[grant_slot[b]] == grant_block));
+
+    // A slot that is free at the buffer read was freed by the grant itself, so nothing new of it
+    // can be on AR yet
+    buffer_read_before_reuse :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w1_reads |-> (!slot_valid_q[w1_slot]
+                    || (slot_back_q[w1_slot] && (slot_qidx_q[w1_slot] == w1_qidx_q)
+                        && (slot_rblk_q[w1_slot] == w1_block)))
+                   && !(ar_valid_o && (slot_t'(ar_o.id) == w1_slot)));
+  end
 `endif
 
 endmodule
