@@ -452,6 +452,10 @@ legality rule.
      - An LMUL=8 ``vfdiv.vv`` at e32, a ``vse32.v`` of one register of its result, then two ``vluxei64.v`` at e8 whose index groups fill all sixteen index buffer slots each
      - index reads of younger loads while an older store's data reads wait on a slow producer
      - run
+   * - ``fast_slot_reuse``
+     - Eight rounds at e32 m8 of ``vfdiv.vv``, a ``vfadd.vv`` on its result, three ``vle32.v`` (two of them unaligned) whose lane writes wait for the divide chain, a ``vse32.v`` of the sum, ``vlse32.v`` and a read back of the stored bytes, with the AXI model answering every read in one cycle. The test counts read slots taken again in the cycle after their release and sent within three cycles of it, and fails if there are none
+     - a read slot recycled while the buffer entry of its last group is read, at the shortest memory latency
+     - run, seed 351: 1,174 slots taken again in the cycle after their release, 2 of them sent within three cycles
    * - ``perf_strided_load``, ``perf_indexed_load``, ``perf_strided_store``, ``perf_indexed_store``
      - Rates of strided and indexed accesses (see Measurements)
      - DR-11

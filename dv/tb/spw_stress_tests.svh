@@ -454,6 +454,6 @@
       "stress_index_overlap": test_stress_index_overlap();
       "stress_mem_chain": test_stress_mem_chain();
       "index_ring_behind_store": test_index_ring_behind_store();
-      default: found = 1'b0;
+      default: run_fix_test(name, found);
     endcase
   endtask
