@@ -626,6 +626,10 @@ legality rule.
      - One random stream that draws every bad input of the requirements' robustness list among ordinary instructions of every class, with page faults, AXI errors, stray flushes and random drains. ``random_robust_reset`` also asserts reset at random points of two segments (see Robustness stream)
      - one per item of the robustness list: illegal instruction (reserved encoding, EEW and LMUL, overlap), configuration edge (``vill``, ``vl`` = 0, ``vstart`` at or past ``vl``), NaN and boxing, subnormal input (every width and widening), misaligned element, translation fault (element 0, later element, fault-only-first trim), AXI error (SLVERR and DECERR on reads and writes, record read back)
      - run, seeds 401 and 402
+   * - ``fast_slot_reuse``
+     - Eight rounds at e32 m8 of ``vfdiv.vv``, a ``vfadd.vv`` on its result, three ``vle32.v`` (two of them unaligned) whose lane writes wait for the divide chain, a ``vse32.v`` of the sum, ``vlse32.v`` and a read back of the stored bytes, with the AXI model answering every read in one cycle. The test counts read slots taken again in the cycle after their release and sent within three cycles of it, and fails if there are none
+     - a read slot recycled while the buffer entry of its last group is read, at the shortest memory latency
+     - run, seed 351: 1,174 slots taken again in the cycle after their release, 2 of them sent within three cycles
    * - ``perf_strided_load``, ``perf_indexed_load``, ``perf_strided_store``, ``perf_indexed_store``
      - Rates of strided and indexed accesses (see Measurements)
      - DR-11

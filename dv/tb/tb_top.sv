@@ -906,6 +906,7 @@ module tb_top;
   `include "spw_elem_tests.svh"
   `include "spw_stress_tests.svh"
   `include "spw_robust_tests.svh"
+  `include "spw_fix_tests.svh"
 
   // Hold assertions off until reset has reached every flop, because the block's own reset-time
   // checks would otherwise see the random start state at the first edge
