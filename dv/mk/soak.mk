@@ -4,7 +4,7 @@ SOAK_BASE ?= 5000
 SOAK_COUNT ?= 30
 SOAK_STRESS_COUNT ?= 4
 SOAK_JOBS ?= 3
-SOAK_OPT ?= -O2
+SOAK_OPT ?= -O1
 
 .PHONY: soak soak-build
 soak-build:

@@ -11,13 +11,16 @@ count=${SOAK_COUNT:-30}
 stress_count=${SOAK_STRESS_COUNT:-4}
 jobs=${SOAK_JOBS:-3}
 timeout_seconds=${SOAK_TIMEOUT:-5400}
-opt=${SOAK_OPT:--O2}
+opt=${SOAK_OPT:--O1}
 verilator=${VERILATOR:-verilator}
 
 # Build tb_top without coverage and with optimized C++, because hundreds of runs follow. The
 # cover points stay in, because tb_top binds them, but nothing counts them.
 build_top() {
   local sources started
+  # Compile the initial block of tb_top at -O0. It holds every test task in one coroutine of
+  # 22 MB, which gcc did not finish in 18 CPU minutes at -O1, and it runs once per test.
+  local initial_object=Vtb_top_tb_top__0.o
   sources=$(awk -f dv/scripts/flatten_f.awk rtl/spw_vpu.f dv/ref/ref.f dv/tb/tb.f | awk '!seen[$0]++')
   mkdir -p "$build"
   echo "soak: building tb_top at $opt without coverage, log in $build/build.log"
@@ -25,8 +28,9 @@ build_top() {
   # shellcheck disable=SC2086
   if ! { "$verilator" --cc --exe --timing --assert --top-module tb_top -Mdir "$build/obj" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$opt" rtl/lint/verilator.vlt $sources \
-    dv/coverage/spw_cover.sv "$PWD/dv/coverage/coverage_main.cpp" &&
-    nice -n 19 make -C "$build/obj" -f Vtb_top.mk -j "$jobs" OPT_FAST="$opt" OPT_SLOW="$opt"
+    dv/coverage/spw_cover.sv "$PWD/dv/tb/soak_main.cpp" &&
+    nice -n 19 make -C "$build/obj" -f Vtb_top.mk -j "$jobs" OPT_FAST="$opt" OPT_SLOW="$opt" \
+      --eval="$initial_object: override OPT_FAST := -O0" --eval="$initial_object: override VK_PCH_I_FAST :="
   } >"$build/build.log" 2>&1; then
     echo "soak: the build failed"
     grep -E '^%(Error|Warning)' "$build/build.log" | sed -n 1,20p
@@ -87,8 +91,7 @@ run_one() {
   local name=${id%%:*} seed=${id##*:} start=$SECONDS status log
   log=$build/logs/${name}_$seed.log
   nice -n 19 timeout "$timeout_seconds" "$build/obj/Vtb_top" "+test=$name" "+seed=$seed" \
-    +verilator+rand+reset+2 "+verilator+seed+$seed" "+replay_dir=$build/spike" \
-    +verilator+coverage+file+/dev/null >"$log" 2>&1
+    +verilator+rand+reset+2 "+verilator+seed+$seed" >"$log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -q "^TEST PASSED" "$log"; then
     echo "PASS $id $((SECONDS - start))s"
