@@ -6,12 +6,19 @@ package spw_ref_pkg;
   import spw_ref_fp_pkg::*;
   import spw_ref_dec_pkg::*;
 
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
   // Memory and translation, supplied by the testbench
   virtual class ref_mem_cb;
     pure virtual function int translate(longint unsigned vaddr, bit is_store,
                                         output longint unsigned paddr);
     pure virtual function bit read_byte(longint unsigned paddr, output byte unsigned value);
     pure virtual function bit write_byte(longint unsigned paddr, byte unsigned value);
+
+    // Give the response code of an erroring byte. A memory that models no codes reports SLVERR.
+    virtual function logic [1:0] error_resp(longint unsigned paddr);
+      return RESP_SLVERR;
+    endfunction
   endclass
 
   typedef struct packed {
@@ -34,8 +41,6 @@ package spw_ref_pkg;
   localparam logic [5:0] CAUSE_STORE_ACCESS = 6'd7;
   localparam logic [5:0] CAUSE_LOAD_PAGE = 6'd13;
   localparam logic [5:0] CAUSE_STORE_PAGE = 6'd15;
-
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // Error-record block size, one AXI beat
   localparam int unsigned BEAT_BYTES = 32;
@@ -179,7 +184,7 @@ package spw_ref_pkg;
       err_info = '0;
       err_info[0] = 1'b1;
       err_info[2] = is_write;
-      err_info[4:3] = RESP_SLVERR;
+      err_info[4:3] = mem.error_resp(paddr);
       err_info[15:8] = cur_tag;
     endfunction
 

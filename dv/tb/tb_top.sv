@@ -128,6 +128,10 @@ module tb_top;
       model_store.write_byte(paddr, value);
       return 1'b0;
     endfunction
+
+    virtual function logic [1:0] error_resp(longint unsigned paddr);
+      return dut_store.block_resp(paddr);
+    endfunction
   endclass
 
   tb_mem_store model_mem = new();
