@@ -768,6 +768,80 @@ The whole ``make test`` (every unit test, ``test-ref_fp``, ``test-sw`` and
 same shared machine, of which ``test-top`` took 465 s and ``test-sw`` 208 s.
 With all eight cores it stays well inside half an hour.
 
+Soak
+----
+
+``make soak`` runs the seeded random and stress tests of the test list over
+fresh seeds, outside CI, to find the failures that the fixed seeds miss. It
+takes every ``random_*`` and ``stress_*`` name of
+``dv/tests/cases/top_tests.txt`` except the three streams cut from failing
+seeds (``random_mem32_vmadc``, ``random_mixed41_vfrsub`` and
+``random_mixed42_vfwadd``), which run a fixed program whatever their seed.
+Counting up from ``SOAK_BASE``, each test gets the next ``SOAK_COUNT`` seeds
+(``SOAK_STRESS_COUNT`` for a stress test) that the list does not already hold
+for it. ``SOAK_TESTS`` limits the run to the names given.
+
+.. code-block:: sh
+
+   make soak SOAK_BASE=5000 SOAK_COUNT=30 SOAK_STRESS_COUNT=4
+
+The runs go seed by seed across the tests, the stress tests first in each
+round, ``SOAK_JOBS`` (3) at a time at ``nice 19``. Each prints ``PASS`` or
+``FAIL`` with its time as it ends, and the logs are in ``build/soak/logs``.
+A run fails when it exits nonzero, crashes, prints no ``TEST PASSED`` line or
+runs past ``SOAK_TIMEOUT`` (5,400 s). At the end every failure is printed as
+``test:seed``, followed by the counts per test and a closing
+``N runs, N failed`` line, and the target fails when any run failed. When a
+soak seed fails, add it to the test list, and list it in
+``dv/tests/cases/known_failures.txt`` until the design is fixed.
+
+The soak builds its own ``tb_top`` in ``build/soak``, without coverage and
+with the C++ at ``-O1`` (``SOAK_OPT``), and with its own main
+(``dv/tb/soak_main.cpp``), which ends a run on a failed assertion exactly as
+the coverage build does. Only the object of the ``tb_top`` initial block
+(``Vtb_top_tb_top__0.cpp``, 22 MB, which holds every test task in one
+coroutine) is compiled at ``-O0``, because gcc had not finished it after 18
+CPU minutes at ``-O1``.
+
+Build and run time
+~~~~~~~~~~~~~~~~~~
+
+The figures were taken on the shared 8-core machine at a load of 20 to 40,
+with every build and run at ``nice 19``, so the wall-clock times are long and
+only the CPU times compare well.
+
+.. list-table:: Soak build against the coverage build
+   :header-rows: 1
+
+   * - Step
+     - Coverage build, ``-O0`` (``make tb-top``)
+     - Soak build, ``-O1`` (``make soak``)
+   * - Verilator
+     - included in the build time
+     - about 6.5 minutes
+   * - Whole build
+     - 816 s at ``JOBS=3`` at a load of 12 to 17 (README), 1,167 s here at one
+       job with most objects from the shared ``ccache``
+     - about 80 minutes at 3 jobs, of which the C++ took about 70
+   * - ``Vtb_top_tb_top__0.cpp`` alone
+     - not measured
+     - 255 s of CPU at ``-O0``, more than 18 CPU minutes at ``-O1``
+   * - ``random_int`` seed 11
+     - 51.2 s of CPU
+     - 6.3 s of CPU
+   * - ``random_fp`` seed 21
+     - 45.2 s of CPU
+     - 8.0 s of CPU
+   * - ``random_mem`` seed 31
+     - 71.2 s of CPU
+     - 13.4 s of CPU
+   * - ``random_permute`` seed 221
+     - 107.7 s of CPU
+     - 10.3 s of CPU
+
+A test runs 5 to 10 times faster on the soak build. A ``-O2`` build was not
+measured.
+
 Known issues
 ------------
 
@@ -775,8 +849,11 @@ Each line of ``dv/tests/cases/known_failures.txt`` names a test that fails
 against the current design and why. ``make test-top`` prints these as known
 failures and does not fail on them.
 
-The list is empty. ``store_page_skip_held`` was listed until the LSU fix
-below. In its second part four masked ``vse32.v`` at e32 m4 and ``vl`` 64
+The list holds seeds 5000 to 5002 of ``stress_axi_error_elem`` from the soak
+(see Soak). They failed on the reference model's error record, which the
+model now fills correctly, and they stay listed until a run on a build with
+the corrected model passes them. ``store_page_skip_held`` was listed until
+the LSU fix below. In its second part four masked ``vse32.v`` at e32 m4 and ``vl`` 64
 are issued back to back, each with elements 0 to 3 active and the rest of its
 elements on a faulting page, and W is held until all four faulting lookups
 have been answered and every store has sent its first AW. The second store
