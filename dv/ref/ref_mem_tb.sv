@@ -13,6 +13,7 @@ module ref_mem_tb;
   class flat_mem extends ref_mem_cb;
     byte unsigned bytes[longint unsigned];
     int fault[longint unsigned];
+    logic [1:0] error_block[longint unsigned];
 
     function int translate(longint unsigned vaddr, bit is_store, output longint unsigned paddr);
       paddr = vaddr;
@@ -21,12 +22,17 @@ module ref_mem_tb;
 
     function bit read_byte(longint unsigned paddr, output byte unsigned value);
       value = bytes.exists(paddr) ? bytes[paddr] : fill(paddr);
-      return 0;
+      return error_block.exists(paddr / 32);
     endfunction
 
     function bit write_byte(longint unsigned paddr, byte unsigned value);
+      if (error_block.exists(paddr / 32)) return 1;
       bytes[paddr] = value;
       return 0;
+    endfunction
+
+    function logic [1:0] error_resp(longint unsigned paddr);
+      return error_block[paddr/32];
     endfunction
   endclass
 
@@ -82,6 +88,7 @@ module ref_mem_tb;
     $display("ref-mem: %s", name);
     mem.bytes.delete();
     mem.fault.delete();
+    mem.error_block.delete();
     model.reset();
     foreach (model.vreg[r, j]) model.vreg[r][j] = reg_fill(r, j);
   endfunction
@@ -464,6 +471,29 @@ module ref_mem_tb;
     for (int i = 0; i < 8; i++) check_elem(16, i, 1, 0, 0);
   endtask
 
+  // The error record keeps the first error beat's response code, and a later error sets overflow
+  task automatic error_cases();
+    ref_report_t report;
+    start("vle8 over a DECERR block, then vse8 over a SLVERR block");
+    mem.error_block[(Base+64)/32] = 2'b11;
+    mem.error_block[(Base+Page)/32] = 2'b10;
+    set_vtype(16, 8, 0);
+    report = run(enc(0, 1, 2'b00, 0, 5'd0, 8, 8), Base + 56);
+    check_done(report);
+    check(model.err_info[0] && model.err_info[4:3] == 2'b11 && !model.err_info[2]
+          && model.err_addr == 56'(Base + 64),
+          $sformatf("error record %h at %h, expected a DECERR read at %h", model.err_info,
+                    model.err_addr, Base + 64));
+    report = run(enc(1, 1, 2'b00, 0, 5'd0, 8, 8), Base + Page);
+    check_done(report);
+    check(model.err_info[1] && model.err_info[4:3] == 2'b11,
+          $sformatf("error record %h after a second error, expected overflow", model.err_info));
+    model.err_info = '0;
+    report = run(enc(1, 1, 2'b00, 0, 5'd0, 8, 8), Base + Page);
+    check(model.err_info[0] && model.err_info[4:3] == 2'b10 && model.err_info[2],
+          $sformatf("error record %h, expected a SLVERR write", model.err_info));
+  endtask
+
   initial begin
     mem   = new();
     model = new(mem);
@@ -472,6 +502,7 @@ module ref_mem_tb;
     segment_cases();
     fof_cases();
     trap_cases();
+    error_cases();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "reference model memory checks failed");
     $finish;
