@@ -42,6 +42,9 @@ You supply memory and translation by extending ``ref_mem_cb``:
    * - ``write_byte(paddr, value)``
      - 1 when the byte gets an AXI error, in which case the callback must not
        store it
+   * - ``error_resp(paddr)``
+     - The response code of an erroring byte (``2'b10`` SLVERR or ``2'b11``
+       DECERR). A callback that does not override it reports SLVERR
 
 Then you create ``ref_model`` with your callback, and call ``step`` for every
 instruction the core issues, in program order, with the operands the core
@@ -167,7 +170,7 @@ error.
    * - 2
      - is_write
    * - 4:3
-     - response, always SLVERR (``2'b10``) in the model
+     - response code of the first error beat, from ``error_resp``
    * - 15:8
      - tag of the instruction
 
@@ -342,6 +345,8 @@ function of their address. It covers the following cases:
   later misaligned element, a misaligned element of an ordered store,
   masked-off elements on a faulting page and masked-off misaligned
   elements, a resume from ``vstart`` 3 and ``vstart`` equal to ``vl``
+* a load over a DECERR beat and a store over a SLVERR beat, which set the
+  error record with the first response code and then the overflow bit
 
 The review against the specification found no disagreement in the memory
 accesses, so the model was not changed. Each of two deliberate faults in
