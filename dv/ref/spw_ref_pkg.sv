@@ -6,6 +6,8 @@ package spw_ref_pkg;
   import spw_ref_fp_pkg::*;
   import spw_ref_dec_pkg::*;
 
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
   // Memory and translation, supplied by the testbench
   virtual class ref_mem_cb;
     pure virtual function int translate(longint unsigned vaddr, bit is_store,
@@ -13,9 +15,9 @@ package spw_ref_pkg;
     pure virtual function bit read_byte(longint unsigned paddr, output byte unsigned value);
     pure virtual function bit write_byte(longint unsigned paddr, byte unsigned value);
 
-    // Response of a failing byte, SLVERR (2'b10) unless the testbench tells DECERR apart
+    // Give the response code of an erroring byte. A memory that models no codes reports SLVERR.
     virtual function logic [1:0] error_resp(longint unsigned paddr);
-      return 2'b10;
+      return RESP_SLVERR;
     endfunction
   endclass
 
@@ -39,8 +41,6 @@ package spw_ref_pkg;
   localparam logic [5:0] CAUSE_STORE_ACCESS = 6'd7;
   localparam logic [5:0] CAUSE_LOAD_PAGE = 6'd13;
   localparam logic [5:0] CAUSE_STORE_PAGE = 6'd15;
-
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // Error-record block size, one AXI beat
   localparam int unsigned BEAT_BYTES = 32;
