@@ -842,6 +842,96 @@ only the CPU times compare well.
 A test runs 5 to 10 times faster on the soak build. A ``-O2`` build was not
 measured.
 
+Soak results
+~~~~~~~~~~~~
+
+The soak below ran ``make soak SOAK_BASE=5000 SOAK_COUNT=30
+SOAK_STRESS_COUNT=4`` on commit ``8104627`` (the design of ``bc82d22``), with
+the soak build at ``-O1``. It was stopped after 72 runs, when new runs were no
+longer started, so every stress test has its 4 seeds but each random test has
+only 5 or 6 of the 30 asked for. None of these runs had an invariant monitor
+of memory order, because the tree had none. Three further seeds ran on the
+coverage build and passed (``random_int``, ``random_fp`` and ``random_mem``
+at seed 6000).
+
+.. list-table:: Soak of commit 8104627
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - Runs
+     - Failed
+   * - ``random_int``
+     - 5000 to 5005
+     - 6
+     - 0
+   * - ``random_fp``
+     - 5000 to 5005
+     - 6
+     - 0
+   * - ``random_mem``
+     - 5000 to 5004
+     - 5
+     - 0
+   * - ``random_mixed``
+     - 5000 to 5004
+     - 5
+     - 0
+   * - ``random_fdiv``
+     - 5000 to 5004
+     - 5
+     - 0
+   * - ``random_intmul``
+     - 5000 to 5004
+     - 5
+     - 0
+   * - ``random_intmul_e64``
+     - 5000 to 5004
+     - 5
+     - 0
+   * - ``random_permute``
+     - 5000 to 5004
+     - 5
+     - 0
+   * - ``random_permute_mf8``
+     - 5000 to 5004
+     - 5
+     - 0
+   * - ``random_mem_ext``
+     - 5000 to 5004
+     - 5
+     - 0
+   * - ``stress_reset_elem``
+     - 5000 to 5003
+     - 4
+     - 0
+   * - ``stress_axi_error_elem``
+     - 5000 to 5003
+     - 4
+     - 3
+   * - ``stress_drain_elem``
+     - 5000 to 5003
+     - 4
+     - 0
+   * - ``stress_index_overlap``
+     - 5000 to 5003
+     - 4
+     - 0
+   * - ``stress_mem_chain``
+     - 5000 to 5003
+     - 4
+     - 0
+
+Seeds 5000 to 5002 of ``stress_axi_error_elem`` failed on the read of
+``spwerrinfo`` after the first drain. The block recorded the first error as
+DECERR (``0x71f``), and the reference model expected SLVERR (``0x717``),
+because the model wrote SLVERR into every record. Seed 5003, whose first
+error is a SLVERR beat, passed. The model now records the response code of
+the beat (see the reference model document), and ``make test-ref_mem``
+checks it. The three seeds are in the test list and in the known-failure list
+until a run on a build with the corrected model passes them, because that
+rebuild did not fit in the soak.
+
 Known issues
 ------------
 
