@@ -15,7 +15,7 @@ verilator=${VERILATOR:-verilator}
 opt=${TB_OPT:--O0}
 
 # Start the slowest tests first, so that none of them is left running alone at the end
-slowest_first=(stress_mem_chain stress_drain_elem random_mem_ext random_mixed random_permute random_mem random_int random_fdiv
+slowest_first=(stress_mem_chain stress_drain_elem random_robust random_robust_reset random_mem_ext random_mixed random_permute random_mem random_int random_fdiv
   perf_sgemm_wide elem_order_hold vrgather_past_vlmax random_intmul ordered_store perf_sgemm_single)
 
 # List what the per-test data depend on, so that make coverage can tell whether they are current

@@ -6,6 +6,7 @@ set -u
 build=${1:-build/soak}
 mode=${2:-run}
 list=dv/tests/cases/top_tests.txt
+moved=dv/tests/cases/soak_tests.txt
 base=${SOAK_BASE:-5000}
 count=${SOAK_COUNT:-30}
 stress_count=${SOAK_STRESS_COUNT:-4}
@@ -57,7 +58,7 @@ fresh_seeds() {
   local name=$1 wanted=$2 seed=$base
   local -a seeds=()
   while [ "${#seeds[@]}" -lt "$wanted" ]; do
-    awk -v name="$name" -v seed="$seed" '$1 == name && $2 == seed { found = 1 } END { exit !found }' "$list" ||
+    awk -v name="$name" -v seed="$seed" '$1 == name && $2 == seed { found = 1 } END { exit !found }' "$list" "$moved" ||
       seeds+=("$name:$seed")
     seed=$((seed + 1))
   done
@@ -75,6 +76,10 @@ for name in "${names[@]}"; do
   [ "$wanted" -gt 0 ] && mapfile -t -O "${#order[@]}" order < <(fresh_seeds "$name" "$wanted" | awk '{ print NR, $0 }')
 done
 mapfile -t order < <(printf '%s\n' "${order[@]}" | sort -s -n -k1,1 | awk 'NF { print $2 }')
+
+# Run the seeds moved out of CI first, for the tests selected
+mapfile -t fixed_ids < <(awk -v names=" ${names[*]} " '!/^[[:space:]]*(#|$)/ && index(names, " " $1 " ") { print $1 ":" $2 }' "$moved")
+order=("${fixed_ids[@]}" "${order[@]}")
 if [ "$mode" = list ]; then
   printf '%s\n' "${order[@]}"
   exit 0
@@ -104,7 +109,7 @@ run_one() {
 }
 export -f run_one
 
-echo "soak: ${#order[@]} runs from seed $base, $count per random test and $stress_count per stress test, $jobs at a time"
+echo "soak: ${#order[@]} runs, ${#fixed_ids[@]} of them the seeds of $moved and the rest from seed $base, $count per random test and $stress_count per stress test, $jobs at a time"
 started=$SECONDS
 printf '%s\n' "${order[@]}" |
   xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} "$build" "$timeout_seconds" |
