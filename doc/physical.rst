@@ -716,11 +716,10 @@ file.
      - Through global route, with 2,258 hold buffers inserted at CTS.
        ``syn/timing.tcl`` at stage ``5_1_grt`` (placement parasitics)
        gives +84.5 ps setup and +70.2 ps hold slack at WC, and +976.2 ps
-       setup and +8.7 ps hold slack at BC. Detailed route had not finished
-       when these figures were written down. After about an hour its first
-       of up to 64 iterations had covered 70% of the block with 2,767
-       violations, in 5.3 GB, so there is no routed figure and no router
-       count yet.
+       setup and +8.7 ps hold slack at BC. Detailed route was stopped in its
+       second iteration, after about 75 minutes on a loaded machine, in
+       5.3 GB. Its first iteration ended with 6,546 violations, so there is
+       no routed figure.
    * - ``spw_fcvt_unit``, ``spw_fdiv_unit``, ``spw_lane_vrf``,
        ``spw_reduce_unit``, ``spw_fma_unit``, ``spw_dispatch``,
        ``spw_int_unit``
@@ -796,8 +795,8 @@ negative slack was the 0.2 ps hold miss of ``spw_fp_add_unit`` at BC after
 CTS, which the flow's hold repair no longer found after global route. The
 requirement of a routed block with no negative setup or hold slack at WC and
 BC and no router violations is not met yet for any block. The trap
-controller missed in hold repair at CTS, and ``spw_fp_add_unit`` had not
-finished detailed route (Place and route above).
+controller missed in hold repair at CTS, and ``spw_fp_add_unit`` was
+stopped in detailed route (Place and route above).
 
 Conversion and estimate unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1083,6 +1083,12 @@ Counting up from ``SOAK_BASE``, each test gets the next ``SOAK_COUNT`` seeds
 (``SOAK_STRESS_COUNT`` for a stress test) that the list does not already hold
 for it. ``SOAK_TESTS`` limits the run to the names given.
 
+The soak also runs, first, the seeds of ``dv/tests/cases/soak_tests.txt``.
+These are stress seeds taken out of the CI list to keep CI within its time,
+because each takes 10 to 25 minutes on the coverage build. CI keeps at least
+one seed of every test, so a seed moves there only when its test has another
+in the CI list, and fresh seeds skip the seeds of both lists.
+
 .. code-block:: sh
 
    make soak SOAK_BASE=5000 SOAK_COUNT=30 SOAK_STRESS_COUNT=4

@@ -107,14 +107,18 @@ leave idle, and fails when any of the three fails.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys `read_slang` on the whole design, checking for latches, loops, undriven and multiply driven nets |
-| `make test` | The unit testbenches, the reference-model checks, the Spike flow and the top-level tests with the performance measurements |
+| `make test` | The unit testbenches, the reference-model checks, the Spike flow and the top-level tests, with the order monitor in every top-level test and the performance measurements, which fail their test on a missed target |
 | `make formal` | SymbiYosys proofs of the scoreboard (two registers, two lanes) and the AXI ID tracker, whose properties the simulations also check as concurrent assertions (`dv/sva`) |
 | `make coverage` | RTL line and branch coverage per unit and the test plan's cover points, from the coverage data of the top-level tests (doc/coverage.rst) |
-| `make mutants` | The one-line RTL faults of `dv/mutants`, each applied to a copy and run against its unit test, with the eqy proofs of the equivalent survivors |
+| `make mutants` | The one-line RTL faults of `dv/mutants`, each applied to a copy and run against its unit test, with the eqy and SymbiYosys proofs of the equivalent survivors, printing the counts of the whole table |
+| `make mutants-top` | The mutant rows whose test is `test-top`, each applied to a copy, built as `tb_top` and run against the top-level test list until the first kill (outside CI; `make mutants` lists these rows as outside CI) |
+| `make soak` | The random and stress top-level tests over fresh seeds (`SOAK_BASE`, `SOAK_COUNT`, `SOAK_STRESS_COUNT`) and the seeds of `dv/tests/cases/soak_tests.txt`, on a `tb_top` built without coverage at `-O1`, three at a time at low priority, printing `test:seed` for each failure (outside CI) |
 | `make model` | The Murphi ordering models of the LSU (outside CI) |
 | `make synth` | ASAP7 synthesis and timing (outside CI) |
 | `make size` | Generic Yosys synthesis with the cell count of every module instance (outside CI) |
 | `make pnr` | Place and route of the layout units (outside CI) |
+| `make netlist-test` | The lane units' testbenches on their ASAP7 synthesis netlists in Verilator, from random flop state (outside CI) |
+| `make netlist-reset` | Icarus runs of eight unit netlists from X through reset and their first operations (outside CI) |
 
 The top-level testbench `tb_top` is built once, with Verilator's line and
 user coverage and the cover points, in `build/tb/obj` (`make tb-top`).
@@ -246,23 +250,48 @@ netlists of the final tree were not stitched again.
 
 Features not yet built:
 
-- No unit is placed and routed, and the netlist test and the reset-from-X run
-  in Icarus were not run.
+- No block is placed and routed yet. `spw_trap_ctrl` missed twice in hold
+  repair at CTS (`make pnr PNR_DESIGNS=spw_trap_ctrl`, -51.5 ps left at
+  best), because its flops load input ports whose 20 ps minimum input delay
+  is timed from the ideal clock against about 124 ps of clock tree latency at
+  WC. `spw_fp_add_unit` got through global route (+84.5 ps setup and +8.7 ps
+  hold at the worst corners, `syn/timing.tcl` at `5_1_grt`) and was stopped in
+  detailed route with 6,546 violations after its first pass. The other seven
+  routable units were not run. The lane, LSU, sequencer and permute unit are
+  beyond what a 24 GiB machine routes (doc/physical.rst, Place and route).
+- The full design was not synthesized and timed again on the final tree
+  (`make synth-full`, `make synth-stitch`), so the stitched figures below are
+  of earlier sequencer and LSU netlists.
+- `spw_vpu`'s own netlist was not simulated from X, because no single netlist
+  of its 2.2 million cells exists.
 
-Failing tests: none is listed in `dv/tests/cases/known_failures.txt`.
+Failing tests: `dv/tests/cases/known_failures.txt` lists what fails today.
+The soak found three seeds of `stress_axi_error_elem` (5000 to 5002) whose
+first AXI error is a DECERR, which the reference model recorded as SLVERR.
+The model now takes the response code of the beat from the testbench memory
+(doc/reference_model.rst), seed 5000 stays in the CI list and seeds 5001 and
+5002 run in `make soak`.
 `store_page_skip_held` found that a masked store skipping a faulting page
 freed its store data groups while its own W beats were still held, so a
 younger store's data was written in their place. A skip record now waits for
 the access's earlier bursts (doc/lsu.rst, Store pipeline), and the test
 passes.
-`stress_drain_elem` seed 321 was listed while the testbench's report watchdog
-was a fixed 20,000 cycles. Its ordered indexed segment store needs about
-28,000 cycles under a slow AXI model, so the watchdogs now grow with the
-model's latency (doc/verification.rst, Watchdogs), and the test passes.
 
-The hang of the element-wise LSU in `index_buffer_full` was removed. The sequencer holds a
-load's index reads while an older store still has register reads to send, so
-index buffer room is given out in program order (doc/lsu.rst, Index buffer).
+Verification not finished:
+
+- `make soak` ran 4 fresh seeds of each stress test but only 5 or 6 of each
+  random test, against the 30 asked for, and none of them with the order
+  monitor or the robustness stream (doc/verification.rst, Soak results).
+- Of the twelve top-level mutant rows M80 to M91, five are killed and seven
+  have not run the whole top-level list (M80, M81, M85, M86, M88 undecided
+  after their first tests, M84 and M89 not run). M88 is a real fault that
+  the drain tests do not reach: it acknowledges a drain in the first cycle
+  after reset (dv/mutants/README.rst, Rows of the top-level tests). The
+  planted monitor rows M92 and M93 were run by hand, not through
+  `make mutants-top`.
+- `fast_slot_reuse` meets its pass condition, but only 2 of its 1,174
+  recycled read slots send their read within three cycles of the release,
+  so a later timing change could leave the tightest case unreached.
 
 Missed targets:
 
@@ -285,17 +314,27 @@ Missed targets:
 - The permute unit (123,686 cells with the reduction unit) is not "well
   below a lane" as the architecture asks of central control. Most of it is
   its 4,096-bit source group buffer and the selects around it.
-- Mutants M11, M37 and M53 survive and are listed open (`make mutants` does
-  not fail on them), because both waivers the mutant rule allows are taken by
-  M09 and M16. M11 (`spw_lsu_load`, the bad mark of an unsent read slot) is
+- Mutants M11 and M37 survive and take the two waivers the mutant rule
+  allows. M11 (`spw_lsu_load`, the bad mark of an unsent read slot) is
   equivalent by the argument in `dv/mutants/README.rst`, which the assertion
-  `unsent_slots_disabled` checks in every LSU run. M37 (`spw_fdiv_prescale`, a
-  negated scale term of divisor row 14) is equivalent by a convergence
-  argument, but eqy cannot prove it because the residuals differ in every
-  iteration. M53 (`spw_lane`, the FMA port's ready input tied low) feeds only
-  an assertion, and no eqy proof of the whole lane was run.
+  `unsent_slots_disabled` checks in every LSU and top-level run. M37
+  (`spw_fdiv_prescale`, a negated scale term of divisor row 14) is equivalent
+  by a convergence argument for the digit selection, and it passes every F16
+  divisor significand of its row against every F16 dividend significand in
+  `test-fdiv`. Neither is proved with a tool. M09, M16 and M53 are proved
+  equivalent by eqy and SymbiYosys in `make mutants`, and no unit mutant is
+  listed open.
 
 Other weaknesses:
+
+- The order monitor of the top-level tests (doc/verification.rst,
+  Invariants) cannot see writes with every byte enable low, mask accumulator
+  updates before the last one, AXI reads, or instructions issued in the
+  flush window, and it checks the first invariant only, not the interface's
+  stronger rule that a write waits for every older report.
+- `spw_trap_ctrl` cannot close hold alone under `syn/constraint.sdc`, whose
+  20 ps minimum input delay does not include the launching unit's clock
+  latency. The constraint was not changed.
 
 - Timing: stitched with an earlier span scoreboard, the worst WC paths
   have +9 ps (chaining path into the sequencer's issue flags) and +31.7 ps
