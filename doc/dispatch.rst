@@ -87,8 +87,8 @@ unit does with them.
    * - ``scalar_valid_i``, ``scalar_i``
      - in
      - 1, ``scalar_result_t``
-     - Scalar result of ``vmv.x.s`` and ``vfmv.f.s``, taken unchanged into the
-       report
+     - Scalar result of ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m`` and
+       ``vfirst.m``, taken unchanged into the report
    * - ``permit_o``
      - out
      - ``iid_mask_t``
@@ -123,17 +123,18 @@ in the same cycle, and only when both are ready.
 
 A non-memory instruction without a scalar result is reported three cycles
 after its issue handshake when nothing older blocks it. A memory instruction
-is reported when its ``mem_report`` arrives, and ``vmv.x.s`` and
-``vfmv.f.s`` when their scalar arrives. Dispatch waits for the scalar of
-every ``vmv.x.s`` and ``vfmv.f.s`` whatever ``vl`` and ``vstart`` are, so the
+is reported when its ``mem_report`` arrives, and ``vmv.x.s``, ``vfmv.f.s``,
+``vcpop.m`` and ``vfirst.m`` when their scalar arrives. Dispatch waits for
+the scalar of every ``vmv.x.s`` and ``vfmv.f.s`` whatever ``vl`` and ``vstart`` are, so the
 permute unit must return element 0 in every case.
 
 Reports, permission and discard
 -------------------------------
 
-The report queue keeps three pointers into its 32 entries. Entries are
-allocated in program order, reported in program order, and freed in order
-once reported and complete. A reshuffle counts as reported when it reaches
+The report queue keeps four pointers into its 32 entries. Entries are
+allocated in program order, reported in program order, commit their layout
+tags in order once they hold permission, and are freed in order once reported
+and complete. A reshuffle counts as reported when it reaches
 the report pointer and is skipped there in one cycle without a report. An
 entry holds permission (``permit_o``) from the cycle in which every older
 entry has been reported without a trap until it is freed.
@@ -148,8 +149,8 @@ entry has been reported without a trap until it is freed.
    * - Legal, not memory
      - ``RPT_DONE``
      - 0
-     - ``vsetvl*``: new ``vl``. CSR access: old CSR value. Scalar moves:
-       ``scalar_i.value``
+     - ``vsetvl*``: new ``vl``. CSR access: old CSR value. Scalar moves,
+       ``vcpop.m`` and ``vfirst.m``: ``scalar_i.value``
    * - Illegal
      - ``RPT_ILLEGAL``
      - 2, instruction word, 0
@@ -308,8 +309,8 @@ Legality rules
 --------------
 
 Every rule raises an illegal-instruction report. The check covers every
-instruction of the Vector 1.0 listing, also those whose unit does not exist
-yet.
+instruction of the Vector 1.0 listing, and every legal instruction is sent on
+for execution.
 
 * Encodings that the listing leaves empty, wrong ``vm`` for instructions
   with a fixed ``vm``, a nonzero ``vs2`` where the listing requires ``v0``,
@@ -344,19 +345,6 @@ yet.
 Immediates are sign-extended, except for shifts, ``vnsrl``, ``vnsra``,
 ``vnclip[u]``, ``vssrl``, ``vssra``, ``vrgather.vi`` and the slides, which
 take the zero-extended immediate.
-
-Classes not yet executed
-------------------------
-
-These classes pass the full legality check and are then reported illegal,
-because their unit does not execute them yet:
-
-* strided, indexed, segment and fault-only-first loads and stores
-* integer multiply, multiply-add and divide, including the widening forms
-* fixed-point instructions (saturating, averaging, ``vsmul``, scaling shifts,
-  ``vnclip``)
-* FP conversions, ``vfdiv``, ``vfrdiv``, ``vfsqrt``, ``vfrec7`` and
-  ``vfrsqrt7``
 
 Sequencer and LSU fields
 ------------------------
@@ -419,6 +407,11 @@ takes no part in these rules.
   needs, and its element 0 is written in that layout.
 * Every destination register of a load whose tag differs, whatever ``vl``
   and the mask are.
+* Every register of the index group of an indexed load or store whose tag
+  differs from the index EEW, because the LSU converts the whole group with
+  the tag of its first register. Where the index group overlaps the data
+  group, it is brought to the data layout (SEW) instead, so that no register
+  needs two layouts.
 * Store data and ``vmv<nr>r.v`` sources whose registers carry different
   tags. They are brought to the access EEW (SEW for the move), and
   otherwise the LSU and the permute unit convert from the common tag.
@@ -428,11 +421,13 @@ After the send, the destination registers take the instruction's layout.
 nonzero ``vstart`` first brings both groups to SEW. Whole-register loads use
 their encoded EEW.
 
-``vlm.v`` loads in the mask layout when ``vstart`` and ``evl`` are both
-multiples of 4 bytes, and in the e8 layout otherwise. A lane byte of the mask
+``vlm.v`` loads in the mask layout when ``vstart``, ``evl`` and the base
+address in ``rs1`` are all multiples of 4 bytes, and in the e8 layout
+otherwise. A lane byte of the mask
 layout holds four register bytes, and the LSU fills the disabled bits of a
 written lane byte with ones, so only the e8 layout keeps the prestart and tail
-bytes that share a lane byte with the body.
+bytes that share a lane byte with the body. An unaligned base does the same to
+the bytes beside a fault or an error beat.
 
 Scratch copies
 --------------
@@ -550,10 +545,8 @@ widening accumulator, ``v0`` as data and mask, two full slots and a shared
 copy, ``vmv.s.x``
 and ``vmv.x.s`` at e64 on a group copied by ``vmv4r.v`` with an e16 tag, the
 layout of ``vlm.v``, the fold and combine of every reduction kind with their
-accumulators and identities, the fault-only-first hold (with the decoder's
-support verdict forced on in the testbench, because the LSU does not execute
-those loads yet), and pipelined traffic with backpressure everywhere. A
-monitor checks the ``vstart`` field of every report in every part.
+accumulators and identities, the fault-only-first hold, and pipelined
+traffic with backpressure everywhere. A monitor checks the ``vstart`` field of every report in every part.
 
 The sweep runs 100,000 random encodings of the OP-V, LOAD-FP and STORE-FP
 opcodes (random ``funct6``, ``vm``, width, ``mew``, ``nf`` and registers)
@@ -561,9 +554,10 @@ under random ``vtype`` values, reserved ones included, with ``vstart`` of 0
 and nonzero and occasional reserved ``frm``. Before each one it executes a
 ``vsetvl``, ``vsetvli`` or ``vsetivli`` and compares its ``vl`` with
 ``spw_ref_pkg::vsetvl_exec``. It
-compares the report verdict with ``spw_ref_pkg::legal`` for every illegal
-verdict and every class executed now, counts the others as skipped, and
-compares the decode stage's own verdict with the model for every encoding.
+compares the report verdict with ``spw_ref_pkg::legal`` and the decode
+stage's own verdict with the model for every encoding. The sweep would count
+a legal encoding of a class that dispatch does not execute as skipped, and
+there are none.
 
 .. list-table:: Results of ``make test-dispatch`` (seed 7)
    :header-rows: 1
@@ -575,8 +569,7 @@ compares the decode stage's own verdict with the model for every encoding.
    * - ``vsetvl*`` results against the model
      - 100,000 compared, no mismatch
    * - Report verdicts against the model
-     - about 86,000 compared, about 14,000 skipped as not yet executed, no
-       mismatch
+     - 100,000 compared, none skipped, no mismatch
    * - Decode-stage verdicts against the model
      - 100,000 compared, no mismatch
 
