@@ -71,9 +71,10 @@ The port types are defined in ``spw_if_pkg``.
 Register file
 -------------
 
-``spw_lane_vrf`` stores 96 words of 64 bits in four flop banks of 24 rows,
-two words for each of the 32 architectural and 16 scratch registers. The lane
-does not tell them apart.
+``spw_lane_vrf`` stores 100 words of 64 bits in four flop banks of 25 rows,
+two words for each of the 32 architectural registers, the 16 scratch
+registers (v32 to v47) and the two reduction accumulators (v48 and v49). The
+lane does not tell them apart.
 
 Sixteen scratch registers are the most that one instruction can need.
 Dispatch moves only vs2 and vs1, each as a whole group of at most eight
@@ -320,7 +321,7 @@ swaps and inverts operands and extracts the shift amounts. The second stage
 holds one packed adder whose carries break at element boundaries, the
 shifters, the compare logic and the result select. The multiplier, the
 divider and the fixed-point datapath are separate pipelines inside this unit,
-described in the integer and fixed-point unit document (``int_unit.rst``).
+described in the Integer and fixed-point unit document.
 
 .. list-table::
    :header-rows: 1
