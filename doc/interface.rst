@@ -90,7 +90,9 @@ and keeps issuing younger ones without waiting for older reports. An
 instruction is accepted in a cycle where ``issue_valid_i`` and
 ``issue_ready_o`` are both high. ``issue_ready_o`` is low while 32
 instructions are in flight inside the block, where an instruction stays in
-flight until it has been reported and has completed.
+flight until it has been reported and has completed. The internal entries
+that dispatch inserts (reshuffles, scratch copies and reduction folds) count
+among the 32.
 
 Every accepted instruction of the current stream gets exactly one report, and
 reports leave in program order. The report handshake is the commit point.
@@ -225,8 +227,14 @@ Memory accesses that meet on one address are ordered as follows.
 * A read that overlaps an older store waits for that store's write response.
 * A write that overlaps an older load waits for that load's read data.
 * Two overlapping writes are never outstanding together.
-* Reads of different instructions that do not overlap a store are issued in
-  any order, and returns are accepted in any order across IDs.
+* Two reads of different loads to one 32-byte block are never outstanding
+  together. The younger read waits until the older one's data is back, so
+  two loads of one address never see another agent's write in reverse order.
+  Reads of one strided, indexed or segment load to one block are issued in
+  any order.
+* Reads of different instructions to different blocks that do not overlap a
+  store are issued in any order, and returns are accepted in any order across
+  IDs.
 * The ordered indexed forms (``vloxei``, ``vsoxei`` and their segment forms)
   send each element's request only after the previous active element's
   response has arrived, so their accesses reach memory in element order. The
@@ -318,8 +326,9 @@ Internal boundaries
 Instruction identifiers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Dispatch gives every accepted instruction, and every reshuffle it inserts, a
-5-bit instruction identifier (iid) in program order. The sequencer window is
+Dispatch gives every accepted instruction, and every reshuffle, scratch copy
+and reduction fold it inserts, a 5-bit instruction identifier (iid) in
+program order. The sequencer window is
 indexed by iid. An iid is freed in order once its instruction has been
 reported (or is internal) and has completed.
 
