@@ -31,6 +31,11 @@
 #define SPW_VTYPE_VMA           (1ULL << 7)
 #define SPW_VTYPE_VILL          (1ULL << 63)
 
+/* vstart, vxrm and vxsat fields */
+#define SPW_VSTART_MASK         0x1FFULL
+#define SPW_VXRM_MASK           0x3ULL
+#define SPW_VXSAT_MASK          0x1ULL
+
 /* vcsr fields */
 #define SPW_VCSR_VXSAT          (1ULL << 0)
 #define SPW_VCSR_VXRM_SHIFT     1
@@ -48,10 +53,12 @@
 #define SPW_FFLAGS_DZ           (1ULL << 3)
 #define SPW_FFLAGS_NV           (1ULL << 4)
 
-/* spwerraddr holds the 56-bit physical address of the first AXI error */
+/* spwerraddr holds the 56-bit physical address of the first AXI error, aligned to the
+   32-byte read beat or to the first beat of the write burst */
 #define SPW_ERRADDR_MASK        0x00FFFFFFFFFFFFFFULL
 
-/* spwerrinfo fields; writing 1 to the valid bit clears the record and err_irq */
+/* spwerrinfo fields; writing 1 to the valid bit with csrrw or csrrwi clears the record
+   and err_irq */
 #define SPW_ERRINFO_VALID       (1ULL << 0)
 #define SPW_ERRINFO_OVERFLOW    (1ULL << 1)
 #define SPW_ERRINFO_IS_WRITE    (1ULL << 2)
