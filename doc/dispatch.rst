@@ -262,7 +262,8 @@ effect. ``csrrs`` and ``csrrc`` with ``x0``, and their immediate forms with
    * - ``spwerraddr``
      - 0x7C0
      - read-only
-     - Physical address of the first AXI error
+     - Physical address of the first AXI error, aligned to its 32-byte read
+       beat or to the first beat of its write burst
    * - ``spwerrinfo``
      - 0x7C1
      - read, write 1 to bit 0
