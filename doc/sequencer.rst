@@ -64,6 +64,11 @@ come straight from flops.
      - in
      - ``lane_report_t`` per lane
      - Read and write reports of every lane, one cycle after the event
+   * - ``ldw_count_i``
+     - in
+     - ``ldw_count_t`` per iid
+     - EGs of each load, in grant order, whose data the LSU holds. A load is
+       granted an EG only below this count
    * - ``ldw_valid_o``, ``ldw_ready_i``, ``ldw_o``
      - out, in, out
      - 1, 1, ``ldw_grant_t``
@@ -168,7 +173,9 @@ its index register. The LSU needs those reads before the data anyway. In the
 other direction, a store sends no register read while an older load still
 has reads to send. The LSU may hold store data until an older load has its
 indices, and a store read waiting in the port would then keep those indices
-out.
+out. Likewise, a load sends no index read while an older store still has
+reads to send, because the LSU gives index buffer room in program order and a
+refused index read stays in the port.
 
 Mask destinations share one accumulator per lane, so only one mask
 instruction runs in the lanes at a time. The accumulator is handed out in
