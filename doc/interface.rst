@@ -255,8 +255,8 @@ it finishes. A load finishes once its read data has returned and has been
 written to the register file, and a store once it has been reported and has
 received every write response. A discarded instruction stops being pending
 once its outstanding reads have returned. An instruction with the LOAD-FP or
-STORE-FP major opcode that turns out to be illegal can be pending until it is
-reported.
+STORE-FP major opcode that turns out to be illegal is pending until it leaves
+the decode stage of dispatch, which is before its report.
 
 ``drain_ack_o`` is high in cycle t+1 only if ``drain_req_i`` is high in
 cycles t and t+1, no memory instruction is pending in cycle t and no AXI
