@@ -390,12 +390,12 @@ elements and a discarded load never receives a grant. The assertion
 
 For mask-layout writes (``vlm.v``) a lane byte holds bits of four
 architectural bytes, so only boundaries at multiples of four bytes can be kept
-exactly. Dispatch therefore sends a ``vlm.v`` whose ``vstart`` or ``evl`` is
-not a multiple of four bytes in the e8 layout (``data_layout`` is
-``LAYOUT_E8``), and the LSU writes it like any byte load. In the mask layout a
-lane byte is written when any of its bits is enabled, and its disabled bits
-are set to 1. This remains visible only where a fault or error boundary falls
-inside a lane byte, which needs a base that is not a multiple of four.
+exactly. Dispatch therefore sends a ``vlm.v`` whose ``vstart``, ``evl`` or
+base address is not a multiple of four bytes in the e8 layout (``data_layout``
+is ``LAYOUT_E8``), and the LSU writes it like any byte load. In the mask layout
+a lane byte is written when any of its bits is enabled, and its disabled bits
+are set to 1. With a base that is a multiple of four bytes, every fault and
+error boundary falls between lane bytes, so the fill is never visible.
 
 Element-wise loads
 ~~~~~~~~~~~~~~~~~~
@@ -563,7 +563,9 @@ into the error record with the block address of the element, as for bursts.
 
 With 16 write slots and a 30-cycle response latency, a slot returns about 32
 cycles after it was taken, so an element store reaches about half an element
-per cycle. The order holds add one response latency between two element
+per cycle. ``rate_strided_store`` and ``rate_indexed_store`` in ``make
+test-lsu`` each write 1,024 elements in 2,214 cycles, 46.25% of one element per
+cycle against their target of 45%. The order holds add one response latency between two element
 stores in a row.
 
 Ordering rules
@@ -759,7 +761,7 @@ runs. It explores 980 states.
      - Assertion ``ordered_single_read`` of ``spw_lsu_load``
    * - An ordered store sends element i only after element i-1's write response
      - The memory performs element 1's write first, and the agent sees the new block 1 with the old block 0
-     - Not built (indexed stores)
+     - Assertion ``ordered_one_write`` of ``spw_lsu_store_elem``
    * - Dispatch holds younger instructions until a fault-only-first load is reported
      - The younger instruction reads ``vl`` before the trim and uses the untrimmed length
      - Top-level tests of the fault-only-first hold
@@ -780,7 +782,7 @@ The model leaves out masks, more than two elements, resumption with
 ``vstart`` and AXI errors, which ``lsu_order.m`` and the testbench cover for
 the unit-stride path.
 
-The model leaves out data widths, masks, partial blocks, bursts, error
+``lsu_order.m`` leaves out data widths, masks, partial blocks, bursts, error
 responses and more than two instructions. The LSU has no pipeline stage that
 reads ordering state and writes it back later, because every check is made in
 the cycle the request leaves, so no second model of the pipeline was needed.
@@ -847,9 +849,13 @@ because no instruction behind a trap may receive permission.
      - Fault-only-first loads at every EEW that fault past element 0, at element 0 and with the trimmed element inactive, with reordering
    * - ``masked_skip_pages_0`` and ``_1``
      - Masked loads and stores whose faulting second or first page holds only inactive elements, with element groups that take one block from each page
+   * - ``strided_*``, ``indexed_*``, ``segment_*``, ``elem_*``
+     - Element-wise loads and stores: positive, zero, negative and page-crossing strides, unordered and ordered indexed accesses, unit-stride, strided and indexed segments, masks, misaligned elements, page faults, a segment fault and a resumed ``nf`` = 8 segment access, fault-only-first, AXI errors, discards, ``vstart``, random traffic with and without backpressure, and reset in mid-traffic
+   * - ``rate_strided_load``, ``rate_indexed_load``, ``rate_strided_store``, ``rate_indexed_store``
+     - 1,024 elements in eight back-to-back accesses at a fixed 30-cycle latency
 
-All 26 tests pass. The copy moves 32,768 bytes in 1,117 cycles, which is
-91.7% of 32 bytes per cycle against the target of 80%. At the top level the
+All 62 tests pass (seed 5). The copy moves 32,768 bytes in 1,118 cycles, which
+is 91.6% of 32 bytes per cycle against the target of 80%. At the top level the
 same copy (``perf_copy``, seed 95) reaches 82.5%, because there each store
 data read also goes through the sequencer and a lane collector, and each load
 write waits for the previous store's read of that group. The SGEMM loop
@@ -927,9 +933,5 @@ Known limitations
   one address requires.
 * Reads leave in slot order, so while an ordered indexed load waits for its
   one read in flight, the reads of every younger load wait behind it.
-* A ``vlm.v`` in the mask layout whose base is not a multiple of four bytes
-  and that meets an error beat sets the bytes of that beat which share a lane
-  byte with the body to 1, where the reference model leaves them undisturbed.
-  Dispatch avoids this only if it also sends such loads in the e8 layout.
 * ``perf_sgemm`` meets its target with 0.6 points to spare, because the
   published counts add two cycles between a beat and its grant.
