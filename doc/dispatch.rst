@@ -267,8 +267,10 @@ effect. ``csrrs`` and ``csrrc`` with ``x0``, and their immediate forms with
    * - ``spwerrinfo``
      - 0x7C1
      - read, write 1 to bit 0
-     - Error record fields below. A write whose new value has bit 0 set
-       pulses ``err_clear_o``.
+     - Error record fields below. A ``csrrw`` or ``csrrs`` (or an
+       immediate form) whose operand has bit 0 set pulses ``err_clear_o``.
+       A ``csrrc`` never does, and neither does a set whose operand leaves
+       bit 0 clear while the record is valid.
    * - ``vl``, ``vtype``, ``vlenb``
      - 0xC20, 0xC21, 0xC22
      - read-only

@@ -197,7 +197,7 @@ it returns for ``fflags`` and ``fcsr`` reads.
      - read-only, physical address of the first AXI error
    * - ``spwerrinfo``
      - 0x7C1
-     - read, and write 1 to bit 0 to clear the record
+     - read, and ``csrrw`` or ``csrrs`` (or their immediate forms) with bit 0 of the operand set clears the record. ``csrrc`` never clears it
 
 The fields of ``spwerrinfo`` are in ``include/spw_csr.h``.
 

@@ -57,8 +57,8 @@
    32-byte read beat or to the first beat of the write burst */
 #define SPW_ERRADDR_MASK        0x00FFFFFFFFFFFFFFULL
 
-/* spwerrinfo fields; writing 1 to the valid bit with csrrw or csrrwi clears the record
-   and err_irq */
+/* spwerrinfo fields; csrrw, csrrs or their immediate forms with bit 0 of the operand set
+   clear the record and err_irq, and csrrc never does */
 #define SPW_ERRINFO_VALID       (1ULL << 0)
 #define SPW_ERRINFO_OVERFLOW    (1ULL << 1)
 #define SPW_ERRINFO_IS_WRITE    (1ULL << 2)

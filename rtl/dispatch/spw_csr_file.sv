@@ -211,7 +211,10 @@ module spw_csr_file
             vxsat_q <= new_value[VCSR_VXSAT_BIT];
             vxrm_q  <= new_value[VCSR_VXRM_LSB+:2];
           end
-          CSR_SPWERRINFO: err_clear_q <= new_value[ERRINFO_VALID_BIT];
+          // Clear the error record on a 1 in bit 0 of the operand of a write or set. Bit 0 of
+          // new_value would also be 1 for any set or clear while the record is valid.
+          CSR_SPWERRINFO:
+          err_clear_q <= (csr_i.funct3[1:0] != 2'b11) && csr_i.operand[ERRINFO_VALID_BIT];
           default: ;
         endcase
       end
