@@ -351,6 +351,12 @@ cycle t. At the end of every test that has no mismatch so far, ``end_test``
 waits until the core model is quiet, drains once more and requires the store
 count, both outstanding counts and the AXI model's queues to be empty.
 
+An assertion of ``tb_top`` also requires, in every cycle out of reset, that
+``drain_ack_o`` is high only while ``drain_req_i`` is high in that cycle and
+in the cycle before, as the interface document's rule says.
+``reset_first_cycle`` raises the request with the reset release, so a
+register that came out of reset acknowledging would fail there.
+
 FP flags are compared per instruction. The checker steps the model for each
 report from clear flags, so that the model's flags afterwards are those of
 that instruction alone, and ORs them back into the model's accrued flags.
@@ -399,7 +405,7 @@ legality rule.
      - unit-stride load and store, scalar result
      - run
    * - ``reset_first_cycle``
-     - An instruction presented during reset and in the first cycle after release is not accepted then, and runs afterwards
+     - An instruction presented during reset and in the first cycle after release is not accepted then, and runs afterwards. A drain request that rises with the release is not acknowledged in its first cycle
      - issue valid in reset, issue in the first cycle after release
      - run
    * - ``reset_mid_traffic``
@@ -447,7 +453,7 @@ legality rule.
      - resume from ``vstart``, store fault with earlier elements stored
      - run
    * - ``axi_errors``
-     - SLVERR on a load and DECERR on a store, the error record, its overflow bit, ``err_irq_o`` and its clear
+     - SLVERR on a load and DECERR on a store, the error record, its overflow bit, ``err_irq_o``, a ``csrrsi`` and a ``csrrci`` of ``spwerrinfo`` that must leave the record, and its clear
      - error read beat, lost error write, second error sets overflow
      - run
    * - ``drain``
@@ -630,6 +636,10 @@ legality rule.
      - Eight rounds at e32 m8 of ``vfdiv.vv``, a ``vfadd.vv`` on its result, three ``vle32.v`` (two of them unaligned) whose lane writes wait for the divide chain, a ``vse32.v`` of the sum, ``vlse32.v`` and a read back of the stored bytes, with the AXI model answering every read in one cycle. The test counts read slots taken again in the cycle after their release and sent within three cycles of it, and fails if there are none
      - a read slot recycled while the buffer entry of its last group is read, at the shortest memory latency
      - run, seed 351: 1,174 slots taken again in the cycle after their release, 2 of them sent within three cycles
+   * - ``masked_fault_inactive``
+     - Masked ``vle32.v`` and ``vse32.v`` of 32 elements across a page boundary, with every element on the faulting page masked off: twice with the masked-off elements first and active ones on the next page, twice with the active elements first and none after the boundary. None may trap (vector extension 1.0, section 7.4), and the test fails on any trap
+     - masked-off elements on a faulting page, with and without an active element after them
+     - run, seed 352
    * - ``perf_strided_load``, ``perf_indexed_load``, ``perf_strided_store``, ``perf_indexed_store``
      - Rates of strided and indexed accesses (see Measurements)
      - DR-11

@@ -74,7 +74,7 @@
 
   task automatic test_reset_first_cycle();
     tb_program_t stream;
-    $display("  instruction presented in reset and in the first cycle after release");
+    $display("  instruction presented in reset and in the first cycle after release, drain request rising with the release");
     if (early_reset_note != "") mismatch(early_reset_note);
     add_prologue(stream);
     stream.push_back(gen.set_vtype(8, 64, 0));
@@ -89,6 +89,11 @@
     check_outputs_in_reset("4 cycles into reset");
     rst_n = 1'b1;
     u_core.set_issue_in_reset(1'b0);
+    // A drain request that rises with the release may not be acknowledged in its first cycle
+    drain_req = 1'b1;
+    #1 if (drain_ack) mismatch("drain acknowledged in the first cycle of a request that rose with the reset release");
+    repeat (3) @(negedge clk);
+    drain_req = 1'b0;
     wait_program(stream.size());
     drain();
     compare_registers();
@@ -482,7 +487,7 @@
     tb_program_t read_phase;
     longint unsigned block_a;
     longint unsigned block_b;
-    $display("  SLVERR on a load, DECERR on a store, error record, overflow and clear");
+    $display("  SLVERR on a load, DECERR on a store, error record, overflow, set and clear without effect, clear");
     setup_random_env();
     void'(u_tlb.map.translate(DataBase + 3 * 4096 + 64, 1'b0, block_a));
     void'(u_tlb.map.translate(DataBase + 4 * 4096 + 96, 1'b0, block_b));
@@ -503,6 +508,9 @@
     run_program(store_phase);
 
     read_phase.push_back(csr_read(CsrErrAddr));
+    read_phase.push_back(csr_read(CsrErrInfo));
+    read_phase.push_back(csr_op("csrrsi", CsrErrInfo, 2));
+    read_phase.push_back(csr_op("csrrci", CsrErrInfo, 3));
     read_phase.push_back(csr_read(CsrErrInfo));
     read_phase.push_back(csr_op("csrrwi", CsrErrInfo, 1));
     read_phase.push_back(csr_read(CsrErrInfo));
