@@ -1,4 +1,4 @@
-// Directed tests of design fixes, included in tb_top
+// Directed tests of design fixes and of weak spots that mutants showed, included in tb_top
 
   // ---------------------------------------------------------------------------
   // Read slots recycled under a one-cycle memory
@@ -80,10 +80,43 @@
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Masked-off elements on a faulting page
+  // ---------------------------------------------------------------------------
+
+  // Unit-stride accesses of 32 elements that straddle a page boundary, with every element on the
+  // faulting page masked off. Masked-off elements raise no exception (RISC-V "V" vector
+  // extension 1.0, section 7.4), so none of the four may trap. In the first two the masked-off
+  // elements lead, and active elements follow on the next page. In the last two the active
+  // elements lead, and no active element follows the page boundary at all.
+  task automatic test_masked_fault_inactive();
+    tb_program_t stream;
+    $display("  masked unit-stride loads and stores across a page boundary, faulting page all masked off");
+    setup_random_env();
+    add_prologue(stream);
+    stream.push_back(gen.set_vtype(32, 32, 1));
+    stream.push_back(vid(4));
+    stream.push_back(v_op("vmsgtu.vi", 0, 4, 15));
+    stream.push_back(vle(32, 8, DataBase + 3 * 4096 - 64, 1'b1));
+    stream.push_back(vse(32, 12, DataBase + 6 * 4096 - 64, 1'b1));
+    stream.push_back(v_op("vmsleu.vi", 0, 4, 15));
+    stream.push_back(vle(32, 16, DataBase + 9 * 4096 - 64, 1'b1));
+    stream.push_back(vse(32, 20, DataBase + 12 * 4096 - 64, 1'b1));
+    stream.push_back(vle(32, 24, DataBase + 6 * 4096 - 64));
+    add_dump(stream);
+    u_tlb.set_fault((DataBase >> PAGE_BITS) + 2, 1);
+    u_tlb.set_fault((DataBase >> PAGE_BITS) + 5, 1, 1'b1);
+    u_tlb.set_fault((DataBase >> PAGE_BITS) + 9, 1);
+    u_tlb.set_fault((DataBase >> PAGE_BITS) + 12, 1, 1'b1);
+    run_program(stream);
+    if (u_core.trap_count != 0) mismatch($sformatf("%0d traps, none expected", u_core.trap_count));
+  endtask
+
   task automatic run_fix_test(string name, output bit found);
     found = 1'b1;
     case (name)
       "fast_slot_reuse": test_fast_slot_reuse();
+      "masked_fault_inactive": test_masked_fault_inactive();
       default: found = 1'b0;
     endcase
   endtask

@@ -776,6 +776,13 @@ module tb_top;
   assert property (@(posedge clk) disable iff (!rst_n) drain_req && drain_ack |-> store_count == 0)
   else $error("drain acknowledged with store count %0d", store_count);
 
+  // The acknowledge is high in a cycle only if the request is high in that cycle and in the one
+  // before (doc/interface.rst, Drain and store count). The cycle before may be a reset cycle.
+  logic drain_req_q = 1'b0;
+  always @(posedge clk) drain_req_q <= drain_req;
+  assert property (@(posedge clk) disable iff (!rst_n) drain_ack |-> drain_req && drain_req_q)
+  else $error("drain acknowledge high without the request in this cycle and the one before");
+
   task automatic drain();
     longint unsigned waited;
     bit ok;
