@@ -409,7 +409,7 @@ legality rule.
      - issue valid in reset, issue in the first cycle after release
      - run
    * - ``reset_mid_traffic``
-     - Reset in the middle of random memory and ALU traffic, then a clean random stream presented from the first cycle after release
+     - Reset in the middle of random memory and ALU traffic, at a page lookup in flight if one starts within 2,000 cycles of the chosen cycle, then a clean random stream presented from the first cycle after release
      - reset with AXI and TLB requests outstanding, reset with reports pending
      - run
    * - ``reset_mid_write``
@@ -607,23 +607,23 @@ legality rule.
    * - ``stress_reset_elem``
      - 40 random rounds of strided, indexed (ordered and unordered) and segment (``nf`` 2 to 8) loads and stores with chained ``vadd``, ``vxor`` and ``vmul`` on the loaded data, under random latency, reordering and backpressure. Reset is asserted between clock edges at a random cycle once an AXI transaction is outstanding, for 1 to 5 cycles. A second stream is presented from inside reset, starts with ``vlse32``, ``vsse32``, ``vsoxei32``, ``vlseg2e32`` and ``vsseg2e32`` and runs 12 more rounds
      - reset of each kind of element-wise access in flight, an element-wise access in the first cycle after reset, outputs idle in reset
-     - run, seeds 301 to 304
+     - run, seed 301 in CI and seeds 302 to 304 in ``make soak``
    * - ``stress_axi_error_elem``
      - SLVERR and DECERR blocks inside ordered indexed stores (single and segment), followed by ordered and unordered indexed loads of the same bytes, and inside unit-stride, strided, indexed and fault-only-first segment loads at ``nf`` 2 to 8 with chained users of the loaded data. Segment stores over error blocks, ``err_irq_o`` checked, the record cleared after the drain and clean traffic after it
      - error write inside ``vsoxei``, error read beat inside a segment load, no hang after an error, ``err_irq_o``
-     - run, seeds 311 and 312
+     - run, seeds 311 and 5000 in CI and seeds 312, 5001 and 5002 in ``make soak``
    * - ``stress_drain_elem``
      - 30 rounds of element-wise loads and stores under a latency of 20 to 90 cycles while ``drain_req_i`` rises and falls at random, then 15 rounds with ``drain_req_i`` held high throughout. At every acknowledge the store count must be zero, the request high in this and the previous cycle, and no AXI transaction outstanding
      - drain with element-wise stores outstanding, issue while a drain is requested
-     - seed 322 run, seed 321 is a known failure (see Known issues)
+     - run, seed 321 in CI and seed 322 in ``make soak``
    * - ``stress_index_overlap``
      - 24 back-to-back ``vsuxei``, ``vsoxei``, ``vluxei`` and ``vloxei`` at e8 to e32 with 16-bit and 32-bit indices on twelve shared slots that straddle a page boundary, with unit-stride segment loads and strided stores over the same bytes
      - ordered and unordered indexed accesses sharing bytes, repeated indices of ordered stores
-     - run, seeds 331 and 332
+     - run, seed 331 in CI and seed 332 in ``make soak``
    * - ``stress_mem_chain``
      - 120 random rounds (SEW 8 to 64, LMUL 1 or 2, random ``vl``) of an element-wise load, ``vadd``, ``vxor``, ``vsub`` or ``vmul`` on the loaded group, element-wise stores of the result and of the loaded group, and an immediate read back, with resumed page faults and backpressure
      - long element-wise mixes with chaining, segment fault-only-first trim
-     - run, seeds 341 to 343
+     - run, seed 341 in CI and seeds 342 and 343 in ``make soak``
    * - ``index_ring_behind_store``
      - An LMUL=8 ``vfdiv.vv`` at e32, a ``vse32.v`` of one register of its result, then two ``vluxei64.v`` at e8 whose index groups fill all sixteen index buffer slots each
      - index reads of younger loads while an older store's data reads wait on a slow producer

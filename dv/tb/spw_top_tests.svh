@@ -111,7 +111,11 @@
     add_random(first, 300, 40, 20, 40);
     u_core.load(first);
     repeat (400 + seed * 97 % 300) @(negedge clk);
-    $display("  reset at cycle %0d after %0d reports", cycle, u_core.report_count);
+
+    // Cut off a translation in flight as well, if one starts within 2,000 cycles
+    for (int i = 0; i < 2000 && u_tlb.idle(); i++) @(negedge clk);
+    $display("  reset at cycle %0d after %0d reports, translation in flight %0d", cycle,
+             u_core.report_count, !u_tlb.idle());
 
     // Take whatever memory the interrupted stream left as the new starting point
     rst_n = 1'b0;
