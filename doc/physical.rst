@@ -182,12 +182,203 @@ Results
 -------
 
 Slack is in picoseconds against the 2500 ps clock. The full-design figures
-come first. The unit figures after them are earlier runs of ``make synth``,
+of the release tree come first, then those of earlier trees. The unit figures after them are earlier runs of ``make synth``,
 each on the unit's RTL of its time, and the units' own sections give their
 worst paths.
 
-Full design
-~~~~~~~~~~~
+Full design of the release tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures of this section were produced by ``make -j2 synth-full JOBS=2``
+on the RTL of commit 1e478f9, every unit and the stitched design from the
+same run. The units took about 70 minutes with two at a time, the lane alone
+about 45 minutes. The stitched timing that ``make synth-full`` starts at the
+end was stopped by the out-of-memory killer at 10.5 GB, while a layout run
+held another 8.7 GB. ``make synth-stitch`` then ran alone in about 8 minutes,
+on the same unit netlists. The figures are taken after synthesis, without
+wire parasitics, and cover setup to data pins and outputs only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block or module
+     - Cells
+     - Area (um\ :sup:`2`)
+     - WC setup slack alone
+     - BC setup slack alone
+   * - ``spw_dispatch``
+     - 44,256
+     - 5,536
+     - +71.9
+     - +696.2
+   * - ``spw_sequencer``
+     - 176,112
+     - 20,589
+     - +154.1
+     - +727.4
+   * - |ind| ``u_scoreboard`` (``spw_scoreboard``)
+     - 47,944
+     - 5,343
+     -
+     -
+   * - |ind| three vector streams (``spw_seq_vec_stream``)
+     - 63,147
+     - 7,031
+     -
+     -
+   * - |ind| ``u_mem`` (``spw_seq_mem_stream``)
+     - 14,046
+     - 1,510
+     -
+     -
+   * - |ind| ``u_xlane`` (``spw_seq_xlane_stream``)
+     - 16,966
+     - 1,504
+     -
+     -
+   * - |ind| remainder
+     - 34,009
+     - 5,201
+     -
+     -
+   * - ``spw_lane`` (each of four)
+     - 370,666
+     - 45,482
+     - +699.3
+     - +1620.4
+   * - |ind| ``u_vrf`` (``spw_lane_vrf``)
+     - 34,413
+     - 4,932
+     -
+     -
+   * - |ind| five operand collectors
+     - 104,534
+     - 12,806
+     -
+     -
+   * - |ind| ``u_fma`` (``spw_fma_unit``)
+     - 43,446
+     - 5,264
+     -
+     -
+   * - |ind| ``u_fp_add`` (``spw_fp_add_unit``)
+     - 20,877
+     - 2,319
+     -
+     -
+   * - |ind| ``u_fdiv`` (``spw_fdiv_unit``)
+     - 29,942
+     - 3,448
+     -
+     -
+   * - |ind| ``u_fcvt`` (``spw_fcvt_unit``)
+     - 26,492
+     - 3,036
+     -
+     -
+   * - |ind| ``u_int`` (``spw_int_unit``)
+     - 63,226
+     - 7,242
+     -
+     -
+   * - |ind| ``u_writeback`` (``spw_lane_writeback``)
+     - 4,052
+     - 415
+     -
+     -
+   * - |ind| remainder
+     - 43,684
+     - 6,021
+     -
+     -
+   * - ``spw_lsu``
+     - 283,108
+     - 35,955
+     - +180.3
+     - +801.9
+   * - |ind| ``u_xlate`` (``spw_lsu_xlate``)
+     - 36,340
+     - 4,048
+     -
+     -
+   * - |ind| ``u_load`` (``spw_lsu_load``)
+     - 115,205
+     - 14,543
+     -
+     -
+   * - |ind| ``u_store`` (``spw_lsu_store``)
+     - 70,181
+     - 8,600
+     -
+     -
+   * - |ind| ``u_lane_rd`` (``spw_lsu_lane_rd``)
+     - 14,386
+     - 1,900
+     -
+     -
+   * - |ind| remainder
+     - 46,996
+     - 6,864
+     -
+     -
+   * - ``spw_trap_ctrl``
+     - 676
+     - 112
+     - +926.6
+     - +938.8
+   * - ``spw_permute_unit``
+     - 123,686
+     - 14,800
+     - +552.4
+     - +1397.9
+   * - |ind| ``u_reduce`` (``spw_reduce_unit``)
+     - 36,049
+     - 4,236
+     -
+     -
+   * - ``spw_vpu`` (four lanes, every unit and 14 cells of its own)
+     - 2,110,516
+     - 258,924
+     - +30.2 stitched
+     - +891.2 stitched
+
+No endpoint of the stitched design has negative setup slack at either
+corner. At WC, every one of the 200 paths that the report lists has less
+than the 250 ps that the design aims for before placement, because the
+lane, LSU, sequencer and permute unit are not routed here and their wires
+are never timed. They fall into four groups:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - WC slack
+     - Logic depth
+   * - Dispatch report queue pointer (``u_report_queue.free_ptr_q``) to
+       output ``issue_ready_o``, behind the 750 ps output budget
+     - +30.2
+     - 40
+   * - Dispatch execute stage (``exe_q``) through decode into the sequencer's
+       input entry (``u_sequencer/in_entry_q``)
+     - +39.1 to +223.3
+     - 46 to 50
+   * - Chaining path, from a vector stream's report pointer (``write_ptr_q``)
+       into the sequencer's issue flags (``read_issue_fin_q``, ``issue_fin_q``)
+     - +154.1 to +231.7
+     - 47 to 48
+   * - LSU translation record (``u_xlate/rec_o``) into the load and store
+       records (``u_load/rec_o``, ``u_load/alloc_rblk_q``,
+       ``u_store/send_rblk_q``)
+     - +180.3 to +232.8
+     - 45 to 47
+
+These paths were not pipelined. A register on the issue path or the
+chaining path costs a cycle of issue or of chaining, and the LSU record
+path has not been looked at yet. They are listed under Known issues in the
+README.
+
+Full design of 960c540
+~~~~~~~~~~~~~~~~~~~~~~
 
 The figures of this section were produced by ``make -j2 synth-full JOBS=2``
 on the RTL of commit 960c540, every unit from the same commit. They are

@@ -47,6 +47,10 @@ ifeq ($(DESIGN_NAME),spw_fp_add_unit)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
+ifeq ($(DESIGN_NAME),spw_fcvt_unit)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+endif
 
 # Keep the units of a lane, the sequencer and the permute unit as modules of their own, so the cell
 # table can list them and ABC maps each one alone. The names are the ones slang gives each instance.
