@@ -7,9 +7,11 @@ of the plan added the cases marked R2. The table gives each failing case,
 its severity, what was changed and the test or run that covers it. Nothing in
 the reviews was simulated, so the last column is the only evidence.
 
-The cases marked V were found in the finished tree, not in the plan. Each is
-a check of the testbench or of a make target that printed a miss and still
-passed, or that was not run for a reason that no longer held.
+The cases marked V were found in the finished tree, not in the plan. V-1 to
+V-6 are checks of the testbench or of a make target that printed a miss and
+still passed, or that were not run for a reason that no longer held. V-7 to
+V-10 were found by comparing the documents with the RTL, by top-level
+mutants and by a coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -145,3 +147,23 @@ passed, or that was not run for a reason that no longer held.
      - minor
      - The closing line must count at least one passed case.
      - ``test-sequencer``, ``test-fma``, ``test-fdiv``
+   * - V-7
+     - ``spwerrinfo`` cleared the error record whenever the new CSR value had bit 0 set, so a ``csrrs`` or ``csrrc`` of another bit while the record was valid cleared it. The interface document and the reference model clear it only on a write or set whose operand has bit 0 set.
+     - minor
+     - The CSR file clears the record only on ``csrrw``, ``csrrs`` and their immediate forms whose operand has bit 0 set.
+     - ``test-top`` (``axi_errors``, which now sets and clears other bits of ``spwerrinfo`` while the record is valid and reads it back), ``test-dispatch``
+   * - V-8
+     - No test raised ``drain_req_i`` with the reset release, so a drain acknowledge register that came out of reset set (mutant M88) passed every top-level test.
+     - minor
+     - ``reset_first_cycle`` raises the request with the release and fails on an acknowledge in its first cycle. An assertion of ``tb_top`` checks in every test that the acknowledge is high only while the request is high in that cycle and the one before.
+     - ``test-top`` (``reset_first_cycle``, every test through the assertion)
+   * - V-9
+     - No test had a masked access whose faulting page held no active element, so translation that took such a page as active (mutant M86) passed every test it ran.
+     - minor
+     - ``masked_fault_inactive`` issues four masked unit-stride accesses across a page boundary with every element on the faulting page masked off, and fails on any trap.
+     - ``test-top`` (``masked_fault_inactive``)
+   * - V-10
+     - The cover point of a reset with a page lookup in flight was hit only by ``stress_reset_elem`` seeds that moved from CI to ``make soak``, so ``make coverage`` failed on the CI list.
+     - minor
+     - ``reset_mid_traffic`` waits for a lookup in flight, up to 2,000 cycles after its chosen cycle, before it asserts reset.
+     - ``make coverage`` (``reset_mid_traffic`` seeds 3 and 4)

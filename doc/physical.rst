@@ -879,12 +879,13 @@ bank is now an array of its own.
 Place and route
 ~~~~~~~~~~~~~~~
 
-The blocks below were laid out with ``make pnr PNR_DESIGNS=<block> JOBS=2``,
-one at a time, on the tree at commit bc82d22 and on a shared machine. Each
-block gets two attempts. A block that does not route in two is listed as a
-miss with its best figure and the reason. The settings that differ from the
-defaults of ``syn/config.mk`` are kept in the block's own section of that
-file.
+The blocks below were laid out with ``make pnr PNR_DESIGNS=<block>``, one
+or two at a time. Each block gets two attempts. A block that does not route
+in two is listed as a miss with its best figure and the reason. The settings
+that differ from the defaults of ``syn/config.mk`` are kept in the block's
+own section of that file. The routed figures come from ``syn/timing.tcl`` at
+stage ``6_final`` on the extracted parasitics, and the router's violation
+count from ``syn/report.sh``.
 
 .. list-table::
    :header-rows: 1
@@ -893,31 +894,37 @@ file.
      - Cells after synthesis
      - Settings
      - Result
+   * - ``spw_fcvt_unit``
+     - 26,730
+     - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45
+     - Routed at the first attempt (commit 0913420, ``JOBS=2``), with 0
+       router violations. Setup slack +338.7 ps at WC and +1058.9 ps at BC,
+       hold slack +68.0 ps at WC and +6.9 ps at BC. CTS inserted 3,312 hold
+       buffers. Detailed route took 63 minutes and 9.3 GB and converged in
+       six iterations.
    * - ``spw_trap_ctrl``
      - 676
      - ``CORE_UTILIZATION`` 20, ``PLACE_DENSITY`` 0.40,
        ``SPW_MAX_BUFFER_PERCENT`` 100
-     - Miss. Both attempts stopped in hold repair at CTS when the buffer
-       limit was reached, at the flow's 20% after 265 hold buffers with
-       -124.9 ps of hold slack left, and at 100% after 1,369 buffers with
-       -51.5 ps left.
+     - Miss after two attempts. Both stopped in hold repair at CTS when the
+       buffer limit was reached, at the flow's 20% after 265 hold buffers
+       with -124.9 ps of hold slack left, and at 100% after 1,369 buffers
+       with -51.5 ps left.
    * - ``spw_fp_add_unit``
      - 20,676
      - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45
-     - Through global route, with 2,258 hold buffers inserted at CTS.
-       ``syn/timing.tcl`` at stage ``5_1_grt`` (placement parasitics)
-       gives +84.5 ps setup and +70.2 ps hold slack at WC, and +976.2 ps
-       setup and +8.7 ps hold slack at BC. Detailed route was stopped in its
-       second iteration, after about 75 minutes on a loaded machine, in
-       5.3 GB. Its first iteration ended with 6,546 violations, so there is
-       no routed figure.
-   * - ``spw_fcvt_unit``, ``spw_fdiv_unit``, ``spw_lane_vrf``,
-       ``spw_reduce_unit``, ``spw_fma_unit``, ``spw_dispatch``,
-       ``spw_int_unit``
-     - 26,730 to 64,501
+     - Miss after two attempts, both stopped in detailed route for time on a
+       loaded machine. The better one got through global route with 2,258
+       hold buffers inserted at CTS. ``syn/timing.tcl`` at stage
+       ``5_1_grt`` (placement parasitics) gives +84.5 ps setup and +70.2 ps
+       hold slack at WC, and +976.2 ps setup and +8.7 ps hold slack at BC.
+       Its detailed route was stopped in the second iteration, after about
+       75 minutes, with 6,546 violations after the first.
+   * - ``spw_fdiv_unit``, ``spw_lane_vrf``, ``spw_reduce_unit``,
+       ``spw_fma_unit``, ``spw_dispatch``, ``spw_int_unit``
+     - 29,276 to 64,501
      - none
-     - Not run yet, because layouts run one at a time and the machine's
-       time went to the blocks above.
+     - Not run yet.
 
 Nearly every flop of the trap controller loads an input port through one or
 two cells, and the flow found 286 endpoints with hold violations. On the
