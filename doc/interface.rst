@@ -222,6 +222,13 @@ with byte strobes. Up to 16 writes are outstanding, each with its own
 ``AWID``. ``BREADY`` and ``RREADY`` are always high once the block is out of
 reset.
 
+A unit-stride access without segments moves every block of its body (from
+element ``vstart`` to ``evl``) on each page that translates cleanly, whatever
+the mask. A block that holds only inactive elements is therefore read, or
+written as a burst beat with no strobe set, and an error response on it sets
+the error record like any other. A faulting page that holds only inactive
+elements and a misaligned access move nothing.
+
 Memory accesses that meet on one address are ordered as follows.
 
 * A read that overlaps an older store waits for that store's write response.

@@ -45,6 +45,10 @@ You supply memory and translation by extending ``ref_mem_cb``:
    * - ``error_resp(paddr)``
      - The response code of an erroring byte (``2'b10`` SLVERR or ``2'b11``
        DECERR). A callback that does not override it reports SLVERR
+   * - ``beat_error(paddr, is_write)``
+     - 1 when a beat that carries no byte of the access gets an AXI error. A
+       callback that does not override it asks ``read_byte``, which must then
+       change no memory
 
 Then you create ``ref_model`` with your callback, and call ``step`` for every
 instruction the core issues, in program order, with the operands the core
@@ -156,7 +160,10 @@ is lost (stores), and the load or store completes normally. The first error
 sets the record: ``err_addr`` is the physical address rounded down to the
 32-byte AXI beat, and ``err_info`` holds the fields below. Further errors set
 the overflow bit. Bytes of one beat within one instruction count as one
-error.
+error. A unit-stride access without segments also moves the beats of its
+inactive elements (interface document, section AXI4 use), so for each
+inactive element that is aligned and whose page translates cleanly the model
+asks ``beat_error`` and records an error in element order.
 
 .. list-table:: spwerrinfo
    :header-rows: 1
@@ -174,13 +181,11 @@ error.
    * - 15:8
      - tag of the instruction
 
-The block sees AXI transactions, not bytes, so two cases can differ from the
+The block sees AXI transactions, not bytes, so one case can differ from the
 model. A write burst of up to eight beats gets one response, so the block
 records its burst address and one error where the model records the first
-failing beat and may set the overflow bit. A read beat that is touched only by
-inactive elements can fail in the block while the model never reads it. A
-checker should compare ``err_addr`` and the overflow bit only for loads and
-single-beat stores.
+failing beat and may set the overflow bit. A checker should compare
+``err_addr`` and the overflow bit only for loads and single-beat stores.
 
 The record is cleared by a ``csrrw``, ``csrrs``, ``csrrwi`` or ``csrrsi`` to
 ``spwerrinfo`` whose source operand has bit 0 set. ``csrrc`` and ``csrrci``
@@ -347,6 +352,9 @@ function of their address. It covers the following cases:
   elements, a resume from ``vstart`` 3 and ``vstart`` equal to ``vl``
 * a load over a DECERR beat and a store over a SLVERR beat, which set the
   error record with the first response code and then the overflow bit
+* a masked ``vse16`` and ``vle16`` whose first beat holds only an inactive
+  element and fails, which set the record, and masked ``vle32`` accesses
+  whose failing beat is on a faulting page or misaligned, which set nothing
 
 The review against the specification found no disagreement in the memory
 accesses, so the model was not changed. Each of two deliberate faults in

@@ -1250,6 +1250,17 @@ checks it. The three seeds are in the test list and in the known-failure list
 until a run on a build with the corrected model passes them, because that
 rebuild did not fit in the soak.
 
+A later soak run failed ``random_mem`` at seed 5008, because ``err_irq_o``
+was high at the end while the reference model held no error. The masked
+``vse16.v v3, (0x1000701e), v0.t`` at e32 m2 and ``vl`` 28 sent one
+three-beat burst, and its first beat, which held only the inactive element 0
+and so had no strobe set, met a SLVERR block. The block behaved as the
+interface document says (section AXI4 use), but the model looked only at
+the bytes of active elements. The model now also asks about the beats of
+inactive elements of unit-stride accesses (see the reference model
+document), ``make test-ref_mem`` checks this, and the seed is in the test
+list.
+
 Known issues
 ------------
 

@@ -492,6 +492,37 @@ module ref_mem_tb;
     report = run(enc(1, 1, 2'b00, 0, 5'd0, 8, 8), Base + Page);
     check(model.err_info[0] && model.err_info[4:3] == 2'b10 && model.err_info[2],
           $sformatf("error record %h, expected a SLVERR write", model.err_info));
+
+    start("masked vse16 and vle16 whose first beat holds only an inactive element");
+    mem.error_block[Base/32] = 2'b10;
+    set_vtype(16, 16, 0);
+    model.vreg[0][0] = 8'hfe;
+    model.vreg[0][1] = 8'hff;
+    report = run(enc(1, 1, 2'b00, 1, 5'd0, 16, 8), Base + 30);
+    check_done(report);
+    check(model.err_info[0] && model.err_info[2] && model.err_addr == 56'(Base),
+          $sformatf("error record %h at %h, expected a write at %h", model.err_info,
+                    model.err_addr, Base));
+    for (int i = 0; i < 16; i++) check_stored(Base + 30 + i * 2, 2, reg_value(8, i, 2), i > 0);
+    model.err_info = '0;
+    report = run(enc(0, 1, 2'b00, 1, 5'd0, 16, 12), Base + 30);
+    check_done(report);
+    check(model.err_info[0] && !model.err_info[2] && model.err_addr == 56'(Base),
+          $sformatf("error record %h at %h, expected a read at %h", model.err_info,
+                    model.err_addr, Base));
+    for (int i = 0; i < 16; i++) check_elem(12, i, 2, Base + 30 + i * 2, i > 0);
+
+    start("masked vle32 with inactive elements on a faulting page or misaligned records nothing");
+    mem.fault[(Base+Page)/Page] = 1;
+    mem.error_block[(Base+Page)/32] = 2'b11;
+    set_vtype(8, 32, 0);
+    model.vreg[0][0] = 8'h0f;
+    report = run(enc(0, 1, 2'b00, 1, 5'd0, 32, 8), Base + Page - 16);
+    check_done(report);
+    model.vreg[0][0] = 8'h00;
+    report = run(enc(0, 1, 2'b00, 1, 5'd0, 32, 8), Base + Page - 14);
+    check_done(report);
+    check(!model.err_info[0], $sformatf("error record %h, expected none", model.err_info));
   endtask
 
   initial begin

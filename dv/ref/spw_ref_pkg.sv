@@ -19,6 +19,13 @@ package spw_ref_pkg;
     virtual function logic [1:0] error_resp(longint unsigned paddr);
       return RESP_SLVERR;
     endfunction
+
+    // Tell whether a beat that carries no byte of the access gets an AXI error. The default asks
+    // read_byte, which changes no memory.
+    virtual function bit beat_error(longint unsigned paddr, bit is_write);
+      byte unsigned value;
+      return read_byte(paddr, value);
+    endfunction
   endclass
 
   typedef struct packed {
@@ -292,6 +299,17 @@ package spw_ref_pkg;
       return '0;
     endfunction
 
+    // A unit-stride access without segments moves every 32-byte beat of its body on the pages
+    // it translates, so a beat that holds only inactive elements can still fail. A misaligned
+    // access moves nothing, and a faulting page is skipped.
+    protected function void inactive_beat(input longint unsigned vaddr, input int eew_bytes,
+                                          input bit is_store);
+      longint unsigned paddr;
+      if (vaddr % 64'(eew_bytes) != 0) return;
+      if (mem.translate(vaddr, is_store, paddr) != 0) return;
+      if (mem.beat_error(paddr, is_store)) record_error(paddr, is_store);
+    endfunction
+
     // Loads and stores, element by element in index order
     protected function void exec_mem(input dec_t d, input logic [63:0] rs1, input logic [63:0] rs2,
                                      inout ref_report_t report);
@@ -338,8 +356,12 @@ package spw_ref_pkg;
       endcase
 
       for (int i = vstart; i < evl; i++) begin
-        if (d.mode inside {MEM_UNIT, MEM_STRIDED, MEM_INDEXED, MEM_FOF} && !active(d.vm, i))
+        if (d.mode inside {MEM_UNIT, MEM_STRIDED, MEM_INDEXED, MEM_FOF} && !active(d.vm, i)) begin
+          if (d.mode inside {MEM_UNIT, MEM_FOF} && fields == 1) begin
+            inactive_beat(rs1 + 64'(i * eew_bytes), eew_bytes, is_store);
+          end
           continue;
+        end
 
         // Check every field of the segment before any access
         cause = '0;
