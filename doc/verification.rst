@@ -1163,92 +1163,64 @@ measured.
 Soak results
 ~~~~~~~~~~~~
 
-The soak below ran ``make soak SOAK_BASE=5000 SOAK_COUNT=30
-SOAK_STRESS_COUNT=4`` on commit ``8104627`` (the design of ``bc82d22``), with
-the soak build at ``-O1``. It was stopped after 72 runs, when new runs were no
-longer started, so every stress test has its 4 seeds but each random test has
-only 5 or 6 of the 30 asked for. None of these runs had an invariant monitor
-of memory order, because the tree had none. Three further seeds ran on the
-coverage build and passed (``random_int``, ``random_fp`` and ``random_mem``
-at seed 6000).
+Two soaks ran on commit 71375a1 with the soak build at ``-O1`` and the order
+monitor of every test, ``make soak SOAK_BASE=5000 SOAK_COUNT=30
+SOAK_STRESS_COUNT=4`` (390 runs, 21 minutes at ``SOAK_JOBS=4``) and then
+``make soak SOAK_BASE=6000 SOAK_COUNT=70 SOAK_STRESS_COUNT=10`` (900 runs,
+about 30 minutes). Each also ran the ten seeds of
+``dv/tests/cases/soak_tests.txt``, which the table counts under their tests.
+A random test takes 2 to 11 s on this build and a stress test 2 to 60 s,
+where the coverage build takes several minutes.
 
-.. list-table:: Soak of commit 8104627
+.. list-table:: Soaks of commit 71375a1
    :header-rows: 1
 
    * - Test
-     - Seeds
+     - Fresh seeds
      - Runs
      - Failed
-   * - ``random_int``
-     - 5000 to 5005
-     - 6
-     - 0
-   * - ``random_fp``
-     - 5000 to 5005
-     - 6
+   * - ``random_int``, ``random_fp``, ``random_fdiv``, ``random_intmul``,
+       ``random_intmul_e64``, ``random_permute``, ``random_permute_mf8``,
+       ``random_mem_ext``, ``random_robust``, ``random_robust_reset``
+     - 5000 to 5029 and 6000 to 6069
+     - 100 each
      - 0
    * - ``random_mem``
-     - 5000 to 5004
-     - 5
-     - 0
+     - 5000 to 5029 and 6000 to 6069
+     - 100
+     - 2 (5008 and 6006)
    * - ``random_mixed``
-     - 5000 to 5004
-     - 5
-     - 0
-   * - ``random_fdiv``
-     - 5000 to 5004
-     - 5
-     - 0
-   * - ``random_intmul``
-     - 5000 to 5004
-     - 5
-     - 0
-   * - ``random_intmul_e64``
-     - 5000 to 5004
-     - 5
-     - 0
-   * - ``random_permute``
-     - 5000 to 5004
-     - 5
-     - 0
-   * - ``random_permute_mf8``
-     - 5000 to 5004
-     - 5
-     - 0
-   * - ``random_mem_ext``
-     - 5000 to 5004
-     - 5
-     - 0
+     - 5000 to 5029 and 6000 to 6069
+     - 100
+     - 1 (6045)
    * - ``stress_reset_elem``
-     - 5000 to 5003
-     - 4
+     - 5000 to 5003 and 6000 to 6009
+     - 20
      - 0
    * - ``stress_axi_error_elem``
-     - 5000 to 5003
-     - 4
-     - 3
-   * - ``stress_drain_elem``
-     - 5000 to 5003
-     - 4
+     - 5003 to 5006 and 6000 to 6009
+     - 20
      - 0
-   * - ``stress_index_overlap``
-     - 5000 to 5003
-     - 4
+   * - ``stress_drain_elem``, ``stress_index_overlap``
+     - 5000 to 5003 and 6000 to 6009
+     - 16 each
      - 0
    * - ``stress_mem_chain``
-     - 5000 to 5003
-     - 4
+     - 5000 to 5003 and 6000 to 6009
+     - 18
      - 0
+
+That is 1,290 runs with 3 failures. An earlier soak of commit 8104627 (the
+design of bc82d22, before the order monitor) was stopped after 72 runs, and
+it found the three seeds of ``stress_axi_error_elem`` below.
 
 Seeds 5000 to 5002 of ``stress_axi_error_elem`` failed on the read of
 ``spwerrinfo`` after the first drain. The block recorded the first error as
 DECERR (``0x71f``), and the reference model expected SLVERR (``0x717``),
-because the model wrote SLVERR into every record. Seed 5003, whose first
-error is a SLVERR beat, passed. The model now records the response code of
-the beat (see the reference model document), and ``make test-ref_mem``
-checks it. The three seeds are in the test list and in the known-failure list
-until a run on a build with the corrected model passes them, because that
-rebuild did not fit in the soak.
+because the model wrote SLVERR into every record. The model now records the
+response code of the beat (see the reference model document), and ``make
+test-ref_mem`` checks it. Seed 5000 is in the CI list and passes in ``make
+test-top``, and seeds 5001 and 5002 pass in ``make soak``.
 
 A later soak run failed ``random_mem`` at seed 5008, because ``err_irq_o``
 was high at the end while the reference model held no error. The masked
@@ -1259,7 +1231,7 @@ interface document says (section AXI4 use), but the model looked only at
 the bytes of active elements. The model now also asks about the beats of
 inactive elements of unit-stride accesses (see the reference model
 document), ``make test-ref_mem`` checks this, and the seed is in the test
-list.
+list. Seed 6006 failed the same way and passes with the corrected model.
 
 Known issues
 ------------
@@ -1268,11 +1240,9 @@ Each line of ``dv/tests/cases/known_failures.txt`` names a test that fails
 against the current design and why. ``make test-top`` prints these as known
 failures and does not fail on them.
 
-The list holds seeds 5000 to 5002 of ``stress_axi_error_elem`` from the soak
-(see Soak). They failed on the reference model's error record, which the
-model now fills correctly, and they stay listed until a run on a build with
-the corrected model passes them. ``store_page_skip_held`` was listed until
-the LSU fix below. In its second part four masked ``vse32.v`` at e32 m4 and ``vl`` 64
+The list is empty. It held seeds 5000 to 5002 of ``stress_axi_error_elem``
+from the soak until they passed with the corrected model (see Soak
+results), and ``store_page_skip_held`` until the LSU fix below. In its second part four masked ``vse32.v`` at e32 m4 and ``vl`` 64
 are issued back to back, each with elements 0 to 3 active and the rest of its
 elements on a faulting page, and W is held until all four faulting lookups
 have been answered and every store has sent its first AW. The second store
