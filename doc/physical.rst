@@ -902,6 +902,14 @@ count from ``syn/report.sh``.
        hold slack +68.0 ps at WC and +6.9 ps at BC. CTS inserted 3,312 hold
        buffers. Detailed route took 63 minutes and 9.3 GB and converged in
        six iterations.
+   * - ``spw_fdiv_unit``
+     - 29,276
+     - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45
+     - Routed at the first attempt (commit 629e080, ``JOBS=4``), with 0
+       router violations. Setup slack +411.7 ps at WC and +1234.2 ps at BC,
+       hold slack +69.1 ps at WC and +7.5 ps at BC. CTS inserted 3,467 hold
+       buffers. Detailed route took 32 minutes and 10.4 GB and converged in
+       five iterations.
    * - ``spw_trap_ctrl``
      - 676
      - ``CORE_UTILIZATION`` 20, ``PLACE_DENSITY`` 0.40,
@@ -920,9 +928,9 @@ count from ``syn/report.sh``.
        hold slack at WC, and +976.2 ps setup and +8.7 ps hold slack at BC.
        Its detailed route was stopped in the second iteration, after about
        75 minutes, with 6,546 violations after the first.
-   * - ``spw_fdiv_unit``, ``spw_lane_vrf``, ``spw_reduce_unit``,
-       ``spw_fma_unit``, ``spw_dispatch``, ``spw_int_unit``
-     - 29,276 to 64,501
+   * - ``spw_lane_vrf``, ``spw_reduce_unit``, ``spw_fma_unit``,
+       ``spw_dispatch``, ``spw_int_unit``
+     - 34,413 to 64,501
      - none
      - Not run yet.
 
