@@ -200,117 +200,105 @@ rows in 26.7 minutes: every row is killed or proved except M09 and M16
 44 minutes.
 
 ASAP7 cells and timing of the full design, from `make -j2 synth-full JOBS=2`
-on commit 960c540 (doc/physical.rst, Full design). Each unit is synthesized
-by the flow on its own and timed alone with the SDC's 750 ps port budgets,
-after synthesis and without wire parasitics. The four lanes are identical
-but for their `LaneId` constant, so one lane is synthesized for all four.
-The sequencer with the span scoreboard (commit c09f4e0) and the LSU whose
-walker is served from the index buffer's head (commit 58b66ec) were
-synthesized again with `make synth-unit-spw_sequencer` and
-`make synth-unit-spw_lsu` on commit 8d3d863.
+and `make synth-stitch` on the release RTL (doc/physical.rst, Full design of
+the release tree). Each unit is synthesized by the flow on its own and timed
+alone with the SDC's 750 ps port budgets, after synthesis and without wire
+parasitics. The four lanes are identical but for their `LaneId` constant, so
+one lane is synthesized for all four. The stitched design links the unit
+netlists and times the paths between units from their real registers.
 
-| Block | Cells | WC setup slack alone | BC setup slack alone |
+| Block | Cells | WC setup slack | BC setup slack |
 |---|---|---|---|
-| `spw_dispatch` | 44,221 | +67.5 ps | +695.7 ps |
-| `spw_sequencer` | 247,452 | -464.8 ps | +664.1 ps |
-| `spw_sequencer` with the span scoreboard (c09f4e0) | 165,300 | -324.5 ps | +745.5 ps |
-| `spw_sequencer` with the prepared scoreboard queries (1d7cba2) | 176,803 | +189.5 ps | +727.8 ps |
-| `spw_lane` (each of four, with every lane unit) | 370,625 | +678.5 ps | +1611.8 ps |
-| `spw_lsu` | 282,439 | +31.7 ps | +840.1 ps |
-| `spw_lsu` with the walker served from the index buffer head (58b66ec) | 284,170 | +270.2 ps | +833.2 ps |
+| `spw_dispatch` | 44,256 | +71.9 ps | +696.2 ps |
+| `spw_sequencer` | 176,112 | +154.1 ps | +727.4 ps |
+| `spw_lane` (each of four, with every lane unit) | 370,666 | +699.3 ps | +1620.4 ps |
+| `spw_lsu` | 283,108 | +180.3 ps | +801.9 ps |
 | `spw_trap_ctrl` | 676 | +926.6 ps | +938.8 ps |
 | `spw_permute_unit` with `spw_reduce_unit` | 123,686 | +552.4 ps | +1397.9 ps |
-| `spw_vpu` (four lanes and every unit of 960c540) | 2,180,988 | not timed | not timed |
-| `spw_vpu` with an earlier span scoreboard (stitched, `make synth-stitch`) | 2,099,054 | +9.0 ps | +909.5 ps |
-| `spw_vpu` with an earlier span scoreboard and the LSU of 58b66ec (stitched) | 2,100,785 | +9.0 ps | +909.5 ps |
+| `spw_vpu`, stitched | 2,110,516 | +30.2 ps | +891.2 ps |
 
-The cells of every lane unit, the sequencer's scoreboard and streams and the
-LSU's pipelines are listed in doc/physical.rst. The span scoreboard sequencer
-alone missed setup at WC on the chaining path, where a lane report clears the
-scoreboard and lets a dependent micro-op issue in the same cycle, behind the
-750 ps input budget of a unit run. The scoreboard now prepares each query's
-hits from its registered spans, and the late clear only picks between the
-hit before and after it (doc/sequencer.rst), so the sequencer of 1d7cba2
-meets timing alone with +189.5 ps at WC (`make synth-unit-spw_sequencer`),
-at 11,503 more cells, with chaining still one cycle. The stitched timing of 960c540 (`make
-synth-stitch`) was stopped by the out-of-memory killer on the shared
-machine. The stitched runs were made with the netlist of an earlier span
-scoreboard sequencer, synthesized before a load's index reads were held
-behind an older store's (that hold is in c09f4e0), and with the units of
-960c540. No endpoint has negative setup slack at either corner. The worst
-paths (+9 ps to +60 ps at WC) are the chaining path into the sequencer's
-issue flags and the LSU's index buffer slot search. The LSU of 58b66ec,
-which serves the walker from the index buffer's head, has +270.2 ps alone
-(`make synth-unit-spw_lsu`). Stitched with it in place of the LSU of
-960c540, the worst slack is unchanged at +9.0 ps at WC and +909.5 ps at BC,
-and the LSU's slot search is no longer among the worst paths. The unit
-netlists of the final tree were not stitched again.
+No endpoint of the stitched design has negative setup slack. The worst WC
+paths are the dispatch report queue into `issue_ready_o` (+30.2 ps, behind
+the 750 ps output budget), dispatch's execute stage into the sequencer's
+input entry (+39.1 ps), the chaining path into the sequencer's issue flags
+(+154.1 ps) and the LSU's translation record into the load and store records
+(+180.3 ps).
+
+Routed blocks, from `make pnr` (doc/physical.rst, Place and route), with
+slack from the extracted parasitics and no router violation:
+
+| Block | Cells | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|
+| `spw_fcvt_unit` | 26,730 | +338.7 ps | +68.0 ps | +1058.9 ps | +6.9 ps |
+| `spw_fdiv_unit` | 29,276 | +411.7 ps | +69.1 ps | +1234.2 ps | +7.5 ps |
 
 ## Known issues
 
-Features not yet built:
+Layout and timing:
 
-- No block is placed and routed yet. `spw_trap_ctrl` missed twice in hold
-  repair at CTS (`make pnr PNR_DESIGNS=spw_trap_ctrl`, -51.5 ps left at
-  best), because its flops load input ports whose 20 ps minimum input delay
-  is timed from the ideal clock against about 124 ps of clock tree latency at
-  WC. `spw_fp_add_unit` got through global route (+84.5 ps setup and +8.7 ps
-  hold at the worst corners, `syn/timing.tcl` at `5_1_grt`) and was stopped in
-  detailed route with 6,546 violations after its first pass. The other seven
-  routable units were not run. The lane, LSU, sequencer and permute unit are
-  beyond what a 24 GiB machine routes (doc/physical.rst, Place and route).
-- The full design was not synthesized and timed again on the final tree
-  (`make synth-full`, `make synth-stitch`), so the stitched figures below are
-  of earlier sequencer and LSU netlists.
-- `spw_vpu`'s own netlist was not simulated from X, because no single netlist
-  of its 2.2 million cells exists.
+- Two blocks are routed (`spw_fcvt_unit`, `spw_fdiv_unit`). `spw_trap_ctrl`
+  missed twice in hold repair at CTS (`make pnr PNR_DESIGNS=spw_trap_ctrl`,
+  -51.5 ps left at best), because its flops load input ports whose 20 ps
+  minimum input delay is timed from the ideal clock against about 124 ps of
+  clock tree latency at WC. The constraint was not changed.
+  `spw_fp_add_unit` missed twice, both attempts stopped in detailed route for
+  time on a loaded machine. The better one got through global route with
+  +84.5 ps setup and +8.7 ps hold at the worst corners (`syn/timing.tcl` at
+  `5_1_grt`). `spw_lane_vrf`, `spw_reduce_unit`, `spw_fma_unit`,
+  `spw_dispatch` and `spw_int_unit` have not been laid out. The lane, LSU,
+  sequencer and permute unit are beyond what a 24 GiB machine routes
+  (doc/physical.rst, Place and route).
+- The stitched design has no negative setup slack, but at least 200 WC
+  endpoints have less than the 250 ps that the design aims for before
+  placement, because the four largest blocks are never routed here. The
+  paths are dispatch's report queue into `issue_ready_o` (+30.2 ps), its
+  execute stage into the sequencer's input entry (+39.1 ps to +223.3 ps), the
+  chaining path (+154.1 ps to +231.7 ps) and the LSU's translation record into
+  the load and store records (+180.3 ps to +232.8 ps). A register on the
+  first three would cost a cycle of issue or chaining, and none was added
+  (doc/physical.rst, Full design of the release tree).
+- `spw_vpu`'s own netlist was not simulated from X, because `make
+  synth-full` writes one netlist per unit and no single netlist of its 2.1
+  million cells exists.
 
-Failing tests: `dv/tests/cases/known_failures.txt` lists what fails today.
-The soak found three seeds of `stress_axi_error_elem` (5000 to 5002) whose
-first AXI error is a DECERR, which the reference model recorded as SLVERR.
-The model now takes the response code of the beat from the testbench memory
-(doc/reference_model.rst), seed 5000 stays in the CI list and seeds 5001 and
-5002 run in `make soak`.
-`store_page_skip_held` found that a masked store skipping a faulting page
-freed its store data groups while its own W beats were still held, so a
-younger store's data was written in their place. A skip record now waits for
-the access's earlier bursts (doc/lsu.rst, Store pipeline), and the test
-passes.
+Failing tests: `dv/tests/cases/known_failures.txt` lists what fails today,
+and it is empty. The soaks of doc/verification.rst (Soak results) found
+three seeds of `stress_axi_error_elem` whose first AXI error is a DECERR,
+which the reference model recorded as SLVERR, and two seeds of
+`random_mem` whose masked store met an error on a beat of inactive elements
+only, which the model did not record. Both were model faults, and the seeds
+pass with the corrected model. `store_page_skip_held` found that a masked
+store skipping a faulting page freed its store data groups while its own W
+beats were still held. A skip record now waits for the access's earlier
+bursts (doc/lsu.rst, Store pipeline), and the test passes.
 
 Verification not finished:
 
-- `make soak` ran 4 fresh seeds of each stress test but only 5 or 6 of each
-  random test, against the 30 asked for, and none of them with the order
-  monitor or the robustness stream (doc/verification.rst, Soak results).
-- Of the twelve top-level mutant rows M80 to M91, five are killed and seven
-  have not run the whole top-level list (M80, M81, M85, M86, M88 undecided
-  after their first tests, M84 and M89 not run). M88 is a real fault that
-  the drain tests do not reach: it acknowledges a drain in the first cycle
-  after reset (dv/mutants/README.rst, Rows of the top-level tests). The
-  planted monitor rows M92 and M93 were run by hand, not through
-  `make mutants-top`.
+- Top-level mutant M81 (`spw_scoreboard`, the `v0` read flag kept set after
+  an entry's last read) survives the whole top-level list. It only delays a
+  younger instruction that writes `v0`, and no figure of the requirements
+  measures that (dv/mutants/README.rst, Top-level results). Every other
+  top-level row is killed.
 - `fast_slot_reuse` meets its pass condition, but only 2 of its 1,174
   recycled read slots send their read within three cycles of the release,
   so a later timing change could leave the tightest case unreached.
 
 Missed targets:
 
-- `spw_lsu` has 284,170 ASAP7 cells (`make synth-unit-spw_lsu` on 8d3d863,
-  with the element-wise accesses, before the skip record's wait was added)
+- `spw_lsu` has 283,108 ASAP7 cells on the release RTL (`make synth-full`)
   against its budget of 150,000. Its two data
   buffers alone take about a quarter of it, and only the PDK's register-file
   macros behind a RAM wrapper, which the architecture does not plan, would
   shrink them (doc/physical.rst, LSU size). This was the second attempt at
   this budget.
-- `spw_sequencer` has 247,452 ASAP7 cells on 960c540, 165,300 with the
-  span scoreboard (`make synth-unit-spw_sequencer` on 8d3d863) and 176,803
-  with the prepared scoreboard queries that close its timing (1d7cba2),
-  against its budget of 120,000 (doc/physical.rst, Sequencer size). This was
+- `spw_sequencer` has 176,112 ASAP7 cells on the release RTL (`make
+  synth-full`) against its budget of 120,000 (doc/physical.rst, Sequencer
+  size). This was
   the second attempt at this budget. The scoreboard now keeps spans of words instead of
   word masks (39,173 generic cells against 164,357), and the three lane
-  streams (62,900 ASAP7 cells) are the largest part left.
+  streams (63,147 ASAP7 cells) are the largest part left.
 - The block is far above the architecture's estimate of 400,000 to 500,000
-  cells. The full design of 960c540 has 2,180,988 and one lane 370,625.
+  cells. The release design has 2,110,516 and one lane 370,666.
 - The permute unit (123,686 cells with the reduction unit) is not "well
   below a lane" as the architecture asks of central control. Most of it is
   its 4,096-bit source group buffer and the selects around it.
@@ -332,18 +320,6 @@ Other weaknesses:
   updates before the last one, AXI reads, or instructions issued in the
   flush window, and it checks the first invariant only, not the interface's
   stronger rule that a write waits for every older report.
-- `spw_trap_ctrl` cannot close hold alone under `syn/constraint.sdc`, whose
-  20 ps minimum input delay does not include the launching unit's clock
-  latency. The constraint was not changed.
-
-- Timing: stitched with an earlier span scoreboard, the worst WC paths
-  have +9 ps (chaining path into the sequencer's issue flags) and +31.7 ps
-  (the LSU walker's queue index through the index buffer's slot search),
-  without wire parasitics. The LSU of 58b66ec raises the LSU's own slack to
-  +270.2 ps, and the sequencer of 1d7cba2 has +189.5 ps alone, but the
-  final tree was not stitched, so the full design's margin for placement is
-  not measured. The stitched timing of 960c540 itself was stopped by the
-  out-of-memory killer.
 - CI aims at half an hour, and the last clean-clone `.ci/run` took 44
   minutes. Its critical path is the coverage build of `tb_top` (1,248 s
   while it shares job slots with the unit tests) followed by the longest
