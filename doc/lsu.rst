@@ -329,6 +329,15 @@ with ``ARLEN`` 0, ``ARSIZE`` 5 and the slot number as ``ARID``. ``RREADY`` is
 always high, and each returning beat is written into the load buffer at its
 ``RID``, in any order.
 
+The send stage counts the allocated slots it has not yet reached and sends
+nothing while that count is zero. The sent bit of a slot is not enough to
+tell, because a slot that is dropped instead of sent (a skip slot, or a slot
+of a discarded load) keeps the bit clear. In a full ring the send position
+then sits on such a slot at the tail, and without the count it would take the
+slot again, move past the tail and never send the read that is allocated
+there next. The assertion ``send_behind_tail`` checks that the count never
+exceeds the slots in use.
+
 The sequencer grants each element group of a load in order once the load holds
 permission, the group's hazards are clear and the LSU holds its data. The LSU
 publishes the last condition from registers as a count per iid

@@ -1250,6 +1250,17 @@ checks it. The three seeds are in the test list and in the known-failure list
 until a run on a build with the corrected model passes them, because that
 rebuild did not fit in the soak.
 
+A later soak run hung in ``random_mixed`` seed 6045. A masked ``vle8.v``
+whose only page faulted on masked-off elements had taken read slot 28 as a
+skip slot, which the send stage drops without setting its sent bit. An
+unaligned ``vl8re32.v`` then filled the 32-slot ring, the send position
+reached the tail at slot 28, took the old skip slot a second time and moved
+past the tail. The load's sixteenth block, allocated to slot 28 next, was
+never sent, so its last two element groups were never granted. The load
+never finished and kept its iid, and the ``vlm.v`` that needed that iid next
+was never sent or reported. The send stage now counts the slots it has still to reach
+(doc/lsu.rst, Load pipeline), and the seed is in the test list.
+
 Known issues
 ------------
 

@@ -108,6 +108,7 @@ module spw_lsu_load
   slot_t slot_send_q;
   slot_t slot_head_q;
   logic [SlotCountW-1:0] slot_count_q;
+  logic [SlotCountW-1:0] unsent_count_q;
 
   // Per-entry progress
   logic [QUEUE_DEPTH-1:0][RBLK_W-1:0] alloc_count_q;
@@ -199,7 +200,10 @@ module spw_lsu_load
   pblock_t send_block;
   qidx_t send_qidx;
 
-  assign send_pending = slot_valid_q[slot_send_q] && !slot_sent_q[slot_send_q];
+  // Count the slots the send stage has still to reach. A dropped slot keeps its sent bit clear,
+  // so in a full ring it would otherwise be taken again and the send position would pass the tail.
+  assign send_pending = (unsent_count_q != '0) && slot_valid_q[slot_send_q]
+      && !slot_sent_q[slot_send_q];
   assign send_qidx = slot_qidx_q[slot_send_q];
   assign send_block = slot_block_q[slot_send_q];
   assign send_drop = send_pending && (slot_back_q[slot_send_q] || ent_discarded_i[send_qidx]);
@@ -320,6 +324,7 @@ module spw_lsu_load
       slot_send_q <= '0;
       slot_head_q <= '0;
       slot_count_q <= '0;
+      unsent_count_q <= '0;
       alloc_count_q <= '0;
       first_slot_q <= '0;
     end else begin
@@ -382,6 +387,8 @@ module spw_lsu_load
         slot_head_q <= slot_head_q + 1'b1;
       end
       slot_count_q <= slot_count_q + SlotCountW'(slot_alloc) - SlotCountW'(free_fire);
+      unsent_count_q <= unsent_count_q + SlotCountW'(slot_alloc)
+          - SlotCountW'(send_fire || send_drop);
 
       // Count reads each record still waits for
       for (int r = 0; r < LOAD_RECS; r++) begin
@@ -1059,6 +1066,8 @@ module spw_lsu_load
   read_data_has_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_valid_i |-> slot_valid_q[r_slot] && slot_sent_q[r_slot] && !slot_back_q[r_slot]);
+  send_behind_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unsent_count_q <= slot_count_q);
   single_beat_reads :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> r_i.last);
   no_slot_overrun :
