@@ -910,6 +910,15 @@ count from ``syn/report.sh``.
        hold slack +69.1 ps at WC and +7.5 ps at BC. CTS inserted 3,467 hold
        buffers. Detailed route took 32 minutes and 10.4 GB and converged in
        five iterations.
+   * - ``spw_lane_vrf``
+     - 35,308
+     - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45
+     - Routed at the first attempt (commit 71375a1, ``JOBS=4``), with 0
+       router violations. Setup slack +546.1 ps at WC and +1135.1 ps at BC,
+       hold slack +66.0 ps at WC and +7.4 ps at BC. CTS inserted 14,746 hold
+       buffers, because most of its flops load input ports directly.
+       Detailed route took 31 minutes and 14.7 GB and converged in four
+       iterations.
    * - ``spw_trap_ctrl``
      - 676
      - ``CORE_UTILIZATION`` 20, ``PLACE_DENSITY`` 0.40,
@@ -928,9 +937,9 @@ count from ``syn/report.sh``.
        hold slack at WC, and +976.2 ps setup and +8.7 ps hold slack at BC.
        Its detailed route was stopped in the second iteration, after about
        75 minutes, with 6,546 violations after the first.
-   * - ``spw_lane_vrf``, ``spw_reduce_unit``, ``spw_fma_unit``,
-       ``spw_dispatch``, ``spw_int_unit``
-     - 34,413 to 64,501
+   * - ``spw_reduce_unit``, ``spw_fma_unit``, ``spw_dispatch``,
+       ``spw_int_unit``
+     - 36,049 to 64,501
      - none
      - Not run yet.
 

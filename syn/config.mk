@@ -47,7 +47,7 @@ ifeq ($(DESIGN_NAME),spw_fp_add_unit)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
-ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fcvt_unit spw_fdiv_unit))
+ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fcvt_unit spw_fdiv_unit spw_lane_vrf))
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif

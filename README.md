@@ -231,12 +231,14 @@ slack from the extracted parasitics and no router violation:
 |---|---|---|---|---|---|
 | `spw_fcvt_unit` | 26,730 | +338.7 ps | +68.0 ps | +1058.9 ps | +6.9 ps |
 | `spw_fdiv_unit` | 29,276 | +411.7 ps | +69.1 ps | +1234.2 ps | +7.5 ps |
+| `spw_lane_vrf` | 35,308 | +546.1 ps | +66.0 ps | +1135.1 ps | +7.4 ps |
 
 ## Known issues
 
 Layout and timing:
 
-- Two blocks are routed (`spw_fcvt_unit`, `spw_fdiv_unit`). `spw_trap_ctrl`
+- Three blocks are routed (`spw_fcvt_unit`, `spw_fdiv_unit`,
+  `spw_lane_vrf`). `spw_trap_ctrl`
   missed twice in hold repair at CTS (`make pnr PNR_DESIGNS=spw_trap_ctrl`,
   -51.5 ps left at best), because its flops load input ports whose 20 ps
   minimum input delay is timed from the ideal clock against about 124 ps of
@@ -244,8 +246,8 @@ Layout and timing:
   `spw_fp_add_unit` missed twice, both attempts stopped in detailed route for
   time on a loaded machine. The better one got through global route with
   +84.5 ps setup and +8.7 ps hold at the worst corners (`syn/timing.tcl` at
-  `5_1_grt`). `spw_lane_vrf`, `spw_reduce_unit`, `spw_fma_unit`,
-  `spw_dispatch` and `spw_int_unit` have not been laid out. The lane, LSU,
+  `5_1_grt`). `spw_reduce_unit`, `spw_fma_unit`, `spw_dispatch` and
+  `spw_int_unit` have not been laid out. The lane, LSU,
   sequencer and permute unit are beyond what a 24 GiB machine routes
   (doc/physical.rst, Place and route).
 - The stitched design has no negative setup slack, but at least 200 WC
@@ -267,7 +269,11 @@ three seeds of `stress_axi_error_elem` whose first AXI error is a DECERR,
 which the reference model recorded as SLVERR, and two seeds of
 `random_mem` whose masked store met an error on a beat of inactive elements
 only, which the model did not record. Both were model faults, and the seeds
-pass with the corrected model. `store_page_skip_held` found that a masked
+pass with the corrected model. `random_mixed` seed 6045 hung, because the
+LSU's load send stage took a dropped skip slot a second time in a full slot
+ring and passed the ring's tail. The send stage now counts the slots it has
+still to reach (doc/lsu.rst, Load pipeline), and the seed passes.
+`store_page_skip_held` found that a masked
 store skipping a faulting page freed its store data groups while its own W
 beats were still held. A skip record now waits for the access's earlier
 bursts (doc/lsu.rst, Store pipeline), and the test passes.
