@@ -913,7 +913,7 @@ count from ``syn/report.sh``.
    * - ``spw_lane_vrf``
      - 35,308
      - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45
-     - Routed at the first attempt (commit 71375a1, ``JOBS=4``), with 0
+     - Routed at the first attempt (commit 629e080, ``JOBS=4``), with 0
        router violations. Setup slack +546.1 ps at WC and +1135.1 ps at BC,
        hold slack +66.0 ps at WC and +7.4 ps at BC. CTS inserted 14,746 hold
        buffers, because most of its flops load input ports directly.

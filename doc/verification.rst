@@ -1163,7 +1163,7 @@ measured.
 Soak results
 ~~~~~~~~~~~~
 
-Two soaks ran on commit 71375a1 with the soak build at ``-O1`` and the order
+Two soaks ran on commit 629e080 with the soak build at ``-O1`` and the order
 monitor of every test, ``make soak SOAK_BASE=5000 SOAK_COUNT=30
 SOAK_STRESS_COUNT=4`` (390 runs, 21 minutes at ``SOAK_JOBS=4``) and then
 ``make soak SOAK_BASE=6000 SOAK_COUNT=70 SOAK_STRESS_COUNT=10`` (900 runs,
@@ -1172,7 +1172,7 @@ about 30 minutes). Each also ran the ten seeds of
 A random test takes 2 to 11 s on this build and a stress test 2 to 60 s,
 where the coverage build takes several minutes.
 
-.. list-table:: Soaks of commit 71375a1
+.. list-table:: Soaks of commit 629e080
    :header-rows: 1
 
    * - Test
@@ -1210,7 +1210,7 @@ where the coverage build takes several minutes.
      - 18
      - 0
 
-That is 1,290 runs with 3 failures. An earlier soak of commit 8104627 (the
+That is 1,290 runs with 3 failures. The fixes below came after both soaks, and the soaks were not repeated on the fixed tree. On an ``-O1`` build of each fix, the failing seeds, every line of the test list and of ``dv/tests/cases/soak_tests.txt``, and seeds 5000 to 5020 or 5029 of the affected random tests passed. An earlier soak of commit 8104627 (the
 design of bc82d22, before the order monitor) was stopped after 72 runs, and
 it found the three seeds of ``stress_axi_error_elem`` below.
 
