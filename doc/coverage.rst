@@ -347,9 +347,10 @@ figure is the stricter of the two.
 Figures of the design on main
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below come from a clean-clone ``.ci/run`` on commit ``17259e2``
-(``make test`` with eight jobs, then ``make coverage``, which took the data of
-the 114 top-level tests of that run). Every test passed and left its data.
+The figures below come from the clean-clone ``.ci/run`` of the release
+tree (``make test`` with eight jobs, then ``make coverage``, which took the
+data of the 113 top-level tests of that run). Every test passed and left its
+data, and all 98 cover points of the test plan were hit.
 
 .. list-table::
    :header-rows: 1
@@ -358,17 +359,17 @@ the 114 top-level tests of that run). Every test passed and left its data.
      - Lines
      - Branches
    * - dispatch
-     - 1171 of 1178 (99.4%)
-     - 527 of 567 (92.9%)
+     - 1173 of 1179 (99.5%)
+     - 530 of 567 (93.5%)
    * - sequencer
-     - 671 of 672 (99.9%)
-     - 191 of 192 (99.5%)
+     - 666 of 667 (99.9%)
+     - 187 of 188 (99.5%)
    * - lane
      - 348 of 356 (97.8%)
      - 108 of 110 (98.2%)
    * - int_unit
-     - 736 of 736 (100%)
-     - 242 of 242 (100%)
+     - 728 of 728 (100%)
+     - 240 of 240 (100%)
    * - fp_add
      - 279 of 279 (100%)
      - 148 of 148 (100%)
@@ -388,8 +389,8 @@ the 114 top-level tests of that run). Every test passed and left its data.
      - 248 of 248 (100%)
      - 104 of 106 (98.1%)
    * - lsu
-     - 1466 of 1466 (100%)
-     - 561 of 561 (100%)
+     - 1464 of 1464 (100%)
+     - 559 of 559 (100%)
    * - trap_ctrl
      - 39 of 39 (100%)
      - 18 of 18 (100%)
@@ -397,8 +398,8 @@ the 114 top-level tests of that run). Every test passed and left its data.
      - 35 of 39 (89.7%)
      - 22 of 23 (95.7%)
    * - total
-     - 6362 of 6385 (99.6%)
-     - 2495 of 2549 (97.9%)
+     - 6349 of 6371 (99.7%)
+     - 2490 of 2541 (98.0%)
 
 Both totals meet 90%. The exclusions removed 334 points. One unit figure
 is under 90%, the line coverage of ``common`` (35 of 39, 89.7%). The report
@@ -438,19 +439,19 @@ for the access's earlier bursts (doc/lsu.rst, Store pipeline).
      - 49 of 49 (100%)
      - 6 of 6 (100%)
    * - ``spw_lsu_load.sv``
-     - 382 of 382 (100%)
+     - 385 of 385 (100%)
      - 136 of 136 (100%)
    * - ``spw_lsu_store.sv``
      - 284 of 284 (100%)
      - 117 of 117 (100%)
    * - ``spw_lsu_xlate.sv``
-     - 288 of 288 (100%)
-     - 114 of 114 (100%)
+     - 284 of 284 (100%)
+     - 112 of 112 (100%)
    * - ``spw_lsu.sv``, ``spw_lsu_lane_rd.sv``, ``spw_lsu_credit.sv``, ``spw_lsu_rdbuf.sv``, ``spw_axi_id_tracker.sv``
-     - 215 of 215 (100%)
+     - 214 of 214 (100%)
      - 77 of 77 (100%)
 
-All 91 cover points were hit, and so were all 17 element-wise cover points.
+All 98 cover points were hit, the 17 element-wise ones among them.
 Without ``elem_shapes`` and ``elem_faults`` the other tests leave eight bins
 of the element-wise covergroups empty. These tests were added for three
 points that earlier runs missed:

@@ -130,21 +130,18 @@ itself, so you can also run it alone. The mutant copies compile through
 `ccache`, which recompiles only what the mutated line changes, and the eqy
 proofs of one row run side by side.
 
-`.ci/run` prints the time of each make step. The times below were measured
-on the 8-core development machine while other jobs ran on it (load 12 to 17),
-so a clean CI machine runs faster.
+`.ci/run` prints the time of each make step. The times below are those of
+the clean-clone rehearsal on the 8-core development machine, while one
+layout run (two threads) shared it.
 
 | Step | Measured |
 |---|---|
-| Coverage build of `tb_top` (`make tb-top JOBS=3`) | 816 s |
-| `make tb-top` again with nothing changed | 1 s |
-| `make test-top JOBS=3`, 91 tests | 2054 s |
-| `make coverage` after `make test-top`, checking the data | 1 s |
-| Merging and reporting the data of 89 tests | 7 s |
-| `make test-sw` without its build of `tb_top` (`JOBS=2`) | 69 s |
-| One mutant of `test-int` after its baseline filled `ccache` | 23 s, against 45 to 50 s without `ccache` |
-| Row M43 of `make mutants`, three eqy proofs one after the other | 28 minutes |
-| Row M33, three eqy proofs side by side | 146 s |
+| `make -j8 lint elab test formal` | 2,543 s |
+| of which the coverage build of `tb_top` | 1,379 s |
+| of which the top-level tests, 113 on eight jobs | 1,148 s, the longest `stress_drain_elem` seed 321 (1,148 s) and `stress_mem_chain` seed 341 (968 s) |
+| `make coverage`, taking the data of `make test-top` | 5 s |
+| `make mutants`, beside the first step at the lowest priority | 23.0 minutes |
+| Whole `.ci/run`, with the package installation | 42.6 minutes |
 
 The coverage counters cost CPU time. Run side by side with a build without
 coverage, `random_fp`, `random_int` and `perf_sgemm` took 47 s, 49 s and
@@ -185,19 +182,20 @@ in two cycles and the core model keeping up to 32 instructions unreported.
 | Strided and indexed loads at e32, elements per cycle (`perf_strided_load`, `perf_indexed_load`) | 0.918 | about 1 (test threshold 0.85) | yes |
 | Strided and indexed stores at e32, elements per cycle (`perf_strided_store`, `perf_indexed_store`) | 0.463 | about 0.5 (test threshold 0.45) | yes |
 
-Test results of a clean-clone `.ci/run` rehearsal with an empty HOME on
-commit 17259e2: `test-dispatch` 404481 passed, `test-sequencer` 19,
-`test-lsu` 62, `test-fp_add` 141027, `test-fma` 132636, `test-fdiv` 36000,
-`test-fcvt` 93765, `test-int` 28324, `test-lane` 23197, `test-permute` 2842,
-`test-ref_fp` 259, `test-ref_mem` 3314, `test-sw` 6 and `test-top` 115 (114
-tests and the BFM self-test), each with none failed and no known failure.
-`make lint`, `make elab` and `make formal` passed (`abc pdr`, unbounded), and
-that step took 2,634 s. `make coverage` took the data of that run in 7 s:
-99.6% of lines and 97.9% of branches, 91 of 91 cover points
-(doc/coverage.rst). `make mutants`, started beside the tests, ran all 68
-rows in 26.7 minutes: every row is killed or proved except M09 and M16
-(waived) and M11, M37 and M53 (listed open below). The whole rehearsal took
-44 minutes.
+Test results of a clean-clone `.ci/run` rehearsal with an empty HOME on the
+release tree: `test-dispatch` 404,481 passed, `test-sequencer` 19,
+`test-lsu` 62, `test-fp_add` 141,027, `test-fma` 132,636, `test-fdiv`
+58,528, `test-fcvt` 93,765, `test-int` 28,324, `test-lane` 23,197,
+`test-permute` 2,842 (with 28 cases reset in mid-instruction and 131
+skipped because they need one register in two layouts, doc/permute.rst), `test-ref_fp` 259,
+`test-ref_mem` 3,367, `test-sw` 7 and `test-top` 114 (113 tests and the BFM
+self-test), each with none failed and no known failure. `make lint`,
+`make elab` and `make formal` passed (`abc pdr`, unbounded). `make coverage`
+took the data of that run: 99.7% of lines and 98.0% of branches, 98 of 98
+cover points (doc/coverage.rst). `make mutants` ran the whole table and
+printed `49 killed, 7 proved, 2 waived, 0 open, 0 failed, 14 outside this
+run` (the 14 are the top-level rows of `make mutants-top`). The rehearsal
+took 42.6 minutes, with the step times below.
 
 ASAP7 cells and timing of the full design, from `make -j2 synth-full JOBS=2`
 and `make synth-stitch` on the release RTL (doc/physical.rst, Full design of
@@ -326,10 +324,10 @@ Other weaknesses:
   updates before the last one, AXI reads, or instructions issued in the
   flush window, and it checks the first invariant only, not the interface's
   stronger rule that a write waits for every older report.
-- CI aims at half an hour, and the last clean-clone `.ci/run` took 44
-  minutes. Its critical path is the coverage build of `tb_top` (1,248 s
-  while it shares job slots with the unit tests) followed by the longest
-  stress test (1,351 s).
+- CI aims at half an hour, and the clean-clone `.ci/run` of the release
+  tree took 42.6 minutes. Its critical path is the coverage build of
+  `tb_top` (1,379 s while it shares job slots with the unit tests) followed
+  by the longest stress test (1,148 s).
 - The copy target is met with little margin (80.4% against 80%) since the
   store data buffer was halved to 16 element groups, and SGEMM `vfmacc.vf`
   keeps only a small margin (90.6% against 90%).
