@@ -937,9 +937,16 @@ count from ``syn/report.sh``.
        hold slack at WC, and +976.2 ps setup and +8.7 ps hold slack at BC.
        Its detailed route was stopped in the second iteration, after about
        75 minutes, with 6,546 violations after the first.
-   * - ``spw_reduce_unit``, ``spw_fma_unit``, ``spw_dispatch``,
-       ``spw_int_unit``
-     - 36,049 to 64,501
+   * - ``spw_reduce_unit``
+     - 36,049
+     - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45
+     - First attempt (commit 5ed5152, ``JOBS=2``) stopped unfinished in the
+       first iteration of detailed route, at 6,766 violations and 10 GB. After
+       global route the flow reported -48.6 ps of worst clock slack (its
+       ``FLW-0009`` line), which ``syn/timing.tcl`` did not examine. There is
+       no routed figure.
+   * - ``spw_fma_unit``, ``spw_dispatch``, ``spw_int_unit``
+     - 43,446 to 64,501
      - none
      - Not run yet.
 

@@ -244,8 +244,10 @@ Layout and timing:
   `spw_fp_add_unit` missed twice, both attempts stopped in detailed route for
   time on a loaded machine. The better one got through global route with
   +84.5 ps setup and +8.7 ps hold at the worst corners (`syn/timing.tcl` at
-  `5_1_grt`). `spw_reduce_unit`, `spw_fma_unit`, `spw_dispatch` and
-  `spw_int_unit` have not been laid out. The lane, LSU,
+  `5_1_grt`). A first attempt at `spw_reduce_unit` was stopped unfinished in
+  detailed route, after the flow had reported -48.6 ps of worst clock slack
+  after global route. `spw_fma_unit`, `spw_dispatch` and `spw_int_unit` have
+  not been laid out. The lane, LSU,
   sequencer and permute unit are beyond what a 24 GiB machine routes
   (doc/physical.rst, Place and route).
 - The stitched design has no negative setup slack, but at least 200 WC
