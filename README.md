@@ -38,8 +38,7 @@ What the block executes today:
 - `vsetvli`, `vsetivli` and `vsetvl` with every AVL rule, and every legality
   rule of the Vector 1.0 specification and Zvfh, including reserved
   encodings, illegal EEW and EMUL, group alignment, overlaps and `vstart`
-  rules. Classes that are not yet executed pass the same checks and are then
-  reported as illegal instructions.
+  rules.
 - Forwarded CSR instructions for the vector CSRs (`vxrm`, `vxsat` and `vcsr`
   included), `fflags`, `frm`, `fcsr` and the error-record CSRs in
   `include/spw_csr.h`, with the ordering rules of doc/interface.rst.
