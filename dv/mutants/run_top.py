@@ -32,8 +32,8 @@ FIRST_TESTS = {
     "rtl/lsu/spw_lsu_store.sv": [
         "store_page_skip", "store_page_skip_held", "mem_traps", "elem_faults", "random_mem"],
     "rtl/lsu/spw_lsu_xlate.sv": [
-        "masked_fault_inactive", "mem_traps", "fault_only_first", "elem_faults", "elem_traps", "dr04_mask_accumulate",
-        "random_mem"],
+        "masked_fault_inactive", "mem_traps", "fault_only_first", "elem_faults", "elem_traps",
+        "dr04_mask_accumulate", "random_mem"],
     "rtl/lsu/spw_lsu_store_elem.sv": [
         "ordered_store", "model_ordered_store", "elem_shapes", "random_mem_ext"],
     "rtl/lsu/spw_trap_ctrl.sv": ["drain", "reset_first_cycle", "stress_drain_elem"],
