@@ -43,7 +43,7 @@ Running the tests
 Run ``make test-top``. It builds the BFM self-test and the testbench around
 the full design in ``build/tb``, runs every line of the test list on all
 cores, and prints one line per test, the measurements and a closing
-``N passed, N failed`` line. The logs are in ``build/tb/logs``. A test in the
+``N passed, M failed`` line. The logs are in ``build/tb/logs``. A test in the
 known-failure list is printed as a known failure and does not fail the
 target. Every other failure does, and so does a build that fails, in which
 case every test is counted as failed.
@@ -232,7 +232,7 @@ top-level testbench.
        writes it, and no group is overwritten before every older reader has
        it
      - The scoreboard proof of ``make formal`` and its bind assertions
-       (``older_write_reported``, ``older_read_reported``) in
+       (``older_write_blocks``, ``older_access_blocks``) in
        ``test-sequencer`` and ``test-top``, and the register and memory
        comparison with the model, which a group read too early or
        overwritten too soon makes differ
@@ -644,7 +644,7 @@ legality rule.
      - Rates of strided and indexed accesses (see Measurements)
      - DR-11
      - run, measured
-   * - ``spike_replay``
+   * - ``spike_saxpy``, ``spike_intmask``, ``spike_intmul``, ``spike_fdiv_cvt``, ``spike_memory``, ``spike_permute``
      - RV64GCV programs run on Spike, their vector stream replayed into the block
      - whole programs
      - see Spike comparison
@@ -1353,51 +1353,45 @@ the proof harness and the bind module both instantiate.
      - Harness line
      - Assertion
      - Run by
-   * - Every pending older write to a word that the queried entry touches is reported
-     - ``spw_scoreboard_formal.sv`` 177
-     - ``spw_scoreboard_sva``: ``older_write_reported``
+   * - A query is blocked by every older live entry whose write, still pending
+       after this cycle's clears, covers a word that the query reads
+     - ``spw_scoreboard_formal.sv`` 240
+     - ``spw_scoreboard_sva``: ``older_write_blocks``
      - ``test-sequencer``, ``test-top``
-   * - Every pending older read of a word that the queried entry writes is reported
-     - ``spw_scoreboard_formal.sv`` 178
-     - ``spw_scoreboard_sva``: ``older_read_reported``
-     - ``test-sequencer``, ``test-top``
-   * - A reported write is a pending write of an older entry
-     - ``spw_scoreboard_formal.sv`` 183
-     - ``spw_scoreboard_sva``: ``write_hazard_is_older``
-     - ``test-sequencer``, ``test-top``
-   * - A reported read is a pending read of an older entry
-     - ``spw_scoreboard_formal.sv`` 184
-     - ``spw_scoreboard_sva``: ``read_hazard_is_older``
+   * - A query is blocked by every older live entry whose pending write or read
+       covers a word that the query writes
+     - ``spw_scoreboard_formal.sv`` 241
+     - ``spw_scoreboard_sva``: ``older_access_blocks``
      - ``test-sequencer``, ``test-top``
    * - No ID has more than one request outstanding
-     - ``spw_axi_id_tracker_formal.sv`` 100
+     - ``spw_axi_id_tracker_formal.sv`` 101
      - ``spw_axi_id_tracker_sva``: ``id_outstanding_once``
      - ``test-lsu``, ``test-top``
    * - ``busy_o`` shows the IDs with a request outstanding and no others
-     - ``spw_axi_id_tracker_formal.sv`` 101
+     - ``spw_axi_id_tracker_formal.sv`` 102
      - ``spw_axi_id_tracker_sva``: ``busy_matches_outstanding``
      - ``test-lsu``, ``test-top``
    * - ``error_o`` is never asserted
-     - ``spw_axi_id_tracker_formal.sv`` 103
+     - ``spw_axi_id_tracker_formal.sv`` 104
      - ``spw_axi_id_tracker_sva``: ``tracker_no_error``
      - ``test-lsu``, ``test-top``
    * - The count equals the number of busy IDs
-     - ``spw_axi_id_tracker_formal.sv`` 104
+     - ``spw_axi_id_tracker_formal.sv`` 105
      - ``spw_axi_id_tracker``: ``count_matches_busy`` (in the RTL)
      - ``test-lsu``, ``test-top``
    * - ``free_valid_o`` is high if and only if the count is below the number of IDs
-     - ``spw_axi_id_tracker_formal.sv`` 105
+     - ``spw_axi_id_tracker_formal.sv`` 106
      - ``spw_axi_id_tracker_sva``: ``free_valid_matches_count``
      - ``test-lsu``, ``test-top``
    * - ``free_id_o`` names an idle ID
-     - ``spw_axi_id_tracker_formal.sv`` 106
+     - ``spw_axi_id_tracker_formal.sv`` 107
      - ``spw_axi_id_tracker_sva``: ``free_id_idle``
      - ``test-lsu``, ``test-top``
 
 The design has one ID tracker, for the write IDs of the store path, so the
 simulations check the tracker at 16 write IDs while the proof runs it at four
 read IDs. ``test-sw`` builds the same ``tb_top`` from ``dv/tb/tb.f``, so its
-replays carry the bind modules too, but it has not yet been run with them.
+replays carry the bind modules too.
 
 The harness assumptions about the environment are checked as well where the
 design keeps them. Allocation into a free entry (``alloc_into_free_entry``),
@@ -1418,8 +1412,11 @@ assumptions do not hold in the sequencer and are handled differently:
   ignores the answer. The hazard assertions check a query only when it names
   a live entry that is neither dropped nor allocated in that cycle.
 
-Each assertion was shown to fire by a one-line fault in a copy of the RTL,
-built into the unit testbench that runs it.
+Each ID tracker assertion was shown to fire by a one-line fault in a copy of
+the RTL, built into the unit testbench that runs it. The scoreboard faults
+planted the same way were run against an earlier scoreboard, whose harness
+and bind module had other assertions, and they have not been repeated on the
+scoreboard and the two assertions above.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -1427,15 +1424,6 @@ built into the unit testbench that runs it.
    * - Fault
      - Testbench
      - Assertion that fails first
-   * - Oldest window position left out of every query
-     - ``test-sequencer`` (``random_plain``)
-     - ``older_write_reported``
-   * - Querying entry counted as older than itself
-     - ``test-sequencer`` (``random_plain``)
-     - ``read_hazard_is_older``
-   * - Window position 2 left out of every query
-     - ``make formal``
-     - the harness, at step 3
    * - ID 0 always offered as free
      - ``test-lsu``
      - ``free_id_idle``, then ``id_outstanding_once``
@@ -1459,11 +1447,8 @@ Note that ``id_outstanding_once`` cannot fail first. A second request on one
 ID needs ``free_id_o`` to name a busy ID, which ``free_id_idle`` reports a
 cycle or more before.
 
-With the bind modules built in, ``test-sequencer`` passes its 17 tests and
-``test-lsu`` its 16. At the top level, ``smoke``, ``reset_first_cycle``,
-``reset_mid_traffic`` (seed 4), ``mem_traps``, ``axi_errors``, ``drain``,
-``dr06_slow_translation``, ``dr07_flush``, ``dr08_effective_length``,
-``dr13_unreported``, ``perf_chain``, ``perf_copy``, ``random_mem`` (seed 31)
-and ``random_mixed`` (seed 42) pass with no bind assertion failing. The rest
-of the top-level list has not been run with the current design and the bind
-modules.
+The bind modules are part of every build of ``test-sequencer``,
+``test-lsu`` and ``tb_top``. In the release run given in the README, ``test-sequencer``
+passed its 19 tests, ``test-lsu`` its 62 cases, ``test-top`` its 113 tests and
+the BFM self-test, and ``test-sw`` its 7 replays, with no bind assertion
+failing.
