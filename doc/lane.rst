@@ -242,6 +242,12 @@ These assertions run in every simulation:
      - A divide enters only while the unit's ``ready_o`` is high
    * - ``latency_fits``
      - Every latency lies between 2 and the port's longest
+   * - ``result_space``
+     - A result is pushed into the result buffer only when it has room
+   * - ``reserved_covers_buffer``
+     - The count of issued micro-ops covers the result buffer and never exceeds its depth
+   * - ``done_when_valid``
+     - The writeback completes only a result that the port offers
 
 Writeback
 ---------
@@ -425,7 +431,10 @@ their flags and ``vxsat`` are not predicted. Before an instruction with a
 modelled result reads a word that holds unknown bits, the test rewrites that
 word through a raw port.
 
-A fourth phase sends sixteen micro-ops of one latency, each reading one word
+A third phase times an integer micro-op that reads word 0 of a register and
+a raw read of word 1 of the same register, first each alone and then in the
+same cycle, and requires the same latencies both ways, because the two words
+sit in different banks. A fourth phase sends sixteen micro-ops of one latency, each reading one word
 of a free bank, to each port at full rate and requires their writebacks to
 span at most 17 cycles. It then runs random traffic with most FPU and
 integer instructions taken from the new classes, so divides have other FP
