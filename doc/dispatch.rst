@@ -51,7 +51,8 @@ unit does with them.
      - in, out, in
      - 1, 1, ``issue_t``
      - One instruction per cycle. Ready is low in reset, in the first cycle
-       after reset and while 32 iids are in flight. It is high while the old
+       after reset, while 32 iids are in flight and while the decode stage
+       holds an instruction that cannot move on. It is high while the old
        stream is dropped after a trap.
    * - ``report_valid_o``, ``report_ready_i``, ``report_o``
      - out, in, out
