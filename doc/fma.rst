@@ -291,7 +291,7 @@ operands so that the code computes the generated a*b+c. It compares every
 result bit-exactly with its flags, checks that unused slots raise no flags,
 and checks the five-cycle latency. It leaves an idle cycle at random, and
 ``FMA_MUL`` words carry random data in ``c_i``. The last line reads
-``N passed, N failed``, and the target fails on any mismatch.
+``N passed, M failed``, and the target fails on any mismatch.
 
 You can run larger sweeps with the same binary. Write a manifest with one
 line per vector file (``fma f32 0 path`` for the operation, source format,

@@ -413,7 +413,7 @@ widened subnormals and signaling NaNs, signed-zero compares and min/max, NaN
 payloads in sign injection, moves, and an operation code of a later unit. A
 reset case asserts ``rst_ni`` while operations are in flight, checks that
 ``valid_o`` stays low, and issues an operation in the first cycle after the
-reset ends. The test ends with a ``N passed, N failed`` line and exits
+reset ends. The test ends with a ``N passed, M failed`` line and exits
 non-zero on any failure.
 
 Test vectors

@@ -33,7 +33,7 @@ Running the flow
 
 ``make test-sw`` runs ``dv/sw/run_sw.sh``, which builds in ``build/sw``. It
 prints one ``PASS``, ``FAIL`` or ``KNOWN FAILURE`` line per test and ends
-with ``N passed, N failed``. A missing Spike, cross compiler or Verilator
+with ``N passed, M failed``. A missing Spike, cross compiler or Verilator
 fails every test. Known failures are read from
 ``dv/tests/cases/known_failures.txt`` and do not fail the target.
 
