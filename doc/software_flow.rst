@@ -130,7 +130,7 @@ against ``ref_model`` and must be clean, with Spike's scalar result where
 Spike wrote one. The testbench then drains the block and compares the
 stored registers and every stored byte with Spike. A program whose reports
 stop for longer than the testbench's watchdog allows (20,000 cycles plus
-1,024 times the AXI model's longest latency plus 8) fails as a hang. The top-level verification document
+1,024 times the sum of the AXI model's longest latency and 8 cycles) fails as a hang. The top-level verification document
 describes the testbench itself.
 
 Test programs

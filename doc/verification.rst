@@ -1271,8 +1271,8 @@ Watchdogs
 
 A test fails as a hang when no report comes for 20,000 cycles, or when a
 drain is not acknowledged within 20,000 cycles. Both limits grow by 1,024
-times the AXI model's longest latency plus 8 (512 element fields at twice the
-latency plus eight cycles each), because an ordered access of 512
+times the sum of the AXI model's longest latency and 8 cycles (512 element
+fields at twice that sum each), because an ordered access of 512
 element fields sends each element only after the previous response, and
 reports and drains only after the last. At a latency of 20 to 90 cycles the
 limits are 120,352 cycles. ``stress_drain_elem`` seed 321 needs this, because
