@@ -300,31 +300,7 @@ widening flag and path), and pass it with ``+manifest=``.
 Timing and area
 ---------------
 
-The unit was synthesized alone with Yosys (``synth -noabc`` followed by one
-ABC mapping onto the ASAP7 RVT slow-corner libraries) and placed with
-OpenROAD (global placement, ``repair_design`` and placement parasitics). It
-has 39,093 cells (3,920 um^2), of which 2,833 are flip-flops, and met the
-2.5 ns clock with 166 ps of slack. Clock tree synthesis, routing, hold and the
-fast corner were not run for the unit alone.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Worst arrival (ns)
-     - Endpoint
-   * - 1
-     - 2.26
-     - Carry-save rows of the array
-   * - 2
-     - 2.00
-     - Product register
-   * - 3
-     - 1.66
-     - Magnitude of an f32 path
-   * - 4
-     - 2.33
-     - Sticky bit of the f64 path
-   * - 5
-     - 2.12
-     - Result register
+In ``make synth-full`` on the release RTL the unit has 43,446 ASAP7 cells
+inside the lane, and the lane has +699.3 ps of setup slack at WC. The
+physical design document gives these figures and the unit's layout (Full
+design of the release tree, Place and route).

@@ -319,30 +319,13 @@ formats, subnormal f16 operands and results need no extra logic.
 Timing and area
 ---------------
 
-The unit was taken alone through synthesis and detailed placement with the
-project's OpenROAD configuration and constraints (``syn/config.mk`` and
-``syn/constraint.sdc``, so 30% of the clock period of input and output
-delay), at 2.5 ns and the slow ASAP7 corner. It was not routed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - After synthesis
-     - After detailed placement
-   * - Area
-     - 2,136 um\ :sup:`2` (19,243 cells)
-     - 2,094 um\ :sup:`2`
-   * - Worst setup slack, inputs to stage 1 registers
-     - 125 ps
-     - 70 ps
-   * - Worst setup slack, stage 1 to stage 2 registers
-     - 518 ps
-     - 175 ps
-
-The stage 1 path with the least slack runs from an f32 source of a widening
-form through its leading zero count, the exponent difference and the
-far-path shift cap or close-path shift limit.
+In ``make synth-full`` on the release RTL the unit has 20,877 ASAP7 cells
+inside the lane, and the lane has +699.3 ps of setup slack at WC. The
+physical design document gives these figures and the unit's layout attempts
+(Full design of the release tree, Place and route). The input stage holds
+the worst path of the unit alone, from an f32 source of a widening form
+through its leading zero count, the exponent difference and the far-path
+shift cap or close-path shift limit.
 
 Files
 -----
