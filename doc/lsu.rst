@@ -865,20 +865,22 @@ because no instruction behind a trap may receive permission.
 
 All 62 tests pass (seed 5). The copy moves 32,768 bytes in 1,118 cycles, which
 is 91.6% of 32 bytes per cycle against the target of 80%. At the top level the
-same copy (``perf_copy``, seed 95) reaches 82.5%, because there each store
-data read also goes through the sequencer and a lane collector, and each load
-write waits for the previous store's read of that group. The SGEMM loop
-(``perf_sgemm``, seed 91) keeps the FMA units 90.6% busy against the target of
-90%.
+same copy (``perf_copy`` in ``make test-top``, seed 95) reaches 80.4%, because
+there each store data read also goes through the sequencer and a lane
+collector, and each load write waits for the previous store's read of that
+group. It reached 82.5% before the store data buffer was halved from 32 to 16
+element groups. The SGEMM loop (``perf_sgemm``, seed 91) keeps the FMA units
+90.6% busy against the target of 90%.
 
 The published counts cost throughput, because a beat now reaches its grant
 two cycles later than with a ready computed from the grant. Before this
-change the same runs gave 94.3% in ``copy_rate``, 84.6% in ``perf_copy`` and
-93.2% in ``perf_sgemm``. Releasing the read slots at the grant instead of
+change, with the store data buffer still at 32 element groups, the same runs
+gave 94.3% in ``copy_rate``, 84.6% in ``perf_copy`` and 93.2% in
+``perf_sgemm``. Releasing the read slots at the grant instead of
 after the lane write won back one of the two cycles in the copy. A read slot
 is now held for about 35 cycles, from its allocation through the read, the
-30-cycle memory latency and the grant of its group, so 32 slots carry at most
-about 91% of one beat per cycle. SGEMM has little margin left, because its
+30-cycle memory latency and the grant of its group, so 32 slots carry about
+92% of one beat per cycle. SGEMM has little margin left, because its
 loads run only about two iterations ahead and each one waits for its data.
 The AXI ID tracker is proved with SymbiYosys at four read IDs (``make formal-axi_id_tracker``).
 
