@@ -5,7 +5,7 @@ Sequencer and scoreboard
 micro-ops, load write grants, LSU register reads and whole cross-lane
 instructions, and it issues each one only when every older instruction that
 touches the same register words allows it. It holds a window of 32 entries
-indexed by the instruction identifier (iid) and issues from six in-order
+indexed by the instruction identifier (iid) and issues from seven in-order
 streams that run independently of each other. The hazard state lives in
 ``spw_scoreboard``, which is written against ``spw_cfg_t`` so that it can be
 instantiated with two registers and two lanes.
@@ -146,7 +146,7 @@ Streams
      - ``UNIT_LOAD``
      - One ``ldw_grant_t`` per destination EG, in ascending order
      - yes
-   * - Load and store read
+   * - Load read, store read
      - ``UNIT_LOAD``, ``UNIT_STORE``
      - ``lsu_rd_req_t`` for the v0 mask words (masked accesses), then the
        index words (when ``vs2`` is valid), then the store data words
@@ -604,7 +604,8 @@ replaces the version of the previous writer, and the final register file is
 compared with the program. Every micro-op, grant and LSU read is compared
 with an expansion written independently in the testbench, and every kept
 instruction must complete once with the ORed flags. To rerun one test, pass
-``+test=<name>`` to the simulator. ``+seed_offset=<n>`` draws other random
+``+test=<name>`` to the simulator, where the ``dr*`` tests take the first part
+of their name (``+test=dr01`` runs ``dr01_reshuffle``). ``+seed_offset=<n>`` draws other random
 programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the life of one iid.
 
 .. list-table::
