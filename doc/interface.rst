@@ -216,9 +216,10 @@ Reads are single 32-byte beats (``ARLEN`` 0, ``ARSIZE`` 5), one per aligned
 32-byte block touched. Strided, indexed and segment loads read one such beat
 per active element, the block that holds the element, even when neighbouring
 elements share a block. The read slot number is the ``ARID``, so up to 32 reads
-are outstanding. Unit-stride and whole-register stores use INCR bursts of up
-to eight beats that never cross a 4 KiB page. Other stores are single beats
-with byte strobes. Up to 16 writes are outstanding, each with its own
+are outstanding. Unit-stride stores without segments, mask stores and
+whole-register stores use INCR bursts of up to eight beats that never cross a
+4 KiB page. Strided, indexed and segment stores are single beats with byte
+strobes, one per active element. Up to 16 writes are outstanding, each with its own
 ``AWID``. ``BREADY`` and ``RREADY`` are always high once the block is out of
 reset.
 
