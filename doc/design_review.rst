@@ -51,7 +51,7 @@ mutants and by a coverage run.
      - ``vluxei32.v`` at m8 over 128 pages. Writes held until the load's own report filled the read slots, and the report needed all translations, so the load hung.
      - critical
      - Write permission needs every older instruction reported without a trap, not the entry's own report.
-     - ``test-top``: ``dr06_slow_translation`` (unit-stride loads at m8 behind a 40-cycle TLB) and ``dr06_indexed`` (``vluxei32.v`` and ``vloxei32.v`` at m8 with one element on each of 128 pages behind the same TLB) pass on the element-wise LSU. ``indexed_self_overlap`` is a known failure (wrong data after the resume)
+     - ``test-top``: ``dr06_slow_translation`` (unit-stride loads at m8 behind a 40-cycle TLB) and ``dr06_indexed`` (``vluxei32.v`` and ``vloxei32.v`` at m8 with one element on each of 128 pages behind the same TLB)
    * - DR-07
      - A trap report and a flush in the same cycle discarded the new stream, and a forwarded CSR write that had taken effect ran twice.
      - critical
@@ -76,7 +76,7 @@ mutants and by a coverage run.
      - Indexed and strided stores through 16 write slots reach about 0.5 elements per cycle, not the one per cycle stated.
      - major
      - The plan states the real rates.
-     - ``test-top``: ``perf_strided_store`` and ``perf_indexed_store`` (eight ``vsse32.v`` or ``vsuxei32.v`` of 128 elements, one block each) measure 44.95% of one element per cycle against the 45% target, a missed target. ``perf_strided_load`` and ``perf_indexed_load`` measure 91.8% against 85%
+     - ``test-top``: ``perf_strided_store`` and ``perf_indexed_store`` (eight ``vsse32.v`` or ``vsuxei32.v`` of 128 elements, one block each) measure 46.3% of one element per cycle against the 45% target. ``perf_strided_load`` and ``perf_indexed_load`` measure 91.8% against 85%
    * - DR-12
      - Bank ``(r + w) mod 4`` put v0, v8, v16 and v24 in one bank, so LMUL=8 ``vfmacc.vv`` ran at 0.58 to 0.84 micro-ops per cycle.
      - minor
@@ -96,12 +96,12 @@ mutants and by a coverage run.
      - ``vluxei32.v v8,(a0),v8`` at e8 faulting at element 5. The load committed tag 8 for v8 while its remaining indices were still in the 32-bit layout, so the resumed load read wrong indices.
      - major
      - Every load reshuffles its destination first whenever the tag differs, whatever vl and the mask.
-     - ``test-top``: ``dr06_slow_translation`` (unit-stride loads at m8 behind a 40-cycle TLB) and ``dr06_indexed`` (``vluxei32.v`` and ``vloxei32.v`` at m8 with one element on each of 128 pages behind the same TLB) pass on the element-wise LSU. ``indexed_self_overlap`` is a known failure (wrong data after the resume)
+     - ``test-top`` (``indexed_self_overlap``: ``vluxei32.v v8,(a0),v8`` at e8 faulting at element 5 and resumed, which must read its remaining indices in the 32-bit layout)
    * - R2-3
      - ``vsoxei32.v`` writing data then a flag. Single-beat stores with different IDs may complete out of element order.
      - major
      - Ordered indexed accesses send each element after the previous one's response. The rule is in doc/lsu.rst and the test plan.
-     - ``test-top`` (``ordered_store``, with the AXI model's serial check) and ``make model`` (``lsu_element.m``) hold the case. The test fails while indexed accesses are not built (known failure)
+     - ``test-top`` (``ordered_store``, with the AXI model's serial check, and ``model_ordered_store``), ``make model`` (``lsu_element.m``)
    * - R2-4
      - Two loads of one address with different IDs, served in reverse order around another core's write.
      - major
