@@ -3,8 +3,9 @@ Load-store unit and trap control
 
 ``spw_lsu`` moves vector data between the lanes and the AXI4 port, and
 ``spw_trap_ctrl`` passes its translation reports to dispatch, keeps the AXI
-error record and answers the drain handshake. Memory instructions enter the
-LSU from dispatch as soon as they enter the sequencer window. A translation
+error record and answers the drain handshake. Dispatch hands a memory
+instruction to the LSU in the cycle it hands it to the sequencer's input
+stage, one cycle before the instruction enters the window. A translation
 walker looks up their pages in program order, and the translated pages feed
 two independent pipelines, one for loads and one for stores. Loads read memory
 without waiting for permission and hold their data in a load buffer until the
