@@ -1412,11 +1412,15 @@ assumptions do not hold in the sequencer and are handled differently:
   ignores the answer. The hazard assertions check a query only when it names
   a live entry that is neither dropped nor allocated in that cycle.
 
-Each ID tracker assertion was shown to fire by a one-line fault in a copy of
-the RTL, built into the unit testbench that runs it. The scoreboard faults
-planted the same way were run against an earlier scoreboard, whose harness
-and bind module had other assertions, and they have not been repeated on the
-scoreboard and the two assertions above.
+Each assertion of the harness table above was shown to fire by a one-line
+fault in a copy of the RTL, built into the unit testbench that runs it. These
+faults are deliberate test bugs, applied to the copies only and never to the
+design. The three scoreboard faults each compare a read B span with the bounds
+of read A, in the query, in an older entry or in the recheck after a read
+clear of the same cycle, and so miss a hazard of an older entry. Without a
+fault, the same ``test-sequencer`` build passes its 19 tests. The third fault
+matters only when a read clear moves the low bound of read B of an entry in
+the cycle that a write query hits it, so the first 13 tests pass with it.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -1424,6 +1428,15 @@ scoreboard and the two assertions above.
    * - Fault
      - Testbench
      - Assertion that fails first
+   * - Read B of the query compared with the bounds of its read A against older writes
+     - ``test-sequencer`` (``scratch_copy``)
+     - ``older_write_blocks``
+   * - Read B of an older entry compared with the bounds of its read A against the query's write
+     - ``test-sequencer`` (``dr02_read_progress``)
+     - ``older_access_blocks``
+   * - A read clear's new low bound of read A used to keep the read B hit
+     - ``test-sequencer`` (``reset_mid_traffic``)
+     - ``older_access_blocks``
    * - ID 0 always offered as free
      - ``test-lsu``
      - ``free_id_idle``, then ``id_outstanding_once``
