@@ -1432,8 +1432,11 @@ library:
   failures each showed the result of the vector before them. Icarus keeps the library's flops. A netlist with
   any other sequential cell fails to build, because that cell has no model.
 
-The results below are from ``make netlist-test NETLIST_JOBS=2`` on the
-netlists of the tree at commit bc82d22, which passed all five.
+The results below are from ``make netlist-test NETLIST_JOBS=2``, which
+passed all five. The FP units ran on the netlists of commit bc82d22, whose
+RTL of those units the release does not change. ``netlist-test-int`` ran
+again on the release RTL (commit c9394f5), after a change of the integer
+divider.
 
 .. list-table::
    :header-rows: 1
@@ -1466,7 +1469,7 @@ netlists of the tree at commit bc82d22, which passed all five.
        with a reset in its traffic
      - 6,100 passed, 0 failed
    * - ``netlist-test-int``
-     - 64,501
+     - 62,749
      - Four words per op, element width and ``vxrm`` with seed 5 of ``make
        test-int`` (944 vectors), run back to back and again with random
        gaps, and a reset in the middle of a divide before and after them
@@ -1494,8 +1497,11 @@ trap controller and a reduction with ``vl`` of zero. Note that the
 testbenches spell out the field widths and operation codes of the packages,
 because Icarus does not read ``spw_pkg``.
 
-The results below are from ``make netlist-reset`` on the netlists of the
-tree at commit bc82d22, whose RTL this document's branch does not change.
+The results below are from ``make netlist-reset``. Six units ran on the
+netlists of commit bc82d22, whose RTL of those units the release does not
+change. ``netlist-reset-dispatch`` and ``netlist-reset-int`` ran again on the
+release RTL (commit c9394f5), after changes of the CSR file and the integer
+divider, with the same results.
 A result counts as checked when its value and its flags, or its report
 fields, were compared.
 
@@ -1554,7 +1560,13 @@ empty case only, because a reduction with data needs the request and data
 protocol of the permute unit, which the testbench does not model. Its data
 path was not run from X.
 
-``spw_vpu`` was not run from X and was not tried. ``make synth-full``
-keeps the top and the unit netlists apart, so no single netlist of it
-exists, and at about 2.2 million cells (Full design above) it is far larger
-than the 64,501 cells of the largest netlist run here.
+``spw_vpu`` was not run from X, because by the estimate below Icarus needs
+more memory for it than a machine with 23 GB has. The LSU netlist of ``make synth-full``
+(283,108 cells) was compiled alone with ``iverilog -g2012`` and the cell
+models above. The compile took 26 s and 2.8 GB, and loading the result in
+``vvp`` took 17 s and 1.0 GB. Scaled by cells, the 2,110,516 cells of the
+design need about 21 GB to compile. This estimate was not tried with a
+compile of the whole design. A run would also need a netlist of each
+lane, because ``make synth-full`` synthesizes one lane with ``LaneId`` 0
+for the stitched timing, and the other three lanes would compute with the
+wrong lane number.
