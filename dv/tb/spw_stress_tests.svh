@@ -140,17 +140,9 @@
   int unsigned stress_drain_acks = 0;
   logic stress_drain_req_q = 1'b0;
 
+  // Count acknowledged cycles, whose rules the drain assertions of tb_top check
   always @(posedge clk) begin
-    if (rst_n && stress_drain_toggle) begin
-      if (drain_ack && !drain_req) mismatch("drain acknowledge high without a request");
-      if (drain_ack && !stress_drain_req_q) begin
-        mismatch("drain acknowledge high in the first cycle of a request");
-      end
-      if (drain_ack && store_count != 0) begin
-        mismatch($sformatf("drain acknowledged with store count %0d", store_count));
-      end
-      if (drain_ack && stress_drain_req_q) stress_drain_acks++;
-    end
+    if (rst_n && stress_drain_toggle && drain_ack && stress_drain_req_q) stress_drain_acks++;
     stress_drain_req_q <= drain_req;
   end
 
