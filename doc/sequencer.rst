@@ -604,8 +604,8 @@ replaces the version of the previous writer, and the final register file is
 compared with the program. Every micro-op, grant and LSU read is compared
 with an expansion written independently in the testbench, and every kept
 instruction must complete once with the ORed flags. To rerun one test, pass
-``+test=<name>`` to the simulator, where the ``dr*`` tests take the first part
-of their name (``+test=dr01`` runs ``dr01_reshuffle``). ``+seed_offset=<n>`` draws other random
+``+test=<name>`` to the simulator with the name the test reports, for
+example ``+test=dr01_reshuffle``. ``+seed_offset=<n>`` draws other random
 programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the life of one iid.
 
 .. list-table::
