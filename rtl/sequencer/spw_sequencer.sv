@@ -756,9 +756,11 @@ module spw_sequencer
   load_write_within_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mem_write_retire |-> live[mem_write_retire_iid] && !write_fin_q[mem_write_retire_iid]);
-  store_done_for_live_store :
+  // The LSU can finish a store while the store still waits in the input stage
+  store_done_for_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    store_done_valid_i |-> live[store_done_iid_i] && unit_store[store_done_iid_i]);
+    store_done_valid_i |-> store_done_live
+    || store_done_early && in_entry_q.insn.unit == UNIT_STORE);
   complete_for_live_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) complete_pick |-> live[complete_iid]);
   fast_complete_finished :
