@@ -11,7 +11,7 @@ The cases marked V were found in the finished tree, not in the plan. V-1 to
 V-6 are checks of the testbench or of a make target that printed a miss and
 still passed, or that were not run for a reason that no longer held. V-7 to
 V-10 were found by comparing the documents with the RTL, by top-level
-mutants and by a coverage run.
+mutants and by a coverage run, and V-11 by a soak of the release tree.
 
 .. list-table::
    :header-rows: 1
@@ -167,3 +167,8 @@ mutants and by a coverage run.
      - minor
      - ``reset_mid_traffic`` waits for a lookup in flight, up to 2,000 cycles after its chosen cycle, before it asserts reset.
      - ``make coverage`` (``reset_mid_traffic`` seeds 3 and 4)
+   * - V-11
+     - The sequencer's assertion ``store_done_for_live_store`` required every ``store_done`` to name a live store entry. The sequencer also takes a ``store_done`` for a store that still waits in its input stage and keeps it for the new entry, as the sequencer document describes. ``random_mem_ext`` seed 7014 reached that case and stopped on the assertion.
+     - minor
+     - The assertion, now ``store_done_for_store``, also accepts a ``store_done`` for the store in the input stage. The design did not change.
+     - ``test-top`` (``random_mem_ext`` seed 7014), ``make soak`` from seed 8000

@@ -938,13 +938,19 @@ count from ``syn/report.sh``.
        Its detailed route was stopped in the second iteration, after about
        75 minutes, with 6,546 violations after the first.
    * - ``spw_reduce_unit``
-     - 36,049
+     - 36,329
      - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45
-     - First attempt (commit 5ed5152, ``JOBS=2``) stopped unfinished in the
-       first iteration of detailed route, at 6,766 violations and 10 GB. After
-       global route the flow reported -48.6 ps of worst clock slack (its
-       ``FLW-0009`` line), which ``syn/timing.tcl`` did not examine. There is
-       no routed figure.
+     - Miss after two attempts. The first (commit 5ed5152, ``JOBS=2``) was
+       stopped unfinished in the first iteration of detailed route, at
+       6,766 violations and 10 GB. The second (same commit and RTL as the
+       release, ``JOBS=6``) continued from the first one's global route and
+       was killed by the out-of-memory killer at 15.3 GB after 57 minutes,
+       in the ninth iteration of detailed route with 28 violations left,
+       when a CI run started beside it. ``syn/timing.tcl`` at ``5_1_grt``
+       (placement parasitics) gives +12.4 ps setup and +69.1 ps hold slack
+       at WC, and +538.0 ps setup and -42.1 ps hold slack at BC. The worst
+       setup paths run from the clock to the output ``wr_o``, behind the
+       750 ps output budget.
    * - ``spw_fma_unit``, ``spw_dispatch``, ``spw_int_unit``
      - 43,446 to 64,501
      - none

@@ -1163,6 +1163,36 @@ measured.
 Soak results
 ~~~~~~~~~~~~
 
+Two soaks ran on the release tree, each with 20 fresh seeds of every random
+test, three of every stress test and the ten seeds of
+``dv/tests/cases/soak_tests.txt``, at ``-O1`` with ``SOAK_JOBS=2``.
+
+.. list-table:: Soaks of the release tree
+   :header-rows: 1
+
+   * - Command
+     - Commit
+     - Runs
+     - Failed
+   * - ``make soak SOAK_BASE=7000 SOAK_COUNT=20 SOAK_STRESS_COUNT=3``
+     - 28cbef4
+     - 265
+     - 1 (``random_mem_ext`` seed 7014)
+   * - ``make soak SOAK_BASE=8000 SOAK_COUNT=20 SOAK_STRESS_COUNT=3``
+     - 37e72f3
+     - 265
+     - 0
+
+``random_mem_ext`` seed 7014 stopped on the sequencer's assertion that a
+``store_done`` names a live store entry. The store was still in the
+sequencer's input stage, which the sequencer takes as designed (Sequencer
+and scoreboard document, Completion and discard), so the assertion was corrected
+and the design was not changed (design review V-11). The seed passes on
+37e72f3 and is in the test list. The second soak ran on the corrected tree,
+and the RTL and testbench of the release are those of 37e72f3.
+
+The soaks below are of earlier trees.
+
 Two soaks ran on commit 629e080 with the soak build at ``-O1`` and the order
 monitor of every test, ``make soak SOAK_BASE=5000 SOAK_COUNT=30
 SOAK_STRESS_COUNT=4`` (390 runs, 21 minutes at ``SOAK_JOBS=4``) and then
