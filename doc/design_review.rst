@@ -172,3 +172,78 @@ mutants and by a coverage run, and V-11 by a soak of the release tree.
      - minor
      - The assertion, now ``store_done_for_store``, also accepts a ``store_done`` for the store in the input stage. The design did not change.
      - ``test-top`` (``random_mem_ext`` seed 7014), ``make soak`` from seed 8000
+
+Documents against the release RTL
+---------------------------------
+
+Every document under ``doc/`` was read against the RTL of the release, and
+the register header against the CSRs that the RTL decodes. The table gives
+what was compared and what was not. The fixes went into the documents, and
+no RTL was changed by this reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 48 34
+
+   * - Document
+     - Compared with the RTL
+     - Not compared
+   * - ``include/spw_csr.h``
+     - Every address, field position, width and mask of the 12 CSRs that
+       dispatch decodes (``spw_csr_file.sv``, ``spw_isa_pkg.sv``,
+       ``err_record_t``), the ``spwerraddr`` mask and the clearing rule of
+       the error record. No change was needed.
+     - Reset values, which the header does not state
+   * - interface.rst
+     - Every top-level port, every boundary struct of ``spw_if_pkg`` field by
+       field, the cause codes, the latency table, the sizes of ``spw_pkg``,
+       the lane queue credits, the raw ports, trap control, the AXI use and
+       the ordering rules
+     - The dispatch-side rules (report within three cycles, flush timing,
+       CSR access rules) and the reduction order
+   * - dispatch.rst
+     - Ports, the 32-entry report queue and its pointers, the report and its
+       three-cycle bound, trap, discard and flush, the ``vsetvl*`` rules, the
+       CSR table and timing, legality rules, effective lengths, reshuffles,
+       copies and scratch slots
+     - The decode rules line by line
+   * - sequencer.rst
+     - Ports, the window of 32, the seven streams and their heads, the
+       queries and clear ports, the spans, records and credits, the read
+       stream order, the formal harness sizes and the test list
+     - Every row of the micro-op expansion tables and the chaining-path text
+   * - lane.rst
+     - Ports, the register file's words and rows, collector depth, result
+       buffers, issue and divider counters, the assertion names and the test
+       phases
+     - The cycle-by-cycle timing table and the body and mask rules
+   * - int_unit.rst, fp_add.rst, fma.rst, fcvt.rst, fdiv.rst
+     - Ports, latencies and pipeline depths against the stage registers and
+       the package constants, slot widths, the multiplier rows, the divider
+       state machines, the FMA frame and adder widths, the FP divider's 9, 13
+       and 20 cycles, and the vector sets of each make target
+     - The algorithm, rounding and datapath text of each stage
+   * - lsu.rst
+     - Every size of ``spw_lsu_pkg`` and the module parameters, the load and
+       store pipelines, the order holds, the trap and AXI error behaviour,
+       trap control, every named assertion and the ``test-lsu`` list
+     - The report latency, the model state counts and the timing table, which
+       are measurements
+   * - permute.rst
+     - Module list, read queues, buffer sizes, the reduction tree's chunk
+       counts, the reset interval and the reference packages
+     - The behaviour of each instruction and the measured cycle counts
+   * - verification.rst, coverage.rst, software_flow.rst
+     - Every file, test, seed list, make target, cover point and assertion
+       they name, the formal harness lines and the watchdog formula
+     - Most of the history, soak and timing text
+   * - reference_model.rst
+     - The files and make targets it names
+     - Its description of the model
+   * - design_review.rst
+     - Every test, run, mutant and assertion named in the last column
+     - The review cases themselves, which predate the RTL
+   * - physical.rst
+     - The figures of the release tree (synthesis, stitched timing, layouts
+       and netlist runs), taken from the reports of the runs it names
+     - Older runs of earlier trees, which it keeps as history
