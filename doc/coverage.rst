@@ -349,7 +349,7 @@ Figures of the design on main
 
 The figures below come from the clean-clone ``.ci/run`` of the release
 tree (``make test`` with eight jobs, then ``make coverage``, which took the
-data of the 113 top-level tests of that run). Every test passed and left its
+data of the 114 top-level tests of that run). Every test passed and left its
 data, and all 98 cover points of the test plan were hit.
 
 .. list-table::

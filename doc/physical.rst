@@ -195,8 +195,14 @@ same run. The units took about 70 minutes with two at a time, the lane alone
 about 45 minutes. The stitched timing that ``make synth-full`` starts at the
 end was stopped by the out-of-memory killer at 10.5 GB, while a layout run
 held another 8.7 GB. ``make synth-stitch`` then ran alone in about 8 minutes,
-on the same unit netlists. The figures are taken after synthesis, without
-wire parasitics, and cover setup to data pins and outputs only.
+on the same unit netlists. A later fix of the LSU's load send stage added a
+count of unsent read slots, so ``make synth-unit-spw_lsu`` synthesized the
+LSU again on the release RTL (commit 4c2c5cd), and ``make synth-stitch``
+timed the stitched design again with that netlist and the other units'
+netlists of 1e478f9, whose synthesized RTL the release does not change. The
+LSU rows and the stitched figures below are from those two runs. The
+figures are taken after synthesis, without wire parasitics, and cover setup
+to data pins and outputs only.
 
 .. list-table::
    :header-rows: 1
@@ -292,28 +298,28 @@ wire parasitics, and cover setup to data pins and outputs only.
      -
      -
    * - ``spw_lsu``
-     - 283,108
-     - 35,955
-     - +180.3
-     - +801.9
+     - 284,774
+     - 36,189
+     - +269.2
+     - +795.0
    * - |ind| ``u_xlate`` (``spw_lsu_xlate``)
-     - 36,340
-     - 4,048
+     - 37,441
+     - 4,158
      -
      -
    * - |ind| ``u_load`` (``spw_lsu_load``)
-     - 115,205
-     - 14,543
+     - 115,458
+     - 14,584
      -
      -
    * - |ind| ``u_store`` (``spw_lsu_store``)
-     - 70,181
-     - 8,600
+     - 70,345
+     - 8,661
      -
      -
    * - |ind| ``u_lane_rd`` (``spw_lsu_lane_rd``)
-     - 14,386
-     - 1,900
+     - 14,534
+     - 1,922
      -
      -
    * - |ind| remainder
@@ -337,45 +343,48 @@ wire parasitics, and cover setup to data pins and outputs only.
      -
      -
    * - ``spw_vpu`` (four lanes, every unit and 14 cells of its own)
-     - 2,110,516
-     - 258,924
+     - 2,112,182
+     - 259,158
      - +30.2 stitched
      - +891.2 stitched
 
 No endpoint of the stitched design has negative setup slack at either
-corner. At WC, every one of the 200 paths that the report lists has less
-than the 250 ps that the design aims for before placement, because the
-lane, LSU, sequencer and permute unit are not routed here and their wires
-are never timed. They fall into four groups:
+corner. At WC, 47 of the 200 paths that the report lists have less than the
+250 ps that the design aims for before placement, because the lane, LSU,
+sequencer and permute unit are not routed here and their wires are never
+timed. They fall into three groups:
 
 .. list-table::
    :header-rows: 1
 
    * - Path
+     - Endpoints
      - WC slack
      - Logic depth
    * - Dispatch report queue pointer (``u_report_queue.free_ptr_q``) to
        output ``issue_ready_o``, behind the 750 ps output budget
+     - 1
      - +30.2
      - 40
    * - Dispatch execute stage (``exe_q``) through decode into the sequencer's
        input entry (``u_sequencer/in_entry_q``)
-     - +39.1 to +223.3
-     - 46 to 50
+     - 13
+     - +39.1 to +241.9
+     - 45 to 50
    * - Chaining path, from a vector stream's report pointer (``write_ptr_q``)
        into the sequencer's issue flags (``read_issue_fin_q``, ``issue_fin_q``)
+     - 33
      - +154.1 to +231.7
-     - 47 to 48
-   * - LSU translation record (``u_xlate/rec_o``) into the load and store
-       records (``u_load/rec_o``, ``u_load/alloc_rblk_q``,
-       ``u_store/send_rblk_q``)
-     - +180.3 to +232.8
-     - 45 to 47
+     - 45 to 48
 
-These paths were not pipelined. A register on the issue path or the
-chaining path costs a cycle of issue or of chaining, and the LSU record
-path has not been looked at yet. They are listed under Known issues in the
-README.
+These paths were not pipelined, because a register on the issue path or the
+chaining path costs a cycle of issue or of chaining. They are listed under
+Known issues in the README. With the LSU netlist of 1e478f9, the LSU's
+translation record (``u_xlate/rec_o``) into the load and store records
+stood at +180.3 to +232.8 ps in the same list. With the release netlist the
+LSU's worst stitched path is +269.2 ps, from ``u_store/rec_send_q`` into
+``u_store/bursts_q``. The fix touched only the load send stage, and why the
+record path gained that slack was not examined.
 
 Full design of 960c540
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -951,10 +960,40 @@ count from ``syn/report.sh``.
        at WC, and +538.0 ps setup and -42.1 ps hold slack at BC. The worst
        setup paths run from the clock to the output ``wr_o``, behind the
        750 ps output budget.
-   * - ``spw_fma_unit``, ``spw_dispatch``, ``spw_int_unit``
-     - 43,446 to 64,501
+   * - ``spw_fma_unit``
+     - 43,071
+     - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45,
+       ``SETUP_SLACK_MARGIN`` 100
+     - Routed at the second attempt (commit c9394f5, the release RTL,
+       ``JOBS=3``), with 0 router violations. Setup slack +73.5 ps at WC and
+       +965.3 ps at BC, hold slack +69.0 ps at WC and +8.1 ps at BC. CTS
+       inserted 244 hold buffers and global route 6. Detailed route took 55
+       minutes and 14.3 GB and converged in six iterations. The first attempt,
+       without the setup margin, routed with 0 violations in 45 minutes but
+       had -17.1 ps of setup slack at WC, from input ``c_i[59]`` to
+       ``u_slot_f64.s2_top_exponent[1]`` (51 cells, behind the 750 ps input
+       budget), where global route had estimated +82.0 ps. The second attempt
+       repairs setup 100 ps above zero at CTS and after global route, which
+       raised the estimate after global route to +92.6 ps.
+   * - ``spw_dispatch``
+     - 44,256
+     - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45
+     - Miss after one attempt (commit c9394f5, the release RTL, ``JOBS=2``),
+       stopped after global route for time. Repair at CTS left 175 endpoints
+       with setup violations, all at the output ``insn_o`` behind the 750 ps
+       output budget, and inserted 8,263 hold buffers. ``syn/timing.tcl`` at
+       ``5_1_grt`` gives -245.9 ps setup and +71.8 ps hold slack at WC, and
+       +488.2 ps setup and +9.8 ps hold slack at BC. Detailed route was not
+       run, because it cannot recover a setup miss of that size, and no
+       second attempt was made. In the stitched design the same path, from
+       ``exe_q`` into the sequencer's input entry, has +39.1 ps after
+       synthesis.
+   * - ``spw_int_unit``
+     - 62,749
      - none
-     - Not run yet.
+     - Not laid out. Its detailed route would need about 18 GB (see Running
+       the flow), and the machine was never free of other work for that
+       long.
 
 Nearly every flop of the trap controller loads an input port through one or
 two cells, and the flow found 286 endpoints with hold violations. On the
@@ -973,30 +1012,31 @@ made.
 
 The lane, the LSU, the sequencer and the permute unit are not laid out,
 because they are beyond what a machine with 24 GiB routes (about 60,000
-ASAP7 cells already take 18 GiB). Their figures after synthesis, from the
-sections above, stand instead. They carry no wire parasitics and cover setup
+ASAP7 cells already take 18 GiB). Their figures after synthesis, from ``make
+synth-full`` on the release RTL (Full design of the release tree), stand
+instead. They carry no wire parasitics and cover setup
 only.
 
 .. list-table::
    :header-rows: 1
 
-   * - Block (measured with)
+   * - Block
      - Cells
      - WC setup slack
      - BC setup slack
-   * - ``spw_lane`` (``make synth-full``, 960c540)
-     - 370,625
-     - +678.5
-     - +1611.8
-   * - ``spw_lsu`` (``make synth-unit-spw_lsu``, 58b66ec)
-     - 284,170
-     - +270.2
-     - +833.2
-   * - ``spw_sequencer`` (``make synth-unit-spw_sequencer``, 1d7cba2)
-     - 176,803
-     - +189.5
-     - +727.8
-   * - ``spw_permute_unit`` (``make synth-full``, 960c540)
+   * - ``spw_lane``
+     - 370,666
+     - +699.3
+     - +1620.4
+   * - ``spw_lsu``
+     - 284,774
+     - +269.2
+     - +795.0
+   * - ``spw_sequencer``
+     - 176,112
+     - +154.1
+     - +727.4
+   * - ``spw_permute_unit``
      - 123,686
      - +552.4
      - +1397.9
@@ -1014,17 +1054,30 @@ worst setup path after global route is the same first-stage path from input
 Timing misses
 ~~~~~~~~~~~~~
 
-The sequencer alone misses setup at WC on the chaining path, by 465 ps on
-960c540 and by 328 ps with the span scoreboard, as described under Full
-design. Both misses lie behind the 750 ps input budget. Stitched with the
-span scoreboard, the same path has +9.0 ps at WC. No other unit missed setup at either corner
-in the runs of that section or the earlier unit runs. The only other
-negative slack was the 0.2 ps hold miss of ``spw_fp_add_unit`` at BC after
-CTS, which the flow's hold repair no longer found after global route. The
-requirement of a routed block with no negative setup or hold slack at WC and
-BC and no router violations is not met yet for any block. The trap
-controller missed in hold repair at CTS, and ``spw_fp_add_unit`` was
-stopped in detailed route (Place and route above).
+The stitched design of the release has no negative setup slack at either
+corner after synthesis. Four blocks close setup and hold at both corners
+after detailed route: ``spw_fcvt_unit``, ``spw_fdiv_unit``,
+``spw_lane_vrf`` and ``spw_fma_unit``. The other layout attempts miss as
+follows (Place and route above):
+
+* ``spw_dispatch``: -245.9 ps of WC setup slack after global route, at the
+  output ``insn_o``.
+* ``spw_reduce_unit``: -42.1 ps of BC hold slack after global route, and
+  not routed.
+* ``spw_trap_ctrl``: hold repair at CTS stopped at the buffer limit with
+  -51.5 ps left.
+* ``spw_fp_add_unit``: not routed, with +84.5 ps setup and +8.7 ps hold
+  after global route.
+
+Most of these misses sit at a unit's ports. A unit laid out alone is timed
+against 750 ps input and output budgets and a 20 ps minimum input delay,
+all from the ideal clock, while its own flops see a propagated clock tree
+of 100 to 150 ps latency. In the full design the neighbouring flops on the
+same tree carry the same latency. The constraint was not changed.
+
+On earlier trees the sequencer alone missed setup at WC on the chaining
+path, by 465 ps on 960c540 and by 328 ps with the span scoreboard, behind
+the 750 ps input budget (Full design of 960c540).
 
 Conversion and estimate unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1568,9 +1621,9 @@ path was not run from X.
 
 ``spw_vpu`` was not run from X, because by the estimate below Icarus needs
 more memory for it than a machine with 23 GB has. The LSU netlist of ``make synth-full``
-(283,108 cells) was compiled alone with ``iverilog -g2012`` and the cell
+of commit 1e478f9 (283,108 cells) was compiled alone with ``iverilog -g2012`` and the cell
 models above. The compile took 26 s and 2.8 GB, and loading the result in
-``vvp`` took 17 s and 1.0 GB. Scaled by cells, the 2,110,516 cells of the
+``vvp`` took 17 s and 1.0 GB. Scaled by cells, the 2,112,182 cells of the
 design need about 21 GB to compile. This estimate was not tried with a
 compile of the whole design. A run would also need a netlist of each
 lane, because ``make synth-full`` synthesizes one lane with ``LaneId`` 0

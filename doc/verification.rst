@@ -1492,6 +1492,6 @@ cycle or more before.
 
 The bind modules are part of every build of ``test-sequencer``,
 ``test-lsu`` and ``tb_top``. In the release run given in the README, ``test-sequencer``
-passed its 19 tests, ``test-lsu`` its 62 cases, ``test-top`` its 113 tests and
+passed its 19 tests, ``test-lsu`` its 62 cases, ``test-top`` its 114 tests and
 the BFM self-test, and ``test-sw`` its 7 replays, with no bind assertion
 failing.

@@ -51,6 +51,12 @@ ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fcvt_unit spw_fdiv_unit spw_lan
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
+# Repair setup 100 ps above zero, because detailed route took about 100 ps from the estimate
+ifeq ($(DESIGN_NAME),spw_fma_unit)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+export SETUP_SLACK_MARGIN = 100
+endif
 
 # Keep the units of a lane, the sequencer and the permute unit as modules of their own, so the cell
 # table can list them and ABC maps each one alone. The names are the ones slang gives each instance.
