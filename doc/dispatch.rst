@@ -518,11 +518,12 @@ Known weaknesses
   pass per copied register.
 * Loads reshuffle a differently tagged destination even when they overwrite
   it completely, which costs one reshuffle per register.
-* Timing at 400 MHz is estimated only. Yosys and ABC mapped the unit alone
-  to the ASAP7 RVT slow-corner cells (about 32,000 cells), and the longest
-  path between flops is 28 cells, in the tag stage from the tag compare
-  through the reshuffle pick to ``insn_o``. The netlist was neither buffered
-  nor placed, so no slack figure is given.
+* The unit alone misses 400 MHz after placement. ``make synth-full`` gives
+  44,256 ASAP7 cells and +71.9 ps of WC setup slack after synthesis, but
+  after global route the output ``insn_o`` misses setup by 245.9 ps against
+  its 750 ps output budget (``make pnr PNR_DESIGNS=spw_dispatch``, stopped
+  after global route). Stitched to the sequencer, the same path has
+  +39.1 ps after synthesis (physical design document, Place and route).
 
 Verification
 ------------
