@@ -909,7 +909,8 @@ Timing
    make flow-finish FLOW_DESIGN=spw_lsu FLOW_STEPS=synth FLOW_STAGE=1_synth
 
 The figures are at the slow corner, without wire parasitics, with 750 ps
-budgets on the ports.
+budgets on the ports. The first three rows are earlier versions of the unit,
+and the last row is the release.
 
 .. list-table::
    :header-rows: 1
@@ -926,6 +927,9 @@ budgets on the ports.
    * - Walker fields held, ``walk_sel_q`` and ``walker_owns_q`` added
      - +270.2 ps
      - A load page record from translation into the load pipeline's ``alloc_rblk_q``
+   * - Release RTL (``make synth-unit-spw_lsu``, 284,774 cells)
+     - +269.2 ps
+     - The store pipeline's ``rec_send_q`` into its burst records ``bursts_q``
 
 In the first run every endpoint outside the index buffer and the walker's
 element stage had at least +202 ps. The walker's 64-bit address add had
