@@ -138,12 +138,10 @@
   // Run a stream while a second process raises and drops the drain request at random
   bit stress_drain_toggle = 1'b0;
   int unsigned stress_drain_acks = 0;
-  logic stress_drain_req_q = 1'b0;
 
   // Count acknowledged cycles, whose rules the drain assertions of tb_top check
   always @(posedge clk) begin
-    if (rst_n && stress_drain_toggle && drain_ack && stress_drain_req_q) stress_drain_acks++;
-    stress_drain_req_q <= drain_req;
+    if (rst_n && stress_drain_toggle && drain_ack && drain_req_q) stress_drain_acks++;
   end
 
   task automatic run_with_drain_toggles(tb_program_t stream, int unsigned busy_pct);
