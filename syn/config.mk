@@ -47,14 +47,12 @@ ifeq ($(DESIGN_NAME),spw_fp_add_unit)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
-ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fcvt_unit spw_fdiv_unit spw_lane_vrf))
+ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fcvt_unit spw_fdiv_unit spw_lane_vrf spw_fma_unit))
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
 # Repair setup 100 ps above zero, because detailed route took about 100 ps from the estimate
 ifeq ($(DESIGN_NAME),spw_fma_unit)
-export CORE_UTILIZATION = 30
-export PLACE_DENSITY = 0.45
 export SETUP_SLACK_MARGIN = 100
 endif
 
