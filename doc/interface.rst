@@ -522,6 +522,33 @@ a divide on the same port therefore waits at most for that divide.
      - Saturation per destination slot, ORed into ``vxsat`` over active
        elements
 
+BF16 operations
+~~~~~~~~~~~~~~~
+
+BF16 uses the EEW-16 layout, so a BF16 register carries the layout tag of
+EEW 16. Dispatch sends the three BF16 instructions with their own operation
+codes, SEW 16 and the flags of their FP16 counterparts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Port and code
+     - Flags
+   * - ``vfwcvtbf16.f.f.v``
+     - FPU, ``FPU_CVT_BF16``
+     - ``wide_dst``
+   * - ``vfncvtbf16.f.f.w``
+     - FPU, ``FPU_CVT_BF16``
+     - ``narrow``
+   * - ``vfwmaccbf16.vv``, ``vfwmaccbf16.vf``
+     - FMA, ``FMA_WMACC_BF16``
+     - ``wide_dst``, ``vd_is_src``, and ``scalar_op`` for ``.vf``
+
+The ``.vf`` scalar is NaN-box checked as BF16 (``unbox_scalar_bf16``), so an
+improperly boxed ``frs1`` becomes 0x7FC0. ``FPU_CVT_BF16`` has the latency of
+the other conversions, and ``FMA_WMACC_BF16`` that of every FMA operation.
+
 Reductions in the lanes
 ~~~~~~~~~~~~~~~~~~~~~~~
 

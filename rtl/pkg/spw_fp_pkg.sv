@@ -37,11 +37,14 @@ package spw_fp_pkg;
   localparam int unsigned F32_MAN_W = 23;
   localparam int unsigned F64_EXP_W = 11;
   localparam int unsigned F64_MAN_W = 52;
+  localparam int unsigned BF16_EXP_W = 8;
+  localparam int unsigned BF16_MAN_W = 7;
 
   // Canonical quiet NaNs
   localparam logic [15:0] F16_QNAN = 16'h7e00;
   localparam logic [31:0] F32_QNAN = 32'h7fc0_0000;
   localparam logic [63:0] F64_QNAN = 64'h7ff8_0000_0000_0000;
+  localparam logic [15:0] BF16_QNAN = 16'h7fc0;
 
   // vfclass result bits
   localparam int unsigned CLASS_NEG_INF = 0;
@@ -65,6 +68,11 @@ package spw_fp_pkg;
       default: result = value;
     endcase
     return result;
+  endfunction
+
+  // Check NaN-boxing of a BF16 scalar, whose substitute is the BF16 canonical NaN
+  function automatic logic [63:0] unbox_scalar_bf16(input logic [63:0] value);
+    return (&value[63:16]) ? {48'h0, value[15:0]} : {48'h0, BF16_QNAN};
   endfunction
 
 endpackage

@@ -252,6 +252,7 @@ package spw_if_pkg;
     FPU_CVT_ROD_F_F = 7'd39,
     FPU_REC7 = 7'd40,
     FPU_RSQRT7 = 7'd41,
+    FPU_CVT_BF16 = 7'd42,
     FPU_DIV = 7'd48,
     FPU_RDIV = 7'd49,
     FPU_SQRT = 7'd50
@@ -266,7 +267,8 @@ package spw_if_pkg;
     FMA_NMADD = 7'd5,
     FMA_MSUB  = 7'd6,
     FMA_NMSUB = 7'd7,
-    FMA_MUL   = 7'd8
+    FMA_MUL   = 7'd8,
+    FMA_WMACC_BF16 = 7'd9
   } fma_op_e;
 
   typedef enum logic [6:0] {
