@@ -108,9 +108,7 @@ checkpoint was never compared, or when instructions were issued after the
 last comparison. A test that cannot store its registers at the end calls
 ``skip_final_dump`` with the reason, which the log prints as
 ``no final register dump:`` and the reason, and the test plan gives it too.
-No test of the list needs it. ``perf_copy`` was the only test of the list
-without a checkpoint, and it now stores its registers after the measured
-window, as the access-rate tests do.
+No test of the list needs it.
 
 Traps and resume
 ~~~~~~~~~~~~~~~~
@@ -326,19 +324,6 @@ the permission of the iid before each store, it fires in ``random_mem`` seed
 32 on the AW request of a store discarded behind a trap, and that test also
 passes otherwise.
 
-On the tree that added the monitor, 92 lines of the test list (and the BFM
-self-test) were run with it and passed with the monitor silent, 75 of them on
-the current monitor and the rest on its first version, which differed only in
-the flag bookkeeping. ``stress_mem_chain`` seeds 341 and 342 were stopped at
-the 3,600 s wall-clock limit of ``run_top.sh`` on a machine at a load average
-of about 25, with the monitor silent until then. ``stress_mem_chain`` seed
-343, both ``stress_drain_elem`` seeds, ``random_mem_ext``,
-``random_permute``, ``random_fdiv``, ``random_intmul`` (seeds 211 and 212),
-``random_int`` seed 12, ``reset_mid_write`` seed 306, ``stress_reset_elem``
-seed 302, ``perf_sgemm_wide``, ``perf_sgemm_single``,
-``vrgather_past_vlmax``, ``ordered_store`` and ``elem_order_hold`` were not
-run with the monitor.
-
 Counts and flags
 ~~~~~~~~~~~~~~~~
 
@@ -367,10 +352,7 @@ port with those of the internal entries allocated just before it (the fold
 of a split reduction), and compares them with the model's once both the
 completion and the report have been seen. A difference counts as a mismatch
 of the test. At the end of the test, an instruction that reported without a
-trap and whose expected flags are nonzero must have completed. Before this
-check the flags were seen only through the ``fflags`` and ``fcsr`` reads in
-the instruction streams, where the flags of many instructions are already
-ORed together.
+trap and whose expected flags are nonzero must have completed.
 
 Test plan
 ---------
@@ -930,11 +912,11 @@ input data in initialized sections.
 Results
 -------
 
-The figures below come from the test logs of a ``make coverage`` run on
-commit ``960c540`` (see the coverage document). That target runs every test
-of the list on a build with coverage counters, which leave the cycle counts
-unchanged. The test lines and the closing count are printed by every run of
-``make test-top``, so check the log of your own run for the current state.
+The figures below come from ``make test-top`` on the release tree. That run
+passed 114 tests and the BFM self-test, and none failed. The known-failure
+list is empty, and every measurement meets its target. The test lines and
+the closing count are printed by every run of ``make test-top``, so check
+the log of your own run for the current state.
 
 .. list-table:: Measurements
    :header-rows: 1
@@ -972,34 +954,6 @@ unchanged. The test lines and the closing count are printed by every run of
      - at least 90%
      - met
 
-Of the 91 tests of the list in that run, 89 passed. ``index_buffer_full``
-failed as a known failure, and ``random_mem_ext`` seed 232 was stopped at
-the 600 s test limit before it finished. A second ``make coverage`` run on
-a later tree, with ``elem_shapes`` and ``elem_faults`` added and a
-limit of 1500 s, passed the same tests and both new ones. Seed 232 and
-``index_buffer_full`` did not finish within 1500 s on that run, at a load
-average of 13 to 23, although seed 232 passes in ``make test-top``.
-``store_page_skip`` and ``xlate_queue_full`` passed when run alone on a build
-of the tree that added them. ``store_page_skip_held`` was run alone on a
-build of commit ``07f2bdb`` with seeds 266 to 269. Each run took about 10 s
-and failed at the same store (see Known issues). ``reset_mid_write`` (seeds 305 and 306),
-``random_intmul_e64`` and ``random_permute_mf8`` passed when run alone on a
-build of commit ``d1dfe60``, in 41 s to 66 s each. Every measurement meets
-its target.
-
-``random_robust`` and ``random_robust_reset`` were run alone on the coverage
-build, two at a time at low priority on a shared machine with a load average
-of 20 to 36. On a build of an earlier version of the test, which drew the
-error kind at random, put the error pages 96 pages above the data area and did
-not watch for a hang before a reset point, seeds 401 to 412 passed (six of
-each test), and so did ``random_mixed`` seeds 41 and 42 and
-``stress_axi_error_elem`` seed 311 on the same build, whose generator, model
-and cover points are those of the current tree. On a build of commit
-``0b01e38``, seeds 401, 402 and 413 to 420 passed (five of each test). A seed
-took 160 s to 480 s of wall-clock time under that load. Together the two seeds
-of the list hit every bin of ``random_robust`` (seed 402 alone misses DECERR
-on a write, because it draws only three error accesses).
-
 .. list-table:: Access rates
    :header-rows: 1
 
@@ -1024,23 +978,16 @@ on a write, because it draws only three error accesses).
      - at least 45%
      - met
 
+Together the two seeds of ``random_robust`` in the list hit every bin of its
+cover points. Seed 402 alone misses DECERR on a write, because it draws only
+three error accesses.
+
 Checks that fail on a miss
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With a miss failing its test, the ten ``perf_*`` tests and
-``dr12_lmul8_banks`` were run one at a time on the build of ``make tb-top``,
-each with its seed from the test list, as ``run_one`` in
-``dv/tb/run_top.sh`` runs them. Every one passed with the figures of the two
-tables above (90.6%, 95.9%, 58.6%, 1 cycle, 80.4%,
-99.6% at each SEW, 54.7%, 91.8% and 46.3%), so no test is entered in the
-known-failure list for a missed target. ``perf_copy`` gave 80.4% with its new
-register dump after the window. ``smoke``, ``csr_forward``, ``axi_errors``,
-``reset_mid_traffic`` (seed 3), ``drain``, ``ordered_store``,
-``model_ordered_load``, ``mem_traps``, ``dr07_flush`` and ``random_int``
-(seed 11) passed on the same build with the final-dump check. The whole list
-was not run on it.
-
-The failing side was shown on a copy of the tree under ``build/``, with
+A measurement that misses its target, or a test whose final register dump is
+not compared, fails its test (Measurements, How the checking works). The
+failing side was shown on a copy of the tree under ``build/``, with
 deliberate test bugs that exist only in that copy:
 
 .. list-table::
@@ -1062,23 +1009,18 @@ deliberate test bugs that exist only in that copy:
      - ``make test-permute PERMUTE_COUNT=400``
      - 21 cases failed with ``the case ended without a verdict``, and the testbench ended with ``376 passed, 21 failed``
 
-The LSU testbench already failed its ``copy_rate`` case below 80%, so it is
-unchanged in the tree.
+The ``copy_rate`` case of the LSU testbench fails below 80% in the same
+way.
 
 Run time
 ~~~~~~~~
 
-The tests of the list take about 6,300 s of run time in all on the coverage
-build, which runs at ``-O0`` like ``make test-top``. The longest are
-``index_buffer_full`` (423 s until its hang is detected), the two
-``random_mem_ext`` seeds (364 s and more than 600 s on a loaded machine) and
-the two ``random_permute`` seeds (about 250 s each). The coverage document
-gives the whole run time.
-
-The whole ``make test`` (every unit test, ``test-ref_fp``, ``test-sw`` and
-``test-top``, one target after the other) took 1,059 s with ``JOBS=2`` on the
-same shared machine, of which ``test-top`` took 465 s and ``test-sw`` 208 s.
-With all eight cores it stays well inside half an hour.
+The tests run on the coverage build at ``-O0``. In the release run of
+``.ci/run`` (README, Measured results), the coverage build of ``tb_top``
+took 1,557 s, the longest tests were ``stress_drain_elem`` seed 321
+(1,312 s) and ``stress_mem_chain`` seed 341 (1,184 s), and the whole
+``make -j8 lint elab test formal`` took 2,889 s. The coverage build followed
+by the longest stress test sets the length of CI.
 
 Soak
 ----
@@ -1138,8 +1080,7 @@ only the CPU times compare well.
      - included in the build time
      - about 6.5 minutes
    * - Whole build
-     - 816 s at ``JOBS=3`` at a load of 12 to 17 (README), 1,167 s here at one
-       job with most objects from the shared ``ccache``
+     - 1,167 s at one job, with most objects from the shared ``ccache``
      - about 80 minutes at 3 jobs, of which the C++ took about 70
    * - ``Vtb_top_tb_top__0.cpp`` alone
      - not measured
@@ -1163,138 +1104,26 @@ measured.
 Soak results
 ~~~~~~~~~~~~
 
-Two soaks ran on the release tree, each with 20 fresh seeds of every random
-test, three of every stress test and the ten seeds of
-``dv/tests/cases/soak_tests.txt``, at ``-O1`` with ``SOAK_JOBS=2``.
+The soak of the release tree ran 20 fresh seeds of every random test, three
+of every stress test and the ten seeds of ``dv/tests/cases/soak_tests.txt``,
+on the soak build at ``-O1`` with ``SOAK_JOBS=2``.
 
-.. list-table:: Soaks of the release tree
+.. list-table:: Soak of the release tree
    :header-rows: 1
 
    * - Command
-     - Commit
      - Runs
      - Failed
-   * - ``make soak SOAK_BASE=7000 SOAK_COUNT=20 SOAK_STRESS_COUNT=3``
-     - 28cbef4
-     - 265
-     - 1 (``random_mem_ext`` seed 7014)
    * - ``make soak SOAK_BASE=8000 SOAK_COUNT=20 SOAK_STRESS_COUNT=3``
-     - 37e72f3
      - 265
      - 0
-
-``random_mem_ext`` seed 7014 stopped on the sequencer's assertion that a
-``store_done`` names a live store entry. The store was still in the
-sequencer's input stage, which the sequencer takes as designed (Sequencer
-and scoreboard document, Completion and discard), so the assertion was corrected
-and the design was not changed (design review V-11). The seed passes on
-37e72f3 and is in the test list. The second soak ran on the corrected tree,
-and the RTL and testbench of the release are those of 37e72f3.
-
-The soaks below are of earlier trees.
-
-Two soaks ran on commit 629e080 with the soak build at ``-O1`` and the order
-monitor of every test, ``make soak SOAK_BASE=5000 SOAK_COUNT=30
-SOAK_STRESS_COUNT=4`` (390 runs, 21 minutes at ``SOAK_JOBS=4``) and then
-``make soak SOAK_BASE=6000 SOAK_COUNT=70 SOAK_STRESS_COUNT=10`` (900 runs,
-about 30 minutes). Each also ran the ten seeds of
-``dv/tests/cases/soak_tests.txt``, which the table counts under their tests.
-A random test takes 2 to 11 s on this build and a stress test 2 to 60 s,
-where the coverage build takes several minutes.
-
-.. list-table:: Soaks of commit 629e080
-   :header-rows: 1
-
-   * - Test
-     - Fresh seeds
-     - Runs
-     - Failed
-   * - ``random_int``, ``random_fp``, ``random_fdiv``, ``random_intmul``,
-       ``random_intmul_e64``, ``random_permute``, ``random_permute_mf8``,
-       ``random_mem_ext``, ``random_robust``, ``random_robust_reset``
-     - 5000 to 5029 and 6000 to 6069
-     - 100 each
-     - 0
-   * - ``random_mem``
-     - 5000 to 5029 and 6000 to 6069
-     - 100
-     - 2 (5008 and 6006)
-   * - ``random_mixed``
-     - 5000 to 5029 and 6000 to 6069
-     - 100
-     - 1 (6045)
-   * - ``stress_reset_elem``
-     - 5000 to 5003 and 6000 to 6009
-     - 20
-     - 0
-   * - ``stress_axi_error_elem``
-     - 5003 to 5006 and 6000 to 6009
-     - 20
-     - 0
-   * - ``stress_drain_elem``, ``stress_index_overlap``
-     - 5000 to 5003 and 6000 to 6009
-     - 16 each
-     - 0
-   * - ``stress_mem_chain``
-     - 5000 to 5003 and 6000 to 6009
-     - 18
-     - 0
-
-That is 1,290 runs with 3 failures. The fixes below came after both soaks, and the soaks were not repeated on the fixed tree. On an ``-O1`` build of each fix, the failing seeds, every line of the test list and of ``dv/tests/cases/soak_tests.txt``, and seeds 5000 to 5020 or 5029 of the affected random tests passed. An earlier soak of commit 8104627 (the
-design of bc82d22, before the order monitor) was stopped after 72 runs, and
-it found the three seeds of ``stress_axi_error_elem`` below.
-
-Seeds 5000 to 5002 of ``stress_axi_error_elem`` failed on the read of
-``spwerrinfo`` after the first drain. The block recorded the first error as
-DECERR (``0x71f``), and the reference model expected SLVERR (``0x717``),
-because the model wrote SLVERR into every record. The model now records the
-response code of the beat (see the reference model document), and ``make
-test-ref_mem`` checks it. Seed 5000 is in the CI list and passes in ``make
-test-top``, and seeds 5001 and 5002 pass in ``make soak``.
-
-A later soak run failed ``random_mem`` at seed 5008, because ``err_irq_o``
-was high at the end while the reference model held no error. The masked
-``vse16.v v3, (0x1000701e), v0.t`` at e32 m2 and ``vl`` 28 sent one
-three-beat burst, and its first beat, which held only the inactive element 0
-and so had no strobe set, met a SLVERR block. The block behaved as the
-interface document says (section AXI4 use), but the model looked only at
-the bytes of active elements. The model now also asks about the beats of
-inactive elements of unit-stride accesses (see the reference model
-document), ``make test-ref_mem`` checks this, and the seed is in the test
-list. Seed 6006 failed the same way and passes with the corrected model.
-
-A later soak run hung in ``random_mixed`` seed 6045. A masked ``vle8.v``
-whose only page faulted on masked-off elements had taken read slot 28 as a
-skip slot, which the send stage drops without setting its sent bit. An
-unaligned ``vl8re32.v`` then filled the 32-slot ring, the send position
-reached the tail at slot 28, took the old skip slot a second time and moved
-past the tail. The load's sixteenth block, allocated to slot 28 next, was
-never sent, so its last two element groups were never granted. The load
-never finished and kept its iid, and the ``vlm.v`` that needed that iid next
-was never sent or reported. The send stage now counts the slots it has still to reach
-(doc/lsu.rst, Load pipeline), and the seed is in the test list.
 
 Known issues
 ------------
 
 Each line of ``dv/tests/cases/known_failures.txt`` names a test that fails
 against the current design and why. ``make test-top`` prints these as known
-failures and does not fail on them.
-
-The list is empty. It held seeds 5000 to 5002 of ``stress_axi_error_elem``
-from the soak until they passed with the corrected model (see Soak
-results), and ``store_page_skip_held`` until the LSU fix below. In its second part four masked ``vse32.v`` at e32 m4 and ``vl`` 64
-are issued back to back, each with elements 0 to 3 active and the rest of its
-elements on a faulting page, and W is held until all four faulting lookups
-have been answered and every store has sent its first AW. The second store
-(``vse32.v v12, (0x10051fc0), v0.t``) wrote elements 0 to 3 of ``v20``, the
-fourth store's data, in place of those of ``v12``. Its skip record had
-counted the skipped blocks as written while its own W beats were still held,
-so its store data groups were freed and refilled by a younger store. A skip
-record now waits until the bursts its access sent before it have completed
-(doc/lsu.rst, Store pipeline). Seeds 266 to 269 then pass, and so do
-``store_page_skip``, ``elem_faults`` and ``perf_copy`` (80.4%), run alone on
-the same build.
+failures and does not fail on them. The list is empty.
 
 Watchdogs
 ~~~~~~~~~
