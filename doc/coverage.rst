@@ -344,8 +344,8 @@ line of its block, and continuous assignments carry no point at all, so the
 line figure reads higher than a statement-level tool would give. The branch
 figure is the stricter of the two.
 
-Figures of the design on main
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Figures of the release tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures below come from the clean-clone ``.ci/run`` of the release
 tree (``make test`` with eight jobs, then ``make coverage``, which took the
@@ -407,15 +407,15 @@ prints it, and it does not fail the target. In the data of the twelve
 measurement tests alone (below), the unhit lines of ``common`` are the
 ``clear_i`` arm of ``spw_fifo.sv``.
 
-Every file of the LSU is hit in full. The last arm to be reached was the
+Every file of the LSU is hit in full. The hardest arm to reach is the
 ``page_skip`` arm of ``spw_lsu_store.sv`` that sets ``beats_done_q``. A masked
 unit-stride store takes it when a faulting page that holds none of its active
 elements becomes a skip record. ``store_page_skip`` was written for it but
 does not reach it, because its stores are unmasked and trap at the faulting
 page instead of skipping it. ``store_page_skip_held`` reaches it with masked
-stores queued behind an older store whose W beats are held. That test found
-wrong store data in the LSU, which the skip record now prevents by waiting
-for the access's earlier bursts (doc/lsu.rst, Store pipeline).
+stores queued behind an older store whose W beats are held, which is also
+the case in which a skip record must wait for the access's earlier bursts
+(doc/lsu.rst, Store pipeline).
 
 .. list-table:: LSU files
    :header-rows: 1
@@ -453,8 +453,8 @@ for the access's earlier bursts (doc/lsu.rst, Store pipeline).
 
 All 98 cover points were hit, the 17 element-wise ones among them.
 Without ``elem_shapes`` and ``elem_faults`` the other tests leave eight bins
-of the element-wise covergroups empty. These tests were added for three
-points that earlier runs missed:
+of the element-wise covergroups empty. Three more points need tests of their
+own:
 
 .. list-table::
    :header-rows: 1
@@ -479,9 +479,8 @@ The failing side of the target was run on the data of the twelve
 measurement tests (``perf_*``, ``dr12_lmul8_banks`` and
 ``dr13_unreported``), merged with ``verilator_coverage`` and reported with
 ``dv/coverage/report.py`` and the committed exclusions and known misses.
-The report gave 85.7% of lines and 77.3% of branches and 8 of 91 cover
-points, printed twelve unit figures under 90%, and ended with
-``coverage: FAILED`` and exit status 2. The last step of
+The report printed both totals and the unit figures under 90% and the
+missed cover points, and ended with ``coverage: FAILED`` and exit status 2. The last step of
 ``run_coverage.sh``, run on the same report, failed with ``a target was
 missed``, and with ``the report could not be made`` when the known-misses
 list named a cover point that does not exist.
@@ -492,7 +491,7 @@ a branch total of 85% fails, a missed point fails unless it is listed and
 then passes with its reason printed, a listed point that is hit is printed,
 and an unparsed data line, an unparsed known-misses line, a missing data file
 and a missing known-misses list each end the report with exit status 1.
-``make coverage`` itself was not run, because it needs the whole test list.
+These checks ran the report script directly, not ``make coverage``.
 
 Run time
 ~~~~~~~~

@@ -396,5 +396,7 @@ Larger sweeps use the same target, for example
 ``make test-fdiv FDIV_COUNT=10000 FDIV_SEED=3`` (90,000 micro-ops), which
 passed with seeds 2 and 3.
 
-Timing and area are given in the physical design document, in its section on
-this unit.
+In ``make synth-full`` on the release RTL the unit has 29,942 ASAP7 cells
+inside the lane, and the lane has +699.3 ps of setup slack at WC. The
+physical design document gives these figures and the unit's layout (Full
+design of the release tree, Place and route).

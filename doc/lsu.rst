@@ -869,17 +869,13 @@ is 91.6% of 32 bytes per cycle against the target of 80%. At the top level the
 same copy (``perf_copy`` in ``make test-top``, seed 95) reaches 80.4%, because
 there each store data read also goes through the sequencer and a lane
 collector, and each load write waits for the previous store's read of that
-group. It reached 82.5% before the store data buffer was halved from 32 to 16
-element groups. The SGEMM loop (``perf_sgemm``, seed 91) keeps the FMA units
+group. The SGEMM loop (``perf_sgemm``, seed 91) keeps the FMA units
 90.6% busy against the target of 90%.
 
-The published counts cost throughput, because a beat now reaches its grant
-two cycles later than with a ready computed from the grant. Before this
-change, with the store data buffer still at 32 element groups, the same runs
-gave 94.3% in ``copy_rate``, 84.6% in ``perf_copy`` and 93.2% in
-``perf_sgemm``. Releasing the read slots at the grant instead of
-after the lane write won back one of the two cycles in the copy. A read slot
-is now held for about 35 cycles, from its allocation through the read, the
+The published counts cost throughput, because a beat reaches its grant two
+cycles later than with a ready computed from the grant. The read slots are
+released at the grant instead of after the lane write, which wins back one of
+the two cycles in the copy. A read slot is held for about 35 cycles, from its allocation through the read, the
 30-cycle memory latency and the grant of its group, so 32 slots carry about
 92% of one beat per cycle. SGEMM has little margin left, because its
 loads run only about two iterations ahead and each one waits for its data.
@@ -892,9 +888,9 @@ count was zero while the store was in dispatch. The second failed because the
 record after the clear held an error that had arrived before it.
 
 The random tests take a seed offset (``+seed_offset=N``) for longer sweeps
-outside CI. A sweep of 25 offsets found one hang, on masked misaligned
-accesses without active elements, which is fixed and now covered by
-``masked_fault_skip``. Every offset of the sweep passes.
+outside CI. A sweep of 25 offsets passes. The one hang such a sweep found,
+on masked misaligned accesses without active elements, is covered by
+``masked_fault_skip``.
 
 Each of the four ordering checks was also removed from a copy of the RTL, one
 at a time, and the ``model_*`` tests were run against it. Every removal made
@@ -904,42 +900,20 @@ LSU assertion.
 Timing
 ------
 
-``spw_lsu`` was synthesized alone for ASAP7 with::
+``spw_lsu`` is synthesized alone for ASAP7 with::
 
-   make flow-finish FLOW_DESIGN=spw_lsu FLOW_STEPS=synth FLOW_STAGE=1_synth
+   make synth-unit-spw_lsu
 
-The figures are at the slow corner, without wire parasitics, with 750 ps
-budgets on the ports. The first three rows are earlier versions of the unit,
-and the last row is the release.
+The release RTL gives 284,774 cells and +269.2 ps of setup slack at the slow
+corner (+795.0 ps at the fast corner), without wire parasitics and with
+750 ps budgets on the ports. The worst path runs from the store pipeline's
+``rec_send_q`` into its burst records ``bursts_q``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Version
-     - Worst setup slack
-     - Worst path
-   * - Before the head-slot index buffer
-     - +31.7 ps
-     - ``walk_qidx_q`` through the slot search of the index buffer into ``used_q``
-   * - Head slot only, walker fields still taken from the queue multiplexer
-     - -181.3 ps
-     - ``walk_qidx_q`` through its fanout tree (1.6 ns) and the walker's index pop into ``head_ptr_q``
-   * - Walker fields held, ``walk_sel_q`` and ``walker_owns_q`` added
-     - +270.2 ps
-     - A load page record from translation into the load pipeline's ``alloc_rblk_q``
-   * - Release RTL (``make synth-unit-spw_lsu``, 284,774 cells)
-     - +269.2 ps
-     - The store pipeline's ``rec_send_q`` into its burst records ``bursts_q``
-
-In the first run every endpoint outside the index buffer and the walker's
-element stage had at least +202 ps. The walker's 64-bit address add had
-+914 ps, so it stays in one stage, and the assembly buffer had +457 ps. The
-second run showed that the fanout tree of the queue index, which synthesis
-builds as a chain of buffers, dominates every path that starts at
-``walk_qidx_q``. The held walker fields, the separate ``walk_sel_q`` and the
-registered ``walker_owns_q`` were added for this reason. In the third run the
-index buffer's endpoints have at least +957 ps, the walker's at least +512 ps,
-and the fast corner at least +833 ps.
+The walker takes its fields from registers of its own, with a separate
+``walk_sel_q`` and a registered ``walker_owns_q``, instead of from the queue
+multiplexer. Synthesis builds the fanout tree of the queue index
+(``walk_qidx_q``) as a chain of buffers, which would otherwise dominate every
+path that starts there. The walker's 64-bit address add fits in one stage.
 
 Known limitations
 -----------------

@@ -695,9 +695,7 @@ loops kept the FMA port busy in 100% of the cycles. These figures come from
 the unit testbench with ideal lanes and LSU, and the top-level targets are
 measured separately.
 
-The top-level perf tests with the span scoreboard measured the figures below,
-the same as with the union scoreboard before it. The prepared queries of
-section Chaining and timing gave the same figures again.
+The top-level perf tests of ``make test-top`` measure the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -719,12 +717,8 @@ section Chaining and timing gave the same figures again.
      - 80.4% of 32 bytes per cycle
      - at least 80%
 
-An earlier top-level run (``perf_sgemm``, seed 91) measured 93.2%, with the
-LSU branches of that time, and 298 cycles in which the first ``vfmacc`` after
-a load waited for the lane write of its B row. The FMA port never ran out of
-credits.
-
-The waits come from the window, not from the FMA. A load can enter the window
+In ``perf_sgemm`` the first ``vfmacc`` after a load can wait for the lane
+write of its B row. These waits come from the window, not from the FMA. A load can enter the window
 only once the instruction 32 places before it has completed, and a ``vfmacc``
 entry stays about 14 cycles after its last micro-op. From entry to the issue
 of its first consumer, a load then takes about 44 cycles: 9 to its AXI read,
