@@ -400,12 +400,12 @@ owner are decoded ahead of it. The count of reads in flight
 path.
 
 The sequencer meets timing alone with +154.1 ps at WC and +727.4 ps at BC
-(``make synth-full``). Its worst paths are internal, from a vector stream's
-report pointer (``write_ptr_q``) into the issue flags, and in the stitched
-design they are the chaining group of the table above (+154.1 to +231.7 ps).
-The selection of each clear port's hit bits and high bound from the 32
-entries and the compares of the new low bounds are the cells that this
-costs.
+(``make synth-full``). In the stitched design its worst paths are the
+chaining group of the table above (+154.1 to +231.7 ps), which run inside
+the sequencer from a vector stream's report pointer (``write_ptr_q``) into
+the issue flags. The prepared hits cost cells for the selection of each
+clear port's hit bits and high bound from the 32 entries, and for the
+compares of the new low bounds.
 
 Place and route
 ~~~~~~~~~~~~~~~
