@@ -496,13 +496,10 @@ These checks ran the report script directly, not ``make coverage``.
 Run time
 ~~~~~~~~
 
-In the same run the coverage build of ``tb_top`` took 1,248 s, because its
-compile shares the job slots of ``make -j8`` with the unit tests and ran
-beside the mutants, and the 114 tests took 1,351 s on eight jobs. The
-longest are ``stress_drain_elem`` seed 321 (1,351 s), the three
-``stress_mem_chain`` seeds (about 1,160 s each) and ``stress_drain_elem``
-seed 322 (904 s), so they start first. ``make coverage`` then took 7 s to
-check, merge and report.
+The coverage build of ``tb_top`` and ``make coverage`` are timed with the
+other steps of ``.ci/run``, and the README gives those step times. The
+longest top-level tests start first, so that none of them runs alone at the
+end.
 
 What was not run
 ----------------
