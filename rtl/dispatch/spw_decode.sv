@@ -388,6 +388,11 @@ module spw_decode
         shape.vd_shape = SHAPE_WIDE;
         shape.sew_ok = 4'b0110;
       end
+      VS1_VFWCVTBF16_F_F: begin
+        shape = fp_op(UNIT_FPU, FPU_CVT_BF16, 1'b1, 1'b0);
+        shape.vd_shape = SHAPE_WIDE;
+        shape.sew_ok = 4'b0010;
+      end
       VS1_VFWCVT_RTZ_XU_F, VS1_VFWCVT_RTZ_X_F: begin
         shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_RTZ_X_F : FPU_CVT_RTZ_XU_F, 1'b1, 1'b0);
         shape.vd_shape = SHAPE_WIDE;
@@ -407,6 +412,11 @@ module spw_decode
         shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_ROD_F_F : FPU_CVT_F_F, 1'b1, !vs1_field[0]);
         shape.vs2_shape = SHAPE_WIDE;
         shape.sew_ok = 4'b0110;
+      end
+      VS1_VFNCVTBF16_F_F: begin
+        shape = fp_op(UNIT_FPU, FPU_CVT_BF16, 1'b1, 1'b1);
+        shape.vs2_shape = SHAPE_WIDE;
+        shape.sew_ok = 4'b0010;
       end
       VS1_VFNCVT_RTZ_XU_F, VS1_VFNCVT_RTZ_X_F: begin
         shape = fp_op(UNIT_FPU, vs1_field[0] ? FPU_CVT_RTZ_X_F : FPU_CVT_RTZ_XU_F, 1'b1, 1'b0);
@@ -535,6 +545,12 @@ module spw_decode
         shape = fp_op(UNIT_FMA, FMA_MUL, 1'b1, 1'b1);
         shape.vd_shape = SHAPE_WIDE;
         shape.sew_ok = 4'b0110;
+      end
+      F6_VFWMACCBF16: begin
+        shape = fp_op(UNIT_FMA, FMA_WMACC_BF16, 1'b1, 1'b1);
+        shape.vd_shape = SHAPE_WIDE;
+        shape.vd_is_src = 1'b1;
+        shape.sew_ok = 4'b0010;
       end
       F6_VFWMACC, F6_VFWNMACC, F6_VFWMSAC, F6_VFWNMSAC: begin
         shape = fp_op(UNIT_FMA, uop_code_t'(FMA_MACC) + uop_code_t'(funct6[1:0]), 1'b1, 1'b1);

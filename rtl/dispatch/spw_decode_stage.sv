@@ -58,6 +58,7 @@ module spw_decode_stage
   logic share_vs1;
   xlen_t scalar;
   fp_fmt_e scalar_fmt;
+  logic bf16_scalar;
 
   assign insn = issue_i.insn;
   assign opcode = insn[6:0];
@@ -106,6 +107,10 @@ module spw_decode_stage
   assign supported_o = is_vset || is_csr || shape.supported;
 
   // Scalar operand, NaN-box checked at SEW
+  // A BF16 scalar is picked by the opcode, since at SEW 16 the FP16 substitute 0x7E00 would read
+  // as the BF16 number +2^125 instead of the BF16 canonical NaN.
+  assign bf16_scalar = (insn[31:26] == F6_VFWMACCBF16);
+
   always_comb begin
     unique case (sew)
       2'd1: scalar_fmt = FMT_F16;
@@ -114,7 +119,9 @@ module spw_decode_stage
     endcase
     unique case (shape.scalar_src)
       SCALAR_X: scalar = issue_i.rs1;
-      SCALAR_F: scalar = unbox_scalar(issue_i.frs1, scalar_fmt);
+      SCALAR_F:
+      scalar = bf16_scalar ? unbox_scalar_bf16(issue_i.frs1) :
+          unbox_scalar(issue_i.frs1, scalar_fmt);
       SCALAR_SIMM: scalar = xlen_t'($signed(insn[19:15]));
       SCALAR_UIMM: scalar = xlen_t'(insn[19:15]);
       default: scalar = '0;

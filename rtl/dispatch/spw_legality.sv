@@ -234,6 +234,15 @@ module spw_legality
       legal_evl_range : assert (evl_o <= vl_t'(VLMAX_MAX));
     end
   end
+
+  // Check that a BF16 operation passes only at SEW 16
+  always_comb begin
+    if (legal_o && (((shape_i.unit == UNIT_FMA) && (shape_i.op == uop_code_t'(FMA_WMACC_BF16)))
+                    || ((shape_i.unit == UNIT_FPU) && (shape_i.op == uop_code_t'(FPU_CVT_BF16)))))
+    begin
+      legal_bf16_sew : assert (sew == 2'(EW16));
+    end
+  end
 `endif
 
 endmodule

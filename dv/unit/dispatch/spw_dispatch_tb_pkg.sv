@@ -129,13 +129,35 @@ package spw_dispatch_tb_pkg;
       6'b000000, 6'b000010, 6'b100111, 6'b000100, 6'b000110, 6'b001000, 6'b001001,
       6'b001010, 6'b011000, 6'b011001, 6'b011011, 6'b011100, 6'b011101, 6'b011111,
       6'b110000, 6'b110010, 6'b110100, 6'b110110, 6'b010111, 6'b100100, 6'b111000,
-      6'b100000, 6'b100001:
+      6'b100000, 6'b100001, 6'b111011:
       return 1;
       6'b010010: return f3 == FVV;
       6'b010011: return vs1 == 5'b10000 || vs1 == 5'b00000 || vs1 == 5'b00100 || vs1 == 5'b00101;
       6'b010000: return (f3 == FVV) ? vs1 == 5'b00000 : 1'b1;
       default: return f6[5:3] == 3'b101 || f6[5:2] == 4'b1111;
     endcase
+  endfunction
+
+  // Recognize vfwcvtbf16.f.f.v, vfncvtbf16.f.f.w and vfwmaccbf16.vv and .vf
+  function automatic bit is_bf16(input logic [31:0] insn);
+    if (insn[6:0] != OP_V) return 0;
+    if (insn[31:26] == 6'b111011) return insn[14:12] == FVV || insn[14:12] == FVF;
+    return insn[31:26] == 6'b010010 && insn[14:12] == FVV
+           && (insn[19:15] == 5'b01101 || insn[19:15] == 5'b11101);
+  endfunction
+
+  // Replace a BF16 encoding by its FP16 counterpart, whose rules it follows at SEW 16
+  function automatic logic [31:0] fp16_counterpart(input logic [31:0] insn);
+    logic [31:0] word;
+    word = insn;
+    if (insn[31:26] == 6'b111011) begin
+      word[31:26] = 6'b111100;
+    end else if (insn[19:15] == 5'b01101) begin
+      word[19:15] = 5'b01100;
+    end else begin
+      word[19:15] = 5'b10100;
+    end
+    return word;
   endfunction
 
 endpackage

@@ -534,6 +534,7 @@ module tb_spw_dispatch;
 
   `include "tb_spw_dispatch_directed.svh"
   `include "tb_spw_dispatch_sweep.svh"
+  `include "tb_spw_dispatch_bf16.svh"
 
   initial begin
     passed = 0;
@@ -568,6 +569,7 @@ module tb_spw_dispatch;
     test_conversion_frm();
     test_fof_hold();
     test_reduction_split();
+    run_bf16();
     check(stray_vstart_count == 0, $sformatf(
           "%0d reports without a memory trap carried a nonzero vstart", stray_vstart_count));
     $display("%0d passed, %0d failed", passed, failed);

@@ -980,7 +980,7 @@
         for (int code = 0; code < 32; code++) begin
           word = opv(6'b010010, 1'b1, 5'd16, 5'(code), FVV, 5'd8);
           run1(word, result);
-          ref_legal = spw_ref_pkg::legal(word, vtype_value, vl, 0, 3'(frm_value));
+          ref_legal = expected_legal(word, vtype_value, vl, 0, 3'(frm_value));
           check(probe_insn == word && probe_legal == ref_legal, $sformatf(
                 "conversion %08h at e%0d frm %0d: check says %0d, reference %0d", word, sew,
                 frm_value, probe_legal, ref_legal));

@@ -1,5 +1,18 @@
 // Encoding sweep against the reference model
 
+  // Expected verdict of one encoding
+  // The BF16 encodings are reserved unless SEW is 16 and otherwise take every rule of their FP16
+  // counterpart, so the model is asked about the counterpart.
+  function automatic bit expected_legal(input logic [31:0] word, input logic [63:0] vtype,
+                                        input int unsigned vl, input int unsigned vstart,
+                                        input logic [2:0] frm);
+    if (is_bf16(word)) begin
+      return !vtype[63] && vtype[5:3] == 3'b001
+             && spw_ref_pkg::legal(fp16_counterpart(word), vtype, vl, vstart, frm);
+    end
+    return spw_ref_pkg::legal(word, vtype, vl, vstart, frm);
+  endfunction
+
   // Pick a register number, often aligned so that more encodings pass the group checks
   function automatic logic [4:0] pick_reg();
     case ($urandom_range(3))
@@ -133,7 +146,7 @@
       word = pick_insn();
       run1(word, result, {$urandom(), $urandom()}, {$urandom(), $urandom()},
            {$urandom(), $urandom()});
-      ref_legal = spw_ref_pkg::legal(word, ref_vtype, ref_vl, vstart_value, frm_value);
+      ref_legal = expected_legal(word, ref_vtype, ref_vl, vstart_value, frm_value);
       probed++;
       if (probe_insn != word || probe_legal != ref_legal) begin
         probe_mismatch++;
