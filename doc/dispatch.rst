@@ -350,6 +350,51 @@ Immediates are sign-extended, except for shifts, ``vnsrl``, ``vnsra``,
 ``vnclip[u]``, ``vssrl``, ``vssra``, ``vrgather.vi`` and the slides, which
 take the zero-extended immediate.
 
+BF16 instructions
+-----------------
+
+Dispatch also decodes the vector instructions of the RISC-V BF16 extensions
+(Zvfbfmin and Zvfbfwma). Each one is reserved unless SEW is 16, and at SEW 16
+it follows every rule of its FP16 counterpart, so the decode table gives it
+the counterpart's operand shapes with only SEW 16 allowed. The interface
+document lists the operation code and flags that each one is sent with.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Encoding
+     - FP16 counterpart
+     - Checks ``frm``
+   * - ``vfwcvtbf16.f.f.v``
+     - OPFVV, ``funct6`` 010010 (VFUNARY0), ``vs1`` 01101
+     - ``vfwcvt.f.f.v``
+     - no, the conversion is exact
+   * - ``vfncvtbf16.f.f.w``
+     - OPFVV, ``funct6`` 010010 (VFUNARY0), ``vs1`` 11101
+     - ``vfncvt.f.f.w``
+     - yes
+   * - ``vfwmaccbf16.vv``
+     - OPFVV, ``funct6`` 111011
+     - ``vfwmacc.vv``
+     - yes
+   * - ``vfwmaccbf16.vf``
+     - OPFVF, ``funct6`` 111011
+     - ``vfwmacc.vf``
+     - yes
+
+BF16 data uses the EEW-16 layout, so a BF16 register carries the e16 tag and
+no new reshuffle is needed. A legal overlap that reads one register in two
+layouts is served by a scratch copy, as for ``vfwmacc.vv``. For example,
+``vfwmaccbf16.vv v8, v1, v9`` at e16 and m1 reads ``v9`` as an e16 source and
+as the upper half of the e32 accumulator, so ``v9`` is copied to slot 0 first.
+
+The scalar of ``vfwmaccbf16.vf`` is NaN-box checked as BF16. It is bits 15:0
+of ``frs1`` when bits 63:16 are all ones, and the BF16 canonical NaN 0x7FC0
+otherwise. Decode picks this check by the ``funct6`` of the instruction, not
+by SEW, because the FP16 substitute 0x7E00 would read as the BF16 number
++2^125.
+
 Sequencer and LSU fields
 ------------------------
 
@@ -578,5 +623,27 @@ there are none.
    * - Decode-stage verdicts against the model
      - 100,000 compared, no mismatch
 
-The simulation runs in about 10 seconds. Add ``+trace`` to the simulation
+The BF16 part issues each of the four BF16 instructions at every SEW and
+LMUL, with misaligned groups, legal and illegal overlaps (``v31`` included),
+masked writes to ``v0``, reserved ``frm`` values, ``vl`` = 0, ``vill`` and
+``vstart`` inside and past ``vl``. It checks the operation codes and flags
+that reach the sequencer, the ``.vf`` scalar for eight ``frs1`` values, and
+the scratch copies of ``vfwmaccbf16.vv v8, v1, v9`` after ``vle16.v v9`` and
+of sources in ``v31``. A BF16 sweep then runs 20,000 random BF16 encodings
+under random ``vtype``, ``vstart`` and ``frm``. The expected verdict of a BF16
+encoding, here and in the main sweep, is the model's verdict for its FP16
+counterpart when SEW is 16 and illegal otherwise, which is how the BF16
+specification defines these instructions.
+
+.. list-table:: Results of the BF16 part (seed 7)
+   :header-rows: 1
+
+   * - Part
+     - Outcome
+   * - Directed BF16 tests
+     - every check passed
+   * - BF16 sweep, report and decode-stage verdicts
+     - 20,000 compared (4,342 legal), no mismatch
+
+The simulation runs in about 16 seconds. Add ``+trace`` to the simulation
 command to print every send, allocation, completion, discard and report.

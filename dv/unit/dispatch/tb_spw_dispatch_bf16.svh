@@ -21,9 +21,9 @@
     return opv(6'b111011, vm, 5'(vs2), 5'(rs1), FVF, 5'(vd));
   endfunction
 
-  // Expect the same verdict for the four forms on one set of registers
-  task automatic expect_bf16_forms(input int vd, input int vs2, input int vs1, input bit vm,
-                                   input bit legal, input string what);
+  // Expect one verdict for the three widening forms on one set of registers
+  task automatic expect_bf16_widening(input int vd, input int vs2, input int vs1, input bit vm,
+                                      input bit legal, input string what);
     expect_verdict(vfwcvtbf16(vd, vs2, vm), legal, {"vfwcvtbf16.f.f.v ", what});
     expect_verdict(vfwmaccbf16_vv(vd, vs1, vs2, vm), legal, {"vfwmaccbf16.vv ", what});
     expect_verdict(vfwmaccbf16_vf(vd, 1, vs2, vm), legal, {"vfwmaccbf16.vf ", what}, '0,
@@ -40,35 +40,35 @@
     // Check each SEW at m1
     for (int sew = 8; sew <= 64; sew *= 2) begin
       setvl(8, sew, 0, vl);
-      expect_bf16_forms(8, 16, 24, 1'b1, sew == 16, $sformatf("at e%0d m1", sew));
+      expect_bf16_widening(8, 16, 24, 1'b1, sew == 16, $sformatf("at e%0d m1", sew));
       expect_verdict(vfncvtbf16(8, 16), sew == 16, $sformatf("vfncvtbf16.f.f.w at e%0d m1", sew));
     end
 
     // Check each LMUL at e16, widening groups past 8 registers failing
     for (int i = 0; i < 6; i++) begin
       setvl(8, 16, lmul_codes[i], vl);
-      expect_bf16_forms(16, 8, 24, 1'b1, lmul_legal[i], $sformatf("at e16 lmul code %0d",
-                                                                  lmul_codes[i]));
+      expect_bf16_widening(16, 8, 24, 1'b1, lmul_legal[i], $sformatf("at e16 lmul code %0d",
+                                                                     lmul_codes[i]));
       expect_verdict(vfncvtbf16(16, 8), lmul_legal[i], $sformatf(
                      "vfncvtbf16.f.f.w at e16 lmul code %0d", lmul_codes[i]));
     end
 
     // Check group alignment at m2
     setvl(8, 16, 1, vl);
-    expect_bf16_forms(18, 8, 24, 1'b1, 0, "v18 at m2, wide group not a multiple of 4");
-    expect_bf16_forms(20, 8, 24, 1'b1, 1, "v20 at m2");
-    expect_bf16_forms(20, 9, 24, 1'b1, 0, "odd source at m2");
+    expect_bf16_widening(18, 8, 24, 1'b1, 0, "v18 at m2, wide group not a multiple of 4");
+    expect_bf16_widening(20, 8, 24, 1'b1, 1, "v20 at m2");
+    expect_bf16_widening(20, 9, 24, 1'b1, 0, "odd source at m2");
     expect_verdict(vfwmaccbf16_vv(20, 25, 8), 0, "vfwmaccbf16.vv odd vs1 at m2");
-    expect_bf16_forms(30, 8, 24, 1'b1, 0, "v30 at m2, group past v31");
+    expect_bf16_widening(30, 8, 24, 1'b1, 0, "v30 at m2, group past v31");
     expect_verdict(vfncvtbf16(16, 10), 0, "vfncvtbf16.f.f.w wide source v10 at m2");
     expect_verdict(vfncvtbf16(17, 12), 0, "vfncvtbf16.f.f.w odd destination at m2");
     expect_verdict(vfncvtbf16(16, 12), 1, "vfncvtbf16.f.f.w v16, v12 at m2");
 
     // Check overlaps at m1
     setvl(8, 16, 0, vl);
-    expect_bf16_forms(8, 9, 2, 1'b1, 1, "source in the highest destination register");
-    expect_bf16_forms(8, 8, 2, 1'b1, 0, "source in the lowest destination register");
-    expect_bf16_forms(30, 31, 2, 1'b1, 1, "source v31 in the highest register");
+    expect_bf16_widening(8, 9, 2, 1'b1, 1, "source in the highest destination register");
+    expect_bf16_widening(8, 8, 2, 1'b1, 0, "source in the lowest destination register");
+    expect_bf16_widening(30, 31, 2, 1'b1, 1, "source v31 in the highest register");
     expect_verdict(vfwmaccbf16_vv(8, 9, 2), 1, "vfwmaccbf16.vv vs1 in the highest register");
     expect_verdict(vfwmaccbf16_vv(8, 8, 2), 0, "vfwmaccbf16.vv vs1 in the lowest register");
     expect_verdict(vfwmaccbf16_vv(8, 9, 9), 1, "vfwmaccbf16.vv v8, v9, v9");
@@ -77,20 +77,20 @@
 
     // Check overlaps at m2 and mf2
     setvl(8, 16, 1, vl);
-    expect_bf16_forms(8, 10, 4, 1'b1, 1, "source in the highest half at m2");
-    expect_bf16_forms(8, 8, 4, 1'b1, 0, "source in the lowest half at m2");
+    expect_bf16_widening(8, 10, 4, 1'b1, 1, "source in the highest half at m2");
+    expect_bf16_widening(8, 8, 4, 1'b1, 0, "source in the lowest half at m2");
     expect_verdict(vfncvtbf16(8, 8), 1, "vfncvtbf16.f.f.w v8, v8 at m2");
     expect_verdict(vfncvtbf16(10, 8), 0, "vfncvtbf16.f.f.w v10, v8 at m2");
     setvl(8, 16, 7, vl);
-    expect_bf16_forms(8, 8, 4, 1'b1, 0, "fractional source overlapping at mf2");
-    expect_bf16_forms(8, 9, 4, 1'b1, 1, "fractional source beside the destination at mf2");
+    expect_bf16_widening(8, 8, 4, 1'b1, 0, "fractional source overlapping at mf2");
+    expect_bf16_widening(8, 9, 4, 1'b1, 1, "fractional source beside the destination at mf2");
     expect_verdict(vfncvtbf16(8, 8), 1, "vfncvtbf16.f.f.w v8, v8 at mf2");
 
     // Check masked forms writing v0
     setvl(8, 16, 0, vl);
-    expect_bf16_forms(0, 8, 4, 1'b0, 0, "masked into v0");
-    expect_bf16_forms(2, 8, 4, 1'b0, 1, "masked into v2");
-    expect_bf16_forms(0, 8, 4, 1'b1, 1, "unmasked into v0");
+    expect_bf16_widening(0, 8, 4, 1'b0, 0, "masked into v0");
+    expect_bf16_widening(2, 8, 4, 1'b0, 1, "masked into v2");
+    expect_bf16_widening(0, 8, 4, 1'b1, 1, "unmasked into v0");
     expect_verdict(vfncvtbf16(0, 8, 1'b0), 0, "masked vfncvtbf16.f.f.w into v0");
     expect_verdict(vfncvtbf16(1, 8, 1'b0), 1, "masked vfncvtbf16.f.f.w into v1");
 
@@ -109,11 +109,11 @@
     // Check vl=0 and vill
     setvl(0, 16, 0, vl);
     check(vl == 0, "vsetvli avl 0 at e16");
-    expect_bf16_forms(8, 16, 24, 1'b1, 1, "at vl 0");
+    expect_bf16_widening(8, 16, 24, 1'b1, 1, "at vl 0");
     expect_verdict(vfncvtbf16(8, 16), 1, "vfncvtbf16.f.f.w at vl 0");
     setvl(8, 16, 5, vl);
     check(vl == 0, "e16 mf8 sets vill");
-    expect_bf16_forms(8, 16, 24, 1'b1, 0, "under vill");
+    expect_bf16_widening(8, 16, 24, 1'b1, 0, "under vill");
     expect_verdict(vfncvtbf16(8, 16), 0, "vfncvtbf16.f.f.w under vill");
     drain("after the BF16 verdicts");
   endtask
