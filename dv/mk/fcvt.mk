@@ -21,15 +21,20 @@ test-fcvt:
 	@rm -rf $(FCVT_VECTORS) && mkdir -p $(FCVT_VECTORS)
 	@seed=100; \
 	( for kind in $$(python3 $(FCVT_GEN) --list); do \
-	    echo "--kind $$kind --count 1000 --seed $$seed --out $(FCVT_VECTORS)/$$kind.vec"; \
+	    count=1000; case $$kind in *bf16*) count=20000;; esac; \
+	    echo "--kind $$kind --count $$count --seed $$seed --out $(FCVT_VECTORS)/$$kind.vec"; \
 	    seed=$$((seed + 1)); \
 	  done; \
 	  echo "--kind rec7_f16 --exhaustive --out $(FCVT_VECTORS)/rec7_f16_all.vec"; \
-	  echo "--kind rsqrt7_f16 --exhaustive --out $(FCVT_VECTORS)/rsqrt7_f16_all.vec" ) \
+	  echo "--kind rsqrt7_f16 --exhaustive --out $(FCVT_VECTORS)/rsqrt7_f16_all.vec"; \
+	  echo "--kind wcvtbf16_bf16 --exhaustive --out $(FCVT_VECTORS)/wcvtbf16_bf16_all.vec"; \
+	  echo "--kind ncvtbf16_f32 --directed --out $(FCVT_VECTORS)/ncvtbf16_f32_directed.vec" ) \
 	  | xargs -P $(JOBS) -L 1 python3 $(FCVT_GEN) > $(FCVT_BUILD)/generate.log
 	@for kind in $$(python3 $(FCVT_GEN) --list); do echo "$$kind $$kind.vec"; done > $(FCVT_VECTORS)/index.txt
 	@echo "rec7_f16_all rec7_f16_all.vec" >> $(FCVT_VECTORS)/index.txt
 	@echo "rsqrt7_f16_all rsqrt7_f16_all.vec" >> $(FCVT_VECTORS)/index.txt
+	@echo "wcvtbf16_bf16_all wcvtbf16_bf16_all.vec" >> $(FCVT_VECTORS)/index.txt
+	@echo "ncvtbf16_f32_directed ncvtbf16_f32_directed.vec" >> $(FCVT_VECTORS)/index.txt
 	@echo "fcvt: $$(wc -l < $(FCVT_VECTORS)/index.txt) vector files"
 	$(fcvt_build_tb)
 	@echo "fcvt: running"

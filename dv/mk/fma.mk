@@ -5,9 +5,9 @@ FMA_SEED ?= 3
 # Operation, source format, widening, count and generator seed
 FMA_RANDOM_SETS = "fma f16 0 20000 101" "fma f32 0 20000 102" "fma f64 0 20000 103" \
 	"fma f16 1 20000 104" "fma f32 1 20000 105" "mul f16 0 5000 106" "mul f32 0 5000 107" \
-	"mul f64 0 5000 108" "mul f16 1 5000 109" "mul f32 1 5000 110"
+	"mul f64 0 5000 108" "mul f16 1 5000 109" "mul f32 1 5000 110" "fma bf16 1 20000 111"
 FMA_DIRECTED_SETS = "fma f16 0" "fma f32 0" "fma f64 0" "fma f16 1" "fma f32 1" "mul f16 0" \
-	"mul f32 0" "mul f64 0" "mul f16 1" "mul f32 1"
+	"mul f32 0" "mul f64 0" "mul f16 1" "mul f32 1" "fma bf16 1"
 
 TESTS += test-fma
 .PHONY: test-fma

@@ -16,12 +16,13 @@ except ImportError:
     sys.exit("gen_fp_vectors: softfloatpy is not installed (pip install softfloatpy)")
 
 FORMATS = {
+    "bf16": (8, 7),
     "f16": (5, 10),
     "f32": (8, 23),
     "f64": (11, 52),
 }
-WIDER = {"f16": "f32", "f32": "f64"}
-SF_TYPE = {"f16": sf.Float16, "f32": sf.Float32, "f64": sf.Float64}
+WIDER = {"bf16": "f32", "f16": "f32", "f32": "f64"}
+SF_TYPE = {"bf16": sf.BFloat16, "f16": sf.Float16, "f32": sf.Float32, "f64": sf.Float64}
 ROUNDING = [
     sf.RoundingMode.NEAR_EVEN,
     sf.RoundingMode.MIN_MAG,
@@ -252,7 +253,9 @@ def main():
     if args.wide and args.op not in ARITH_OPS:
         parser.error(f"--wide is not defined for {args.op}")
     if args.wide and args.fmt not in WIDER:
-        parser.error(f"--wide needs f16 or f32, not {args.fmt}")
+        parser.error(f"--wide needs bf16, f16 or f32, not {args.fmt}")
+    if args.fmt == "bf16" and not (args.wide and args.op == "fma"):
+        parser.error("bf16 is defined only for the widening fma")
     if args.wide_a and (not args.wide or args.op not in ("add", "sub")):
         parser.error("--wide-a needs --wide and add or sub")
     if args.count <= 0:

@@ -18,6 +18,7 @@ module spw_fcvt_slot
     input logic dst_signed_i,
     input rm_e rm_i,
     input logic rod_i,
+    input logic bf16_i = 1'b0,
     output logic [DstW-1:0] result_o,
     output fflags_t flags_o
 );
@@ -38,6 +39,8 @@ module spw_fcvt_slot
   localparam bit HasDoubleFp = (DoubleW <= 64);
   localparam bit HasFpDst = (DstW >= 16);
   localparam bit HasIntSrc = (DstW >= 16);
+  localparam bit HasBf16Src = (DstW == 32);
+  localparam bit HasBf16Dst = (DstW == 16);
 
   // Destination format, with a placeholder where the slot only produces integers
   localparam int unsigned DstExpW = (DstW == 64) ? 11 : (DstW == 32) ? 8 : 5;
@@ -45,6 +48,9 @@ module spw_fcvt_slot
   localparam int unsigned DstP = DstManW + 1;
   localparam int signed DstBias = (1 << (DstExpW - 1)) - 1;
   localparam int signed DstExpMax = (1 << DstExpW) - 1;
+  localparam int unsigned Bf16P = BF16_MAN_W + 1;
+  localparam int signed Bf16Bias = (1 << (BF16_EXP_W - 1)) - 1;
+  localparam int signed Bf16ExpMax = (1 << BF16_EXP_W) - 1;
 
   typedef logic signed [CalcW-1:0] calc_t;
 
@@ -109,8 +115,13 @@ module spw_fcvt_slot
   logic [1:0] src_size;
   logic src_int;
   logic dst_int;
+  logic bf16_src;
+  logic bf16_dst;
 
-  assign src_size = src_double_i ? 2'd2 : src_half_i ? 2'd0 : 2'd1;
+  // Read a BF16 source as the FP32 that the unit built from it
+  assign bf16_src = HasBf16Src && bf16_i;
+  assign bf16_dst = HasBf16Dst && bf16_i;
+  assign src_size = src_double_i ? 2'd2 : (src_half_i && !bf16_src) ? 2'd0 : 2'd1;
   assign src_int  = src_int_i && HasIntSrc;
   assign dst_int  = dst_int_i || !HasFpDst;
 
@@ -168,9 +179,12 @@ module spw_fcvt_slot
 
   // Place the integer point or the destination's minimum exponent with a right shift
   assign int_shift = calc_t'(SrcW - 1) - exponent;
-  assign narrow_shift = calc_t'(1 - DstBias) - exponent;
-  assign use_right = dst_int || (!src_int && src_double_i);
-  assign tiny = !dst_int && !src_int && src_double_i && (narrow_shift > 0);
+  assign narrow_shift = (bf16_dst ? calc_t'(1 - Bf16Bias) : calc_t'(1 - DstBias)) - exponent;
+  assign use_right = dst_int || (!src_int && (src_double_i || bf16_src));
+
+  // Count an FP32 subnormal as tiny for BF16, since it already sits at the minimum exponent
+  assign tiny = !dst_int && !src_int && src_double_i &&
+      ((narrow_shift > 0) || (bf16_dst && !significand[SrcW-1]));
   assign huge = (exponent >= calc_t'(DstW));
 
   // Clamp the shift to the aligned width
@@ -201,6 +215,7 @@ module spw_fcvt_slot
   logic s1_dst_signed;
   rm_e s1_rm;
   logic s1_rod;
+  logic s1_bf16_dst;
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
@@ -219,6 +234,7 @@ module spw_fcvt_slot
       s1_dst_signed <= dst_signed_i;
       s1_rm <= rm_i;
       s1_rod <= rod_i;
+      s1_bf16_dst <= bf16_dst;
     end
   end
 
@@ -257,6 +273,18 @@ module spw_fcvt_slot
         round_up(s1_rm, s1_rod, s1_sign, 1'b1, fine_round, fine_sticky);
   end
 
+  logic bf16_fine_carry;
+
+  // Round a BF16 result from an FP32 subnormal at full precision in the same way
+  always_comb begin
+    logic bf16_round;
+    logic bf16_sticky;
+    bf16_round = s1_significand[SrcW-2-Bf16P];
+    bf16_sticky = |s1_significand[SrcW-3-Bf16P:0];
+    bf16_fine_carry = s1_tiny && (&s1_significand[SrcW-2-:Bf16P]) &&
+        round_up(s1_rm, s1_rod, s1_sign, 1'b1, bf16_round, bf16_sticky);
+  end
+
   calc_t biased;
 
   // Bias the exponent for the destination format
@@ -266,7 +294,7 @@ module spw_fcvt_slot
     end else if (s1_tiny) begin
       biased = calc_t'(1);
     end else begin
-      biased = s1_exponent + calc_t'(DstBias);
+      biased = s1_exponent + (s1_bf16_dst ? calc_t'(Bf16Bias) : calc_t'(DstBias));
     end
   end
 
@@ -287,15 +315,16 @@ module spw_fcvt_slot
   logic s2_dst_signed;
   rm_e s2_rm;
   logic s2_rod;
+  logic s2_bf16_dst;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       s2_aligned <= s1_use_right ? shifted : {normalized, 2'b00};
       s2_sticky <= s1_use_right && (|lost);
       s2_biased <= biased;
-      s2_exp_over <= (biased >= calc_t'(DstExpMax));
-      s2_exp_top <= (biased == calc_t'(DstExpMax - 1));
-      s2_fine_carry <= fine_carry;
+      s2_exp_over <= biased >= (s1_bf16_dst ? calc_t'(Bf16ExpMax) : calc_t'(DstExpMax));
+      s2_exp_top <= biased == (s1_bf16_dst ? calc_t'(Bf16ExpMax - 1) : calc_t'(DstExpMax - 1));
+      s2_fine_carry <= s1_bf16_dst ? bf16_fine_carry : fine_carry;
       s2_sign <= s1_sign;
       s2_zero <= s1_zero;
       s2_infinite <= s1_infinite;
@@ -307,6 +336,7 @@ module spw_fcvt_slot
       s2_dst_signed <= s1_dst_signed;
       s2_rm <= s1_rm;
       s2_rod <= s1_rod;
+      s2_bf16_dst <= s1_bf16_dst;
     end
   end
 
@@ -368,6 +398,57 @@ module spw_fcvt_slot
     assign fp_flags = '0;
   end
 
+  logic [DstW-1:0] bf16_result;
+  fflags_t bf16_flags;
+
+  if (HasBf16Dst) begin : g_bf16_dst
+    // Round and pack a BF16 result, whose exponent range is that of FP32
+    always_comb begin
+      logic [Bf16P-1:0] kept;
+      logic round;
+      logic sticky;
+      logic inexact;
+      logic [Bf16P:0] rounded;
+      logic carry;
+      logic [BF16_MAN_W-1:0] fraction;
+      logic [BF16_EXP_W-1:0] field;
+      logic overflow;
+      logic to_infinity;
+      kept = s2_aligned[AlignW-1-:Bf16P];
+      round = s2_aligned[AlignW-1-Bf16P];
+      sticky = (|s2_aligned[AlignW-2-Bf16P:0]) || s2_sticky;
+      inexact = round || sticky;
+      rounded = {1'b0, kept} + (Bf16P + 1)'(round_up(s2_rm, 1'b0, s2_sign, kept[0], round, sticky));
+      carry = rounded[Bf16P];
+      fraction = carry ? rounded[BF16_MAN_W:1] : rounded[BF16_MAN_W-1:0];
+      field = (rounded[Bf16P] || rounded[Bf16P-1]) ? BF16_EXP_W'(s2_biased + calc_t'(carry)) : '0;
+      overflow = s2_exp_over || (s2_exp_top && carry);
+      to_infinity = (s2_rm == RM_RNE) || (s2_rm == RM_RMM) || (s2_rm == RM_RUP && !s2_sign) ||
+          (s2_rm == RM_RDN && s2_sign);
+      bf16_flags = '0;
+      if (s2_nan) begin
+        bf16_result   = BF16_QNAN;
+        bf16_flags.nv = s2_snan;
+      end else if (s2_infinite) begin
+        bf16_result = {s2_sign, {BF16_EXP_W{1'b1}}, {BF16_MAN_W{1'b0}}};
+      end else if (s2_zero) begin
+        bf16_result = {s2_sign, 15'h0};
+      end else if (overflow) begin
+        bf16_result = to_infinity ? {s2_sign, {BF16_EXP_W{1'b1}}, {BF16_MAN_W{1'b0}}} :
+            {s2_sign, {(BF16_EXP_W - 1) {1'b1}}, 1'b0, {BF16_MAN_W{1'b1}}};
+        bf16_flags.of = 1'b1;
+        bf16_flags.nx = 1'b1;
+      end else begin
+        bf16_result   = {s2_sign, field, fraction};
+        bf16_flags.uf = s2_tiny && !s2_fine_carry && inexact;
+        bf16_flags.nx = inexact;
+      end
+    end
+  end else begin : g_no_bf16_dst
+    assign bf16_result = '0;
+    assign bf16_flags  = '0;
+  end
+
   logic [DstW-1:0] int_result;
   fflags_t int_flags;
 
@@ -421,7 +502,7 @@ module spw_fcvt_slot
     end
   end
 
-  assign result_o = s2_dst_int ? int_result : fp_result;
-  assign flags_o  = s2_dst_int ? int_flags : fp_flags;
+  assign result_o = s2_dst_int ? int_result : s2_bf16_dst ? bf16_result : fp_result;
+  assign flags_o  = s2_dst_int ? int_flags : s2_bf16_dst ? bf16_flags : fp_flags;
 
 endmodule

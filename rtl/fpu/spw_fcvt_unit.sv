@@ -32,6 +32,7 @@ module spw_fcvt_unit
   logic rod;
   logic estimate;
   logic rsqrt;
+  logic bf16;
   rm_e  rm;
   ew_e  dst_ew;
 
@@ -42,6 +43,7 @@ module spw_fcvt_unit
   assign rod = (op_i == FPU_CVT_ROD_F_F);
   assign estimate = op_i inside {FPU_REC7, FPU_RSQRT7};
   assign rsqrt = (op_i == FPU_RSQRT7);
+  assign bf16 = (op_i == FPU_CVT_BF16);
   assign dst_ew = wide_dst_i ? ew_e'(sew_i + 2'd1) : sew_i;
 
   // Force truncation for the rtz and round-to-odd forms
@@ -111,6 +113,9 @@ module spw_fcvt_unit
           if (2 * DstW <= 64) source = SrcW'(pair[slot*2*DstW+:2*DstW]);
         end else if (wide_dst_i) begin
           if (DstW >= 16) source = SrcW'(a_i[slot*(DstW/2)+:DstW/2]);
+
+          // Widen a BF16 source exactly by appending zeros
+          if (DstW == 32 && bf16) source = SrcW'({a_i[slot*(DstW/2)+:DstW/2], 16'h0});
         end else begin
           source = SrcW'(a_i[slot*DstW+:DstW]);
         end
@@ -131,6 +136,7 @@ module spw_fcvt_unit
           .dst_signed_i(dst_signed),
           .rm_i        (rm),
           .rod_i       (rod),
+          .bf16_i      (bf16),
           .result_o    (cvt_result[set][slot*DstW+:DstW]),
           .flags_o     (cvt_flags[set][slot])
       );
@@ -208,7 +214,8 @@ module spw_fcvt_unit
   logic rounds;
 
   assign rounds = op_i inside {FPU_CVT_XU_F, FPU_CVT_X_F, FPU_REC7} ||
-      (op_i inside {FPU_CVT_F_XU, FPU_CVT_F_X} && !wide_dst_i) || (op_i == FPU_CVT_F_F && narrow_i);
+      (op_i inside {FPU_CVT_F_XU, FPU_CVT_F_X} && !wide_dst_i) ||
+      (op_i inside {FPU_CVT_F_F, FPU_CVT_BF16} && narrow_i);
 
   // Operations that round need a static rounding mode
   static_rounding_mode :
@@ -218,7 +225,7 @@ module spw_fcvt_unit
   // Only conversions and estimates come to this unit
   known_operation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i |-> op_i inside {[FPU_CVT_XU_F : FPU_RSQRT7]});
+      valid_i |-> op_i inside {[FPU_CVT_XU_F : FPU_RSQRT7], FPU_CVT_BF16});
 
   // A micro-op either widens, narrows or keeps its width
   one_shape :
@@ -238,6 +245,11 @@ module spw_fcvt_unit
   legal_fp_fp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i && op_i inside {FPU_CVT_F_F, FPU_CVT_ROD_F_F} |-> narrow_i || (wide_dst_i && !rod));
+
+  // BF16 conversions run only between 16-bit and 32-bit elements
+  legal_bf16 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && bf16 |-> sew_i == EW16 && (wide_dst_i || narrow_i));
 
   // Estimates keep the element width
   legal_estimate :

@@ -36,6 +36,7 @@ module spw_fma_unit
   logic has_addend;
   logic negate_product;
   logic negate_addend;
+  logic bf16_source;
   logic [63:0] multiplier_word;
   logic [63:0] multiplicand_word;
   logic [63:0] addend_word;
@@ -54,6 +55,7 @@ module spw_fma_unit
   assign has_addend = (op_i != FMA_MUL);
   assign negate_product = op_i inside {FMA_NMACC, FMA_NMSAC, FMA_NMADD, FMA_NMSUB};
   assign negate_addend = op_i inside {FMA_NMACC, FMA_MSAC, FMA_NMADD, FMA_MSUB};
+  assign bf16_source = (op_i == FMA_WMACC_BF16);
 
   assign multiplier_word = b_i;
   assign multiplicand_word = madd_form ? c_i : a_i;
@@ -120,11 +122,12 @@ module spw_fma_unit
     logic [31:0] multiplier_element;
     logic [31:0] multiplicand_element;
 
-    // Take the narrow sources of slot k from f16 element k of the low half
-    assign multiplier_element = wide_dst_i ? {16'h0, multiplier_word[16*slot+:16]} :
-        multiplier_word[32*slot+:32];
-    assign multiplicand_element = wide_dst_i ? {16'h0, multiplicand_word[16*slot+:16]} :
-        multiplicand_word[32*slot+:32];
+    // Take the narrow sources of slot k from element k of the low half. A BF16 element becomes
+    // the upper half of its exact FP32 value here, so the slot decodes it as a native FP32.
+    assign multiplier_element = bf16_source ? {multiplier_word[16*slot+:16], 16'h0} :
+        wide_dst_i ? {16'h0, multiplier_word[16*slot+:16]} : multiplier_word[32*slot+:32];
+    assign multiplicand_element = bf16_source ? {multiplicand_word[16*slot+:16], 16'h0} :
+        wide_dst_i ? {16'h0, multiplicand_word[16*slot+:16]} : multiplicand_word[32*slot+:32];
 
     spw_fma_slot #(
         .Fmt(FMT_F32)
@@ -132,7 +135,7 @@ module spw_fma_unit
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .advance_i(advance_f32),
-        .narrow_i(wide_dst_i),
+        .narrow_i(wide_dst_i && !bf16_source),
         .rm_i(rm_i),
         .has_addend_i(has_addend),
         .negate_product_i(negate_product),
@@ -260,7 +263,10 @@ module spw_fma_unit
   legal_widening :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i && wide_dst_i |-> fmt_i != FMT_F64 &&
-      op_i inside {FMA_MACC, FMA_NMACC, FMA_MSAC, FMA_NMSAC, FMA_MUL});
+      op_i inside {FMA_MACC, FMA_NMACC, FMA_MSAC, FMA_NMSAC, FMA_MUL, FMA_WMACC_BF16});
+  bf16_only_widening :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && bf16_source |-> wide_dst_i && fmt_i == FMT_F16);
   static_rounding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i |-> rm_i inside {RM_RNE, RM_RTZ, RM_RDN, RM_RUP, RM_RMM});

@@ -27,14 +27,14 @@ ROUNDING = [
     sf.RoundingMode.NEAR_MAX_MAG,
 ]
 RTZ = 1
-FORMATS = {"f16": (5, 10), "f32": (8, 23), "f64": (11, 52)}
-SF_TYPE = {"f16": sf.Float16, "f32": sf.Float32, "f64": sf.Float64}
+FORMATS = {"bf16": (8, 7), "f16": (5, 10), "f32": (8, 23), "f64": (11, 52)}
+SF_TYPE = {"bf16": sf.BFloat16, "f16": sf.Float16, "f32": sf.Float32, "f64": sf.Float64}
 NV, DZ, OF, UF, NX = 0x10, 0x08, 0x04, 0x02, 0x01
 
 # fpu_op_e codes
 OP = {
     "xu_f": 32, "x_f": 33, "rtz_xu_f": 34, "rtz_x_f": 35, "f_xu": 36, "f_x": 37,
-    "f_f": 38, "rod_f_f": 39, "rec7": 40, "rsqrt7": 41,
+    "f_f": 38, "rod_f_f": 39, "rec7": 40, "rsqrt7": 41, "cvt_bf16": 42,
 }
 EW_CODE = {8: 0, 16: 1, 32: 2, 64: 3}
 
@@ -333,7 +333,22 @@ def conversion_kinds():
     for op in ("rec7", "rsqrt7"):
         for sew in (16, 32, 64):
             kinds.append((f"{op}_{float_of[sew]}", op, sew, 0, 0, float_of[sew], float_of[sew]))
+    kinds.append(("wcvtbf16_bf16", "cvt_bf16", 16, 1, 0, "bf16", "f32"))
+    kinds.append(("ncvtbf16_f32", "cvt_bf16", 16, 0, 1, "f32", "bf16"))
     return kinds
+
+
+def bf16_narrowing_operands():
+    """FP32 values at the BF16 rounding, overflow and underflow boundaries, and special values."""
+    magnitudes = [
+        0x00000000, 0x7F800000, 0x7FC00000, 0x7FC00001, 0x7F800001, 0x7F80FFFF, 0x7FA00000,
+        0x7F7FFFFF, 0x7F7F7FFF, 0x7F7F8000, 0x7F7F8001, 0x7F7F0000, 0x7F7EFFFF, 0x7F7E8000,
+        0x00000001, 0x00007FFF, 0x00008000, 0x00008001, 0x00010000, 0x00018000, 0x00028000,
+        0x007F0000, 0x007F7FFF, 0x007F8000, 0x007F8001, 0x007FFFFF, 0x00800000, 0x00808000,
+        0x00818000, 0x3F800000, 0x3F800001, 0x3F807FFF, 0x3F808000, 0x3F808001, 0x3F818000,
+        0x3F80FFFF, 0x3FFFFFFF, 0x3FFF8000,
+    ]
+    return [value | sign for value in magnitudes for sign in (0, 0x80000000)]
 
 
 def element_result(op, src, dst, bits, rm):
@@ -348,15 +363,16 @@ def element_result(op, src, dst, bits, rm):
     return result, flags
 
 
-def micro_op(rng, kind, index, sources=None):
+def micro_op(rng, kind, index, sources=None, mode=None):
     name, op, sew, wide, narrow, src_name, dst_name = kind
     src, dst = Type(src_name), Type(dst_name)
     slots = 64 // dst.width
-    rounds = op in ("xu_f", "x_f", "rec7") or (op in ("f_xu", "f_x") and not wide) or (op == "f_f" and narrow)
+    rounds = op in ("xu_f", "x_f", "rec7") or (op in ("f_xu", "f_x") and not wide) or \
+        (op in ("f_f", "cvt_bf16") and narrow)
 
     # Drive reserved modes where the operation ignores the rounding mode
-    rm = index % 5
-    if not rounds and rng.randrange(4) == 0:
+    rm = index % 5 if mode is None else mode
+    if mode is None and not rounds and rng.randrange(4) == 0:
         rm = rng.randrange(5, 8)
 
     if sources is None:
@@ -392,7 +408,10 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the kind names")
     parser.add_argument("--count", type=int, default=1000)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--exhaustive", action="store_true", help="every input of an FP16 estimate kind")
+    parser.add_argument("--exhaustive", action="store_true",
+                        help="every input of an FP16 estimate kind or of BF16 widening")
+    parser.add_argument("--directed", action="store_true",
+                        help="boundary operands of BF16 narrowing in every rounding mode")
     parser.add_argument("--out")
     args = parser.parse_args()
 
@@ -403,15 +422,28 @@ def main():
     if args.kind not in kinds or not args.out:
         parser.error("--kind must name a kind (see --list) and --out is needed")
     kind = kinds[args.kind]
-    if args.exhaustive and not (kind[1] in ("rec7", "rsqrt7") and kind[2] == 16):
-        parser.error("--exhaustive needs an FP16 estimate kind")
+    if args.exhaustive and not (kind[1] in ("rec7", "rsqrt7") and kind[2] == 16) and \
+            args.kind != "wcvtbf16_bf16":
+        parser.error("--exhaustive needs an FP16 estimate kind or wcvtbf16_bf16")
+    if args.directed and args.kind != "ncvtbf16_f32":
+        parser.error("--directed needs ncvtbf16_f32")
     check_estimate_examples()
 
     rng = random.Random(args.seed)
     lines = []
-    if args.exhaustive:
+    if args.exhaustive and kind[1] == "cvt_bf16":
+        for index in range(1 << 15):
+            lines.append(micro_op(rng, kind, index, [2 * index, 2 * index + 1]))
+    elif args.exhaustive:
         for index in range(1 << 14):
             lines.append(micro_op(rng, kind, index, [4 * index + slot for slot in range(4)]))
+    elif args.directed:
+        operands = bf16_narrowing_operands()
+        for mode in range(5):
+            for start in range(0, len(operands), 4):
+                group = operands[start:start + 4]
+                group += rng.sample(operands, 4 - len(group))
+                lines.append(micro_op(rng, kind, len(lines), group, mode))
     else:
         for index in range(args.count):
             lines.append(micro_op(rng, kind, index))

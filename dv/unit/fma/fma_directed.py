@@ -10,9 +10,9 @@ try:
 except ImportError:
     sys.exit("fma_directed: softfloatpy is not installed (pip install softfloatpy)")
 
-FORMATS = {"f16": (5, 10), "f32": (8, 23), "f64": (11, 52)}
-WIDER = {"f16": "f32", "f32": "f64"}
-SF_TYPE = {"f16": sf.Float16, "f32": sf.Float32, "f64": sf.Float64}
+FORMATS = {"bf16": (8, 7), "f16": (5, 10), "f32": (8, 23), "f64": (11, 52)}
+WIDER = {"bf16": "f32", "f16": "f32", "f32": "f64"}
+SF_TYPE = {"bf16": sf.BFloat16, "f16": sf.Float16, "f32": sf.Float32, "f64": sf.Float64}
 ROUNDING = [
     sf.RoundingMode.NEAR_EVEN,
     sf.RoundingMode.MIN_MAG,
@@ -50,12 +50,19 @@ def from_sf(value):
     return int.from_bytes(value.to_bytes(), "big")
 
 
+def widen_bf16(bits):
+    """Widen a BF16 value to FP32 by appending zeros, which keeps a signaling NaN signaling."""
+    return sf.Float32.from_bytes((bits << 16).to_bytes(4, "big"))
+
+
 def fused(src, dst, rm, a, b, c, op):
     """Return (result, flags) of a*b+c or a*b at dst, with a and b widened exactly."""
     sf.set_rounding_mode(ROUNDING[rm])
     sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
     x, y = src.to_sf(a), src.to_sf(b)
-    if dst is not src:
+    if src.name == "bf16":
+        x, y = widen_bf16(a), widen_bf16(b)
+    elif dst is not src:
         widen = getattr(sf, f"{src.name}_to_{dst.name}")
         x, y = widen(x), widen(y)
     sf.set_exception_flags(0)
@@ -134,7 +141,7 @@ def cases(src, dst, op, rng):
             elif pick == 1:
                 c = product ^ (sign_bit if rng.getrandbits(1) else 0)
             elif pick == 2:
-                c = (product & ~sign_bit) + rng.randrange(-8, 9)
+                c = max((product & ~sign_bit) + rng.randrange(-8, 9), 0)
                 c |= rng.getrandbits(1) << (dst.width - 1)
             else:
                 c = dst.pack(rng.getrandbits(1), rng.randrange(1, 2 * dst.bias), rng.getrandbits(dst.man_w))
@@ -161,7 +168,7 @@ def cases(src, dst, op, rng):
                 a = src.value(rng.getrandbits(1), rng.randrange(-3, 4), rng.getrandbits(src.man_w))
             b = src.value(rng.getrandbits(1), rng.randrange(0, src.bias), rng.getrandbits(src.man_w))
             product, _ = exact_product(src, dst, a, b)
-            c = (product + rng.randrange(-3, 4)) ^ sign_bit
+            c = max(product + rng.randrange(-3, 4), 0) ^ sign_bit
             if (c >> dst.man_w) & dst.exp_max == dst.exp_max:
                 continue
             for rm in range(5):
@@ -175,6 +182,48 @@ def cases(src, dst, op, rng):
                 for rm in range(5):
                     yield rm, largest, b, c
 
+    if src.name == "bf16":
+        yield from bf16_cases(src, dst, rng)
+
+
+def bf16_cases(src, dst, rng):
+    """Yield BF16 special operands, ties and range boundaries of the FP32 sum."""
+    # Every pairing of special operands with special accumulators
+    a_values = [0x0000, 0x8000, 0x0001, 0x807F, 0x0080, 0x3F80, 0xBFC0, 0x7F7F, 0xFF7F, 0x7F80, 0xFF80,
+                0x7FC0, 0xFFC1, 0x7F81, 0xFFA0]
+    c_values = [0x00000000, 0x80000000, 0x00000001, 0x80800000, 0x3F800000, 0x7F7FFFFF, 0x7F800000,
+                0xFF800000, 0x7FC00000, 0x7F800001, 0xFFC00123]
+    for a in a_values:
+        for b in a_values:
+            for c in c_values:
+                yield rng.randrange(5), a, b, c
+
+    # Products at a quarter, a half and three quarters of the accumulator's ulp, in every mode
+    for _ in range(60):
+        c_exp = rng.randrange(40, 2 * dst.bias - 40)
+        c = dst.pack(rng.getrandbits(1), c_exp, rng.getrandbits(dst.man_w))
+        half_ulp = c_exp - dst.man_w - 1
+        a = src.pack(rng.getrandbits(1), half_ulp - dst.bias + src.bias + rng.randrange(-1, 2), 0)
+        b = src.value(rng.getrandbits(1), 0, rng.choice([0, 1 << (src.man_w - 1)]))
+        for rm in range(5):
+            yield rm, a, b, c
+
+    # Sums that round to the largest finite value or overflow
+    largest = dst.pack(0, dst.exp_max - 1, (1 << dst.man_w) - 1)
+    for sign in (0, 1):
+        for b in (0x3F80, 0x3F7F, 0x3F81, 0x3FC0):
+            a = src.pack(sign, dst.exp_max - 1 - dst.man_w - 1, 0)
+            for rm in range(5):
+                yield rm, a, b, largest | (sign << (dst.width - 1))
+
+    # Sums at the smallest normal of the accumulator, where tininess after rounding decides underflow
+    smallest = dst.pack(0, 1, 0)
+    for low in (0x0001, 0x0003, 0x007F):
+        for b in (0x3700, 0x3780, 0x3800, 0xB700):
+            for sign in (0, 1):
+                for rm in range(5):
+                    yield rm, low | (sign << 15), b, smallest | ((sign ^ 1) << (dst.width - 1))
+
 
 def main():
     parser = argparse.ArgumentParser(description="Write directed FMA vectors")
@@ -184,6 +233,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
+    if args.fmt == "bf16" and not (args.wide and args.op == "fma"):
+        parser.error("bf16 is defined only for the widening fma")
 
     src = Format(args.fmt)
     dst = Format(WIDER[args.fmt]) if args.wide else src

@@ -25,6 +25,7 @@ module tb_fma_unit;
     string kind;
     string format_name;
     fp_fmt_e source_fmt;
+    bit bf16;
     bit widening;
     string path;
     int source_w;
@@ -242,10 +243,12 @@ module tb_fma_unit;
       entry.kind = kind;
       entry.format_name = format_name;
       unique case (format_name)
+        "bf16":  entry.source_fmt = FMT_F16;
         "f16":   entry.source_fmt = FMT_F16;
         "f32":   entry.source_fmt = FMT_F32;
         default: entry.source_fmt = FMT_F64;
       endcase
+      entry.bf16 = (format_name == "bf16");
       entry.widening = (widening != 0);
       entry.path = path;
       entry.source_w = format_width(entry.source_fmt);
@@ -282,6 +285,8 @@ module tb_fma_unit;
     files[index].next_mode = (mode + 1) % 5;
     if (files[index].kind == "mul") begin
       code = FMA_MUL;
+    end else if (files[index].bf16) begin
+      code = FMA_WMACC_BF16;
     end else if (files[index].widening) begin
       code = fma_op_e'($urandom_range(3));
     end else begin
