@@ -5,7 +5,8 @@ Conversion and estimate unit
 micro-op per cycle and returns its result word exactly three cycles later
 (``FCVT_LATENCY`` in ``spw_if_pkg``). It executes every single-width,
 widening and narrowing conversion between integers and FP formats and
-between FP formats, including round to odd, and the ``vfrec7`` and
+between FP formats, including round to odd and the BF16 conversions
+``vfwcvtbf16.f.f.v`` and ``vfncvtbf16.f.f.w``, and the ``vfrec7`` and
 ``vfrsqrt7`` estimates. Format conversion follows the fast format conversion
 algorithm of the Vector Floating-Point Unit (VFPU) Design Document (section
 Fast Format Conversion Algorithm): normal values are rebiased and padded, and
@@ -43,7 +44,7 @@ Ports
    * - ``op_i``
      - in
      - ``fpu_op_e``
-     - ``FPU_CVT_XU_F`` to ``FPU_RSQRT7``
+     - ``FPU_CVT_XU_F`` to ``FPU_RSQRT7``, or ``FPU_CVT_BF16``
    * - ``sew_i``
      - in
      - ``ew_e``
@@ -116,6 +117,9 @@ its flags ``flags_o[k]`` belong to destination element ``k``.
 
 Widening and narrowing at SEW 8 exist only between 8-bit integers and FP16
 (``vfwcvt.f.x[u].v`` and ``vfncvt.x[u].f.w`` with their rtz forms).
+``FPU_CVT_BF16`` arrives only at SEW 16, with ``wide_dst_i`` for two BF16
+sources to two FP32 results or with ``narrow_i`` for four FP32 sources to
+four BF16 results.
 
 Operations
 ----------
@@ -141,6 +145,10 @@ Operations
      - OF, NX
    * - ``FPU_CVT_F_F``
      - ``vfwcvt.f.f.v`` and ``vfncvt.f.f.w``
+     - Exact when widening, ``rm_i`` when narrowing
+     - NV, OF, UF, NX
+   * - ``FPU_CVT_BF16``
+     - ``vfwcvtbf16.f.f.v`` and ``vfncvtbf16.f.f.w``
      - Exact when widening, ``rm_i`` when narrowing
      - NV, OF, UF, NX
    * - ``FPU_CVT_ROD_F_F``
@@ -189,6 +197,17 @@ bits for the 16-bit slots and 16 bits for the 8-bit slots.
        then select the result word
      - Select the result word
 
+BF16 has the exponent range of FP32, so the BF16 conversions reuse the FP32
+decode and bias. The widening source select places a BF16 source in the
+upper half of an FP32 operand, and the 32-bit slot decodes it as a native
+FP32 on the right-shift path with a shift of zero. A subnormal therefore
+stays subnormal and the result is exact. For narrowing, each 16-bit slot
+decodes its FP32 source as it does for FP16, with the BF16 bias and
+exponent limits chosen in the existing muxes, and rounds in a second pack
+block of 8-bit precision beside the FP16 one. The result select in stage 3
+takes the BF16 block's output. Neither conversion adds a logic level in
+front of the existing selects.
+
 The third stage holds one carry-propagate add of at most 64 bits. A negative
 integer result is formed in the same adder as its rounding increment, as
 ``~magnitude + !increment``, to avoid a second carry chain.
@@ -226,6 +245,15 @@ one binade below that value, and UF is raised when a tiny result is also
 inexact. Round to odd truncates and sets the LSB of an inexact result, and it
 gives the largest finite value with OF and NX on overflow.
 
+Every FP32 source below the smallest normal is tiny for BF16, since the two
+formats share that value. The slot marks an FP32 subnormal as tiny in stage 1
+and decides in stage 2, at 8-bit precision, whether rounding with an
+unbounded exponent reaches the smallest normal. For example, 0x007F8000
+rounds to 0x0080 in RNE but stays below the smallest normal at 8-bit
+precision, so it raises UF and NX.
+A BF16 NaN result is 0x7FC0 and an FP32 NaN result from BF16 is 0x7FC00000,
+and a signaling NaN raises NV in both directions.
+
 Estimates
 ---------
 
@@ -260,15 +288,21 @@ from round towards zero. Expected estimates come from a Python model in
 ``dv/unit/fcvt/gen_fcvt_vectors.py`` written from the specification text,
 with its own table computation.
 
-There are 60 kinds, which cover every operation, every shape and every
-format pair. Each kind has 1,000 micro-ops with the rounding mode cycling
-through all five modes, and the operations that ignore the rounding mode also
-see reserved modes. The operands mix zeros, infinities, quiet and signaling
+There are 62 kinds, which cover every operation, every shape and every
+format pair. Each kind has 1,000 micro-ops, or 20,000 for the two BF16
+kinds, with the rounding mode cycling through all five modes, and the
+operations that ignore the rounding mode also see reserved modes. The operands mix zeros, infinities, quiet and signaling
 NaNs, subnormals, random encodings, values at and around the integer range
 limits with every rounding pattern below the integer point, values around
 the overflow and subnormal thresholds of narrowing, and integers with
 halfway patterns below the destination precision. ``vfrec7`` and
-``vfrsqrt7`` at FP16 are also run on all 65,536 inputs. Half of the kinds run
+``vfrsqrt7`` at FP16 are also run on all 65,536 inputs, and so is BF16
+widening. A directed BF16 narrowing file of 95 micro-ops runs 76 FP32 values
+in all five modes: zeros, infinities, quiet and signaling NaNs (including
+payloads only in the low half), the largest finite values and the halfway
+points around them, FP32 subnormals at and around every BF16 rounding
+boundary, the smallest normal, and halfway cases at 1.0, each with both
+signs. Half of the kinds run
 back to back and the other half with random idle cycles. The first kind then
 runs again with a reset asserted for two cycles at micro-op 500, while three
 micro-ops are in flight and a fourth is offered. ``valid_o`` must stay low
@@ -289,6 +323,6 @@ through the same testbench.
    * - Target
      - Result
    * - ``make test-fcvt``
-     - 93,765 micro-ops passed, 0 failed
+     - 166,628 micro-ops passed, 0 failed
    * - ``make test-fcvt-sweep``
      - 583,014 micro-ops passed, 0 failed

@@ -4,9 +4,9 @@ FMA unit
 ``spw_fma_unit`` is the fused multiply-add unit of a lane. It takes one 64-bit
 lane word from each of three sources per cycle and returns one result word
 exactly five cycles later, with one set of flags per element. It executes
-``vfmul``, the eight multiply-add forms (``vfmacc`` to ``vfnmsub``), and the
-widening ``vfwmul`` and ``vfwmacc`` to ``vfwnmsac``. Every result is rounded
-once.
+``vfmul``, the eight multiply-add forms (``vfmacc`` to ``vfnmsub``), the
+widening ``vfwmul`` and ``vfwmacc`` to ``vfwnmsac``, and the BF16 widening
+``vfwmaccbf16``. Every result is rounded once.
 
 The unit follows the Booth and CSA multiply-add of the vector FP reference
 design (sections on the FMA algorithm and on SIMD packing). One radix-4 Booth
@@ -21,6 +21,14 @@ Widening runs on the wide format. The narrow sources are converted exactly on
 the way into the array, which keeps subnormal inputs unnormalized at the
 narrow format's minimum exponent. A widening FMA whose f16 subnormals feed an
 f32 accumulator is therefore exact up to the single rounding.
+
+``vfwmaccbf16`` runs on the f32 paths in the same way. BF16 has the exponent
+range of f32, so the widening operand select places each BF16 source in the
+upper half of an f32 operand with 16 zero bits below it, and the f32 path
+decodes that operand as a native f32. This is exact for every BF16 value,
+subnormals and NaNs included, and it adds no logic level in front of the
+array because it is one more input of the existing select. The result, its
+NaN and its flags are those of an f32 ``vfmacc`` on the widened sources.
 
 Ports
 -----
@@ -86,7 +94,7 @@ Ports
      - Flags of result slot k in entry k, zero for unused slots
 
 Element k of a source or result of width W sits at bits ``[k*W +: W]``. With
-``wide_dst_i`` the narrow sources hold two f16 or one f32 element in
+``wide_dst_i`` the narrow sources hold two f16, two BF16 or one f32 element in
 ``a_i[31:0]`` and ``b_i[31:0]``, and their upper halves are ignored.
 ``c_i`` and ``result_o`` hold two f32 or one f64 element.
 
@@ -123,9 +131,13 @@ The unit applies the operand roles of the RISC-V V specification (sections
      - -(vs1 * vd) + vs2
    * - ``FMA_MUL``
      - vs2 * vs1, with no addend
+   * - ``FMA_WMACC_BF16``
+     - (vs1 * vs2) + vd, with BF16 sources
 
-Widening operations use ``FMA_MACC`` to ``FMA_NMSAC`` and ``FMA_MUL``. An
-assertion flags any other code with ``wide_dst_i``.
+Widening operations use ``FMA_MACC`` to ``FMA_NMSAC``, ``FMA_MUL`` and
+``FMA_WMACC_BF16``. ``FMA_WMACC_BF16`` arrives only with ``wide_dst_i`` and
+``fmt_i`` at ``FMT_F16``, which is SEW 16. Assertions flag any other code with
+``wide_dst_i`` and any other shape of ``FMA_WMACC_BF16``.
 
 Pipeline
 --------
@@ -268,7 +280,7 @@ it. It takes about 30 seconds on 8 cores.
 
    * - Vector set
      - Vectors
-   * - ``fma`` at f16, f32 and f64, and widening from f16 and f32
+   * - ``fma`` at f16, f32 and f64, and widening from f16, f32 and BF16
      - 20,000 each
    * - ``mul`` at the same five forms
      - 5,000 each
@@ -276,13 +288,22 @@ it. It takes about 30 seconds on 8 cores.
      - About 900 to 1,150
    * - Directed ``mul`` cases per form
      - 450 to 650
+   * - Directed ``fma`` cases widening from BF16
+     - 4,063
 
 The directed cases cover exact cancellation to zero in every mode, products in
 and around the subnormal range, results just below the smallest normal where
 tininess after rounding decides UF, f16 and f32 subnormals of both factors
 into a wide accumulator, every alignment distance of the addend, deep
 cancellation against the rounded product, and overflow in every mode and
-sign.
+sign. The BF16 set adds every pairing of special BF16 sources (zeros,
+subnormals, the smallest normal, the largest finite value, infinities, quiet
+and signaling NaNs) with special f32 accumulators, products at a quarter, a
+half and three quarters of the accumulator's ulp in every mode, sums that
+round to the largest finite value or overflow, and sums at the smallest
+normal where tininess after rounding decides UF. Its expected values come
+from softfloatpy's ``f32_mulAdd`` on sources widened by appending 16 zero
+bits, which keeps a signaling NaN signaling.
 
 The testbench interleaves all vector files at random, so operations of
 different formats follow each other back to back. It packs a different vector
@@ -295,7 +316,8 @@ and checks the five-cycle latency. It leaves an idle cycle at random, and
 
 You can run larger sweeps with the same binary. Write a manifest with one
 line per vector file (``fma f32 0 path`` for the operation, source format,
-widening flag and path), and pass it with ``+manifest=``.
+widening flag and path), and pass it with ``+manifest=``. A file of format
+``bf16`` runs as ``FMA_WMACC_BF16``.
 
 Timing and area
 ---------------
