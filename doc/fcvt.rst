@@ -204,8 +204,8 @@ FP32 on the right-shift path with a shift of zero. A subnormal therefore
 stays subnormal and the result is exact. For narrowing, each 16-bit slot
 decodes its FP32 source as it does for FP16, with the BF16 bias and
 exponent limits chosen in the existing muxes, and rounds in a second pack
-block of 8-bit precision beside the FP16 one. The result select in stage 3
-takes the BF16 block's output. Neither conversion adds a logic level in
+block of 8-bit precision beside the FP16 one. For a BF16 micro-op the
+result select in stage 3 takes that block's output. Neither conversion adds a logic level in
 front of the existing selects.
 
 The third stage holds one carry-propagate add of at most 64 bits. A negative
@@ -251,6 +251,7 @@ and decides in stage 2, at 8-bit precision, whether rounding with an
 unbounded exponent reaches the smallest normal. For example, 0x007F8000
 rounds to 0x0080 in RNE but stays below the smallest normal at 8-bit
 precision, so it raises UF and NX.
+
 A BF16 NaN result is 0x7FC0 and an FP32 NaN result from BF16 is 0x7FC00000,
 and a signaling NaN raises NV in both directions.
 
