@@ -44,6 +44,7 @@ module m33_fcvt_slot_legal
       .dst_signed_i(dst_signed_i),
       .rm_i        (rm_i),
       .rod_i       (rod_i),
+      .bf16_i      (1'b0),
       .result_o    (result_o),
       .flags_o     (flags_o)
   );

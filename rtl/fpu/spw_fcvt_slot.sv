@@ -18,7 +18,7 @@ module spw_fcvt_slot
     input logic dst_signed_i,
     input rm_e rm_i,
     input logic rod_i,
-    input logic bf16_i = 1'b0,
+    input logic bf16_i,
     output logic [DstW-1:0] result_o,
     output fflags_t flags_o
 );
