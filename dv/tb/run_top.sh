@@ -12,7 +12,10 @@ jobs=${JOBS:-$(nproc)}
 # testbench is what catches a hang and a loaded machine can double a run
 timeout_seconds=${TEST_TIMEOUT:-3600}
 verilator=${VERILATOR:-verilator}
-opt=${TB_OPT:--O0}
+# Optimize the model, because the tests then run several times faster for little more build time.
+# The initialization code runs once, so it stays at -O0.
+opt=${TB_OPT:--O1}
+slow_opt=${TB_SLOW_OPT:--O0}
 
 # Start the slowest tests first, so that none of them is left running alone at the end
 slowest_first=(stress_mem_chain stress_drain_elem random_robust random_robust_reset random_mem_ext random_mixed random_permute random_mem random_int random_fdiv
@@ -20,7 +23,7 @@ slowest_first=(stress_mem_chain stress_drain_elem random_robust random_robust_re
 
 # List what the per-test data depend on, so that make coverage can tell whether they are current
 inputs() {
-  echo "verilator $("$verilator" --version) $opt timeout ${timeout_seconds}s"
+  echo "verilator $("$verilator" --version) $opt $slow_opt timeout ${timeout_seconds}s"
   find rtl dv/tb dv/ref dv/sva dv/formal dv/scripts dv/tests/cases/spike "$list" dv/sw/spike_trace.py \
     dv/coverage/spw_cover.sv dv/coverage/coverage.vlt dv/coverage/coverage_main.cpp \
     -type f ! -name '*.pyc' | LC_ALL=C sort | xargs sha256sum
@@ -50,11 +53,27 @@ compile_jobs=(-j "$jobs")
 # Share the job slots of a calling make -j instead, to keep the compile within its limit
 [[ "${MAKEFLAGS:-}" == *jobserver-auth* ]] && compile_jobs=()
 
+# Compile every fast file past 8 MB at -O0 and start it first. That is the initial block of
+# tb_top, one coroutine that holds every test task, which gcc did not finish in 18 CPU minutes at
+# -O1. Its precompiled header was made at the other level, so it goes without.
+compile_model() {
+  local large object
+  local -a overrides=()
+  mapfile -t large < <(find "$build/obj" -maxdepth 1 -name 'Vtb_top_*.cpp' ! -name '*__Slow.cpp' -size +8M \
+    -printf '%f\n' | sed 's/\.cpp$/.o/' | LC_ALL=C sort)
+  for object in "${large[@]}"; do
+    overrides+=(--eval="$object: override OPT_FAST := -O0" --eval="$object: override VK_PCH_I_FAST :=")
+  done
+  echo "test-top: compiling ${large[*]:-no large file} at -O0, the rest at $opt and $slow_opt"
+  make -C "$build/obj" -f Vtb_top.mk "${compile_jobs[@]}" OPT_FAST="$opt" OPT_SLOW="$slow_opt" \
+    "${overrides[@]}" "${large[@]}" Vtb_top
+}
+
 # shellcheck disable=SC2086
 if ! { "$verilator" --cc --exe --timing --assert --coverage-line --coverage-user --top-module tb_top \
-  -Mdir "$build/obj" -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$opt" rtl/lint/verilator.vlt \
+  -Mdir "$build/obj" -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$slow_opt" rtl/lint/verilator.vlt \
   dv/coverage/coverage.vlt $sources dv/coverage/spw_cover.sv "$PWD/dv/coverage/coverage_main.cpp" &&
-  make -C "$build/obj" -f Vtb_top.mk "${compile_jobs[@]}" OPT_FAST="$opt" OPT_SLOW="$opt"
+  compile_model
 } >"$build/build.log" 2>&1; then
   echo "test-top: the top-level build failed, so no top-level test could run"
   grep -E '^%(Error|Warning)' "$build/build.log" | sed -n 1,20p
