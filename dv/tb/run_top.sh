@@ -62,7 +62,8 @@ compile_model() {
   mapfile -t large < <(find "$build/obj" -maxdepth 1 -name 'Vtb_top_*.cpp' ! -name '*__Slow.cpp' -size +8M \
     -printf '%f\n' | sed 's/\.cpp$/.o/' | LC_ALL=C sort)
   for object in "${large[@]}"; do
-    overrides+=(--eval="$object: override OPT_FAST := -O0" --eval="$object: override VK_PCH_I_FAST :=")
+    overrides+=(--eval="$object: private override OPT_FAST := -O0" \
+      --eval="$object: private override VK_PCH_I_FAST :=")
   done
   echo "test-top: compiling ${large[*]:-no large file} at -O0, the rest at $opt and $slow_opt"
   make -C "$build/obj" -f Vtb_top.mk "${compile_jobs[@]}" OPT_FAST="$opt" OPT_SLOW="$slow_opt" \
