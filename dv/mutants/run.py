@@ -158,16 +158,22 @@ def run_one(row, work, timeout, proof_timeout):
     start = time.monotonic()
     cache_args, cache_env = compiler_cache(work)
     command = ["make", row["test"]] + MAKE_ARGS + cache_args
-    returncode, log, timed_out = run_command(command, root, timeout, cache_env)
-    (root / "mutant.log").write_text(log)
+
+    # Rerun the proofs of a row beside its test, so that a proof broken by a later edit fails the
+    # row. They count only if the test lets the mutant survive, but a row with proofs is one that
+    # survived before, and its proofs take longer than its test.
+    with ThreadPoolExecutor(max_workers=1) as pool:
+        proofs = None
+        if row.get("proof", "").strip():
+            proofs = pool.submit(prove, root, row, proof_timeout)
+        returncode, log, timed_out = run_command(command, root, timeout, cache_env)
+        (root / "mutant.log").write_text(log)
+        failed = proofs.result() if proofs else []
 
     if timed_out:
         return row, "no kill (wall-clock time-out)", "", time.monotonic() - start
     outcome, evidence = classify(returncode, log)
-
-    # Rerun the proofs of a survivor, so that a proof broken by a later edit fails the row
-    if outcome == "survived" and row.get("proof", "").strip():
-        failed = prove(root, row, proof_timeout)
+    if outcome == "survived" and proofs:
         if failed:
             outcome, evidence = "survived, proof failed", " ".join(failed)
         else:
