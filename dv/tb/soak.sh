@@ -13,25 +13,31 @@ stress_count=${SOAK_STRESS_COUNT:-4}
 jobs=${SOAK_JOBS:-3}
 timeout_seconds=${SOAK_TIMEOUT:-5400}
 opt=${SOAK_OPT:--O1}
+slow_opt=${SOAK_SLOW_OPT:--O0}
 verilator=${VERILATOR:-verilator}
 
 # Build tb_top without coverage and with optimized C++, because hundreds of runs follow. The
-# cover points stay in, because tb_top binds them, but nothing counts them.
+# cover points stay in, because tb_top binds them, but nothing counts them. The initialization code
+# and every fast file past 8 MB, the initial block of tb_top, are compiled at -O0 as in run_top.sh.
 build_top() {
-  local sources started
-  # Compile the initial block of tb_top at -O0. It holds every test task in one coroutine of
-  # 22 MB, which gcc did not finish in 18 CPU minutes at -O1, and it runs once per test.
-  local initial_object=Vtb_top_tb_top__0.o
+  local sources started object
+  local -a large overrides=()
   sources=$(awk -f dv/scripts/flatten_f.awk rtl/spw_vpu.f dv/ref/ref.f dv/tb/tb.f | awk '!seen[$0]++')
   mkdir -p "$build"
   echo "soak: building tb_top at $opt without coverage, log in $build/build.log"
   started=$SECONDS
   # shellcheck disable=SC2086
   if ! { "$verilator" --cc --exe --timing --assert --top-module tb_top -Mdir "$build/obj" \
-    -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$opt" rtl/lint/verilator.vlt $sources \
+    -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$slow_opt" rtl/lint/verilator.vlt $sources \
     dv/coverage/spw_cover.sv "$PWD/dv/tb/soak_main.cpp" &&
-    nice -n 19 make -C "$build/obj" -f Vtb_top.mk -j "$jobs" OPT_FAST="$opt" OPT_SLOW="$opt" \
-      --eval="$initial_object: override OPT_FAST := -O0" --eval="$initial_object: override VK_PCH_I_FAST :="
+    mapfile -t large < <(find "$build/obj" -maxdepth 1 -name 'Vtb_top_*.cpp' ! -name '*__Slow.cpp' \
+      -size +8M -printf '%f\n' | sed 's/\.cpp$/.o/' | LC_ALL=C sort) &&
+    for object in "${large[@]}"; do
+      overrides+=(--eval="$object: private override OPT_FAST := -O0" \
+        --eval="$object: private override VK_PCH_I_FAST :=")
+    done &&
+    nice -n 19 make -C "$build/obj" -f Vtb_top.mk -j "$jobs" OPT_FAST="$opt" OPT_SLOW="$slow_opt" \
+      "${overrides[@]}" "${large[@]}" Vtb_top
   } >"$build/build.log" 2>&1; then
     echo "soak: the build failed"
     grep -E '^%(Error|Warning)' "$build/build.log" | sed -n 1,20p
