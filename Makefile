@@ -126,7 +126,7 @@ $(FORMAL_JOBS): formal-%:
 
 # Mutants of the units whose own tests pass, failing on any row that is not killed or waived
 MUTANT_UNITS ?= dispatch sequencer lsu lane fp_add fma fcvt fdiv permute int reduce
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= 6
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --units $(MUTANT_UNITS) --work $(BUILD)/mutants --jobs $(MUTANT_JOBS)
