@@ -1,6 +1,6 @@
 DISPATCH_BUILD := $(BUILD)/dispatch
 DISPATCH_REF := $(wildcard dv/ref/spw_ref_pkg.sv)
-DISPATCH_SOURCES := -f rtl/pkg/pkg.f -f rtl/dispatch/dispatch.f \
+DISPATCH_SOURCES := -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/dispatch/dispatch.f \
 	$(if $(DISPATCH_REF),$(filter-out rtl/pkg/%,$(shell awk -f dv/scripts/flatten_f.awk dv/ref/ref.f)) +define+SPW_HAVE_REF) \
 	dv/unit/dispatch/spw_dispatch_tb_pkg.sv dv/unit/dispatch/tb_spw_dispatch.sv
 

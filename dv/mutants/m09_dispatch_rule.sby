@@ -8,7 +8,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS spw_pkg.sv spw_fp_pkg.sv spw_if_pkg.sv spw_isa_pkg.sv spw_dispatch_pkg.sv spw_decode.sv spw_legality.sv spw_vset_exec.sv spw_decode_stage.sv spw_csr_file.sv spw_layout_tags.sv spw_report_queue.sv spw_dispatch.sv m09_dispatch_rule.sv --top m09_dispatch_rule
+read_slang -D SYNTHESIS spw_pkg.sv spw_fp_pkg.sv spw_if_pkg.sv spw_isa_pkg.sv spw_fifo.sv spw_dispatch_pkg.sv spw_decode.sv spw_legality.sv spw_vset_exec.sv spw_decode_stage.sv spw_csr_file.sv spw_layout_tags.sv spw_report_queue.sv spw_dispatch.sv m09_dispatch_rule.sv --top m09_dispatch_rule
 prep -top m09_dispatch_rule
 setundef -undriven -anyseq
 
@@ -17,6 +17,7 @@ rtl/pkg/spw_pkg.sv
 rtl/pkg/spw_fp_pkg.sv
 rtl/pkg/spw_if_pkg.sv
 rtl/pkg/spw_isa_pkg.sv
+rtl/common/spw_fifo.sv
 rtl/dispatch/spw_dispatch_pkg.sv
 rtl/dispatch/spw_decode.sv
 rtl/dispatch/spw_legality.sv

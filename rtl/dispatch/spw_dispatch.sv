@@ -27,7 +27,7 @@ module spw_dispatch
     input logic mem_ready_i,
     output mem_insn_t mem_o,
     output logic mem_in_dispatch_o,
-    output logic [1:0] stores_in_dispatch_o,
+    output logic [3:0] stores_in_dispatch_o,
 
     // Results
     input logic mem_report_valid_i,
@@ -46,8 +46,19 @@ module spw_dispatch
     output logic err_clear_o
 );
 
-  // Reset release
-  logic out_of_reset_q;
+  // Issue FIFO, whose head register is the decode stage
+  logic issue_ready_q;
+  logic issue_push;
+  logic head_free;
+  logic tail_push;
+  logic tail_pop;
+  logic tail_full;
+  logic tail_empty;
+  issue_t tail_head;
+  logic [ISSUE_FILL_W-2:0] tail_count;
+  logic [ISSUE_FILL_W-1:0] issue_fill;
+  logic trap_fire;
+  logic drop_next;
 
   // Decode stage
   logic dec_valid_q;
@@ -70,6 +81,16 @@ module spw_dispatch
   logic send_reshuffle;
   logic send_fold;
   logic send_insn;
+  logic tag_send;
+  send_entry_t send_entry;
+
+  // Register stage to the sequencer and LSU
+  logic send_push;
+  logic send_pop;
+  logic send_full;
+  logic send_empty;
+  send_entry_t send_head;
+  logic [SEND_FILL_W-1:0] send_count;
 
   // Reduction folds and fault-only-first loads
   logic fold_valid;
@@ -123,17 +144,45 @@ module spw_dispatch
   layout_table_t spec_tags;
   layout_e dst_layout;
 
+  // Raise ready from the fill one cycle ahead. The last entry stays in reserve for the
+  // instruction accepted in the cycle ready falls, so decode never enters this path.
+  assign trap_fire  = report_valid_o && report_ready_i && (report_o.status != RPT_DONE);
+  assign drop_next  = trap_fire || (drop && !flush_i);
+  assign issue_fill = ISSUE_FILL_W'(dec_valid_q) + ISSUE_FILL_W'(tail_count);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_of_reset_q <= 1'b0;
+      issue_ready_q <= 1'b0;
     end else begin
-      out_of_reset_q <= 1'b1;
+      issue_ready_q <= drop_next || (issue_fill <= ISSUE_FILL_W'(ISSUE_DEPTH - 2));
     end
   end
 
-  // Accept one instruction per cycle, and drop the old stream after a trap
-  assign issue_ready_o = out_of_reset_q && (drop || ((!dec_valid_q || dec_move) && !queue_full));
+  assign issue_ready_o = issue_ready_q;
   assign issue_fire = issue_valid_i && issue_ready_o;
+
+  // Accept into decode directly when the head frees and nothing waits, else into the tail.
+  // Instructions behind a trap are accepted and dropped.
+  assign issue_push = issue_fire && !drop;
+  assign head_free = !dec_valid_q || dec_move;
+  assign tail_pop = head_free && !tail_empty;
+  assign tail_push = issue_push && !(head_free && tail_empty);
+
+  spw_fifo #(
+      .data_t(issue_t),
+      .Depth (ISSUE_DEPTH - 1)
+  ) u_issue_tail (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(drop),
+      .push_i (tail_push),
+      .data_i (issue_i),
+      .full_o (tail_full),
+      .pop_i  (tail_pop),
+      .data_o (tail_head),
+      .empty_o(tail_empty),
+      .count_o(tail_count)
+  );
 
   spw_decode_stage u_decode_stage (
       .issue_i(dec_q),
@@ -162,16 +211,14 @@ module spw_dispatch
       dec_valid_q <= 1'b0;
     end else if (drop) begin
       dec_valid_q <= 1'b0;
-    end else if (issue_fire) begin
-      dec_valid_q <= 1'b1;
-    end else if (dec_move) begin
-      dec_valid_q <= 1'b0;
+    end else if (head_free) begin
+      dec_valid_q <= !tail_empty || issue_push;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_fire && !drop) begin
-      dec_q <= issue_i;
+    if (head_free && (!tail_empty || issue_push)) begin
+      dec_q <= tail_empty ? issue_i : tail_head;
     end
   end
 
@@ -305,94 +352,147 @@ module spw_dispatch
   assign copy_reg = copy.base + vreg_t'(copy_index);
   assign copy_scratch = scratch_base(32'(copy_slot)) + preg_t'(copy_index);
 
-  // Send copies, then in-place reshuffles, then the instruction to the sequencer and LSU together
+  // Stage copies, then in-place reshuffles, then the instruction
   always_comb begin
-    insn_o = exe_q.vinsn;
-    insn_o.iid = alloc_iid;
-    insn_o.src_layout = exe_q.layout.copy[0].valid ? exe_q.layout.copy[0].layout :
+    send_entry.insn = exe_q.vinsn;
+    send_entry.insn.iid = alloc_iid;
+    send_entry.insn.src_layout = exe_q.layout.copy[0].valid ? exe_q.layout.copy[0].layout :
                         spec_tags[vreg_t'(exe_q.vinsn.vs2.base)];
-    insn_o.dst_layout = dst_layout;
+    send_entry.insn.dst_layout = dst_layout;
     if (copy_valid) begin
-      insn_o = '0;
-      insn_o.iid = alloc_iid;
-      insn_o.unit = UNIT_XLANE;
-      insn_o.op = XLN_RESHUFFLE;
-      insn_o.vd.valid = 1'b1;
-      insn_o.vd.base = copy_scratch;
-      insn_o.vd.eew = ew_e'(copy.layout[1:0]);
-      insn_o.vd.mask_layout = (copy.layout == LAYOUT_MASK);
-      insn_o.vs2.valid = 1'b1;
-      insn_o.vs2.base = preg_t'(copy_reg);
-      insn_o.vs2.eew = ew_e'(spec_tags[copy_reg][1:0]);
-      insn_o.vs2.mask_layout = (spec_tags[copy_reg] == LAYOUT_MASK);
-      insn_o.vm = 1'b1;
-      insn_o.sew = ew_e'(copy.layout[1:0]);
-      insn_o.vl = (copy.layout == LAYOUT_MASK) ? vl_t'(VLEN) : vl_t'(VLENB) >> copy.layout[1:0];
-      insn_o.evl = insn_o.vl;
-      insn_o.src_layout = spec_tags[copy_reg];
-      insn_o.dst_layout = copy.layout;
+      send_entry.insn = '0;
+      send_entry.insn.iid = alloc_iid;
+      send_entry.insn.unit = UNIT_XLANE;
+      send_entry.insn.op = XLN_RESHUFFLE;
+      send_entry.insn.vd.valid = 1'b1;
+      send_entry.insn.vd.base = copy_scratch;
+      send_entry.insn.vd.eew = ew_e'(copy.layout[1:0]);
+      send_entry.insn.vd.mask_layout = (copy.layout == LAYOUT_MASK);
+      send_entry.insn.vs2.valid = 1'b1;
+      send_entry.insn.vs2.base = preg_t'(copy_reg);
+      send_entry.insn.vs2.eew = ew_e'(spec_tags[copy_reg][1:0]);
+      send_entry.insn.vs2.mask_layout = (spec_tags[copy_reg] == LAYOUT_MASK);
+      send_entry.insn.vm = 1'b1;
+      send_entry.insn.sew = ew_e'(copy.layout[1:0]);
+      send_entry.insn.vl = (copy.layout == LAYOUT_MASK) ? vl_t'(VLEN) : vl_t'(VLENB) >> copy.layout[1:0];
+      send_entry.insn.evl = send_entry.insn.vl;
+      send_entry.insn.src_layout = spec_tags[copy_reg];
+      send_entry.insn.dst_layout = copy.layout;
     end else if (reshuffle_valid) begin
-      insn_o = '0;
-      insn_o.iid = alloc_iid;
-      insn_o.unit = UNIT_XLANE;
-      insn_o.op = XLN_RESHUFFLE;
-      insn_o.vd.valid = 1'b1;
-      insn_o.vd.base = preg_t'(reshuffle_reg);
-      insn_o.vd.eew = ew_e'(reshuffle_to[1:0]);
-      insn_o.vd.mask_layout = (reshuffle_to == LAYOUT_MASK);
-      insn_o.vs2.valid = 1'b1;
-      insn_o.vs2.base = preg_t'(reshuffle_reg);
-      insn_o.vs2.eew = ew_e'(reshuffle_from[1:0]);
-      insn_o.vs2.mask_layout = (reshuffle_from == LAYOUT_MASK);
-      insn_o.vm = 1'b1;
-      insn_o.sew = ew_e'(reshuffle_to[1:0]);
-      insn_o.vl = (reshuffle_to == LAYOUT_MASK) ? vl_t'(VLEN) : vl_t'(VLENB) >> reshuffle_to[1:0];
-      insn_o.evl = insn_o.vl;
-      insn_o.src_layout = reshuffle_from;
-      insn_o.dst_layout = reshuffle_to;
+      send_entry.insn = '0;
+      send_entry.insn.iid = alloc_iid;
+      send_entry.insn.unit = UNIT_XLANE;
+      send_entry.insn.op = XLN_RESHUFFLE;
+      send_entry.insn.vd.valid = 1'b1;
+      send_entry.insn.vd.base = preg_t'(reshuffle_reg);
+      send_entry.insn.vd.eew = ew_e'(reshuffle_to[1:0]);
+      send_entry.insn.vd.mask_layout = (reshuffle_to == LAYOUT_MASK);
+      send_entry.insn.vs2.valid = 1'b1;
+      send_entry.insn.vs2.base = preg_t'(reshuffle_reg);
+      send_entry.insn.vs2.eew = ew_e'(reshuffle_from[1:0]);
+      send_entry.insn.vs2.mask_layout = (reshuffle_from == LAYOUT_MASK);
+      send_entry.insn.vm = 1'b1;
+      send_entry.insn.sew = ew_e'(reshuffle_to[1:0]);
+      send_entry.insn.vl = (reshuffle_to == LAYOUT_MASK) ? vl_t'(VLEN) : vl_t'(VLENB) >> reshuffle_to[1:0];
+      send_entry.insn.evl = send_entry.insn.vl;
+      send_entry.insn.src_layout = reshuffle_from;
+      send_entry.insn.dst_layout = reshuffle_to;
     end else if (fold_valid) begin
-      insn_o = fold_insn(exe_q.vinsn, acc_sel_q);
-      insn_o.iid = alloc_iid;
-      insn_o.src_layout = LAYOUT_E8;
-      insn_o.dst_layout = LAYOUT_E8;
+      send_entry.insn = fold_insn(exe_q.vinsn, acc_sel_q);
+      send_entry.insn.iid = alloc_iid;
+      send_entry.insn.src_layout = LAYOUT_E8;
+      send_entry.insn.dst_layout = LAYOUT_E8;
     end else if (split_reduction(exe_q.vinsn.unit, exe_q.vinsn.op)) begin
-      insn_o.vs2 = combine_insn(exe_q.vinsn, acc_sel_q).vs2;
+      send_entry.insn.vs2 = combine_insn(exe_q.vinsn, acc_sel_q).vs2;
     end
 
-    mem_o = exe_q.mem;
-    mem_o.iid = alloc_iid;
-    mem_o.data_layout = exe_q.mem.is_store ? spec_tags[exe_q.mem.vd] : dst_layout;
-    mem_o.index_layout = spec_tags[exe_q.mem.vs2];
-    mem_o.mask_layout = spec_tags[0];
+    send_entry.is_mem = exe_q.is_mem && !copy_valid && !reshuffle_valid && !fold_valid;
+    send_entry.mem = exe_q.mem;
+    send_entry.mem.iid = alloc_iid;
+    send_entry.mem.data_layout = exe_q.mem.is_store ? spec_tags[exe_q.mem.vd] : dst_layout;
+    send_entry.mem.index_layout = spec_tags[exe_q.mem.vs2];
+    send_entry.mem.mask_layout = spec_tags[0];
   end
 
-  assign insn_valid_o = exe_seq && alloc_ready
-      && (copy_valid || reshuffle_valid || fold_valid || !exe_q.is_mem || mem_ready_i);
-  assign mem_valid_o = exe_seq && alloc_ready && !copy_valid && !reshuffle_valid && exe_q.is_mem
-      && insn_ready_i;
-  assign send_copy = insn_valid_o && insn_ready_i && copy_valid;
-  assign send_reshuffle = insn_valid_o && insn_ready_i && !copy_valid && reshuffle_valid;
-  assign send_fold = insn_valid_o && insn_ready_i && !copy_valid && !reshuffle_valid && fold_valid;
-  assign send_insn = insn_valid_o && insn_ready_i && !copy_valid && !reshuffle_valid && !fold_valid;
+  assign tag_send = exe_seq && alloc_ready && !send_full;
+  assign send_copy = tag_send && copy_valid;
+  assign send_reshuffle = tag_send && !copy_valid && reshuffle_valid;
+  assign send_fold = tag_send && !copy_valid && !reshuffle_valid && fold_valid;
+  assign send_insn = tag_send && !copy_valid && !reshuffle_valid && !fold_valid;
   assign exe_fire = exe_valid_q && alloc_ready && (!exe_seq || send_insn);
 
+  // Register stage
+  // A memory instruction leaves for the sequencer and the LSU in one cycle, when both are ready.
+  assign send_push = send_copy || send_reshuffle || send_fold || send_insn;
+
+  spw_fifo #(
+      .data_t(send_entry_t),
+      .Depth (SEND_DEPTH)
+  ) u_send_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(drop),
+      .push_i (send_push),
+      .data_i (send_entry),
+      .full_o (send_full),
+      .pop_i  (send_pop),
+      .data_o (send_head),
+      .empty_o(send_empty),
+      .count_o(send_count)
+  );
+
+  assign insn_valid_o = !send_empty && !drop && (!send_head.is_mem || mem_ready_i);
+  assign mem_valid_o = !send_empty && !drop && send_head.is_mem && insn_ready_i;
+  assign send_pop = insn_valid_o && insn_ready_i;
+  assign insn_o = send_head.insn;
+  assign mem_o = send_head.mem;
+
   // Count memory instructions not yet in the LSU
-  // The handshake cycle and decode use the major opcode only, which keeps the decoder off this
-  // path. An illegal load or store therefore counts until it leaves decode.
-  logic [2:0] mem_stage;
-  logic [2:0] store_stage;
+  // The handshake cycle and the issue FIFO go by the major opcode only, which keeps the decoder
+  // off this path. An illegal load or store therefore counts until it leaves decode.
+  logic push_mem;
+  logic push_store;
+  logic pop_mem;
+  logic pop_store;
+  logic [ISSUE_FILL_W-1:0] fifo_mem_q;
+  logic [ISSUE_FILL_W-1:0] fifo_store_q;
+  logic [SEND_FILL_W-1:0] staged_mem_q;
+  logic [SEND_FILL_W-1:0] staged_store_q;
+  logic exe_mem;
+  logic exe_store;
 
-  assign mem_stage[0] = issue_fire && !drop
+  assign push_mem = issue_push
       && (issue_i.insn[6:0] == OPC_LOAD_FP || issue_i.insn[6:0] == OPC_STORE_FP);
-  assign store_stage[0] = issue_fire && !drop && (issue_i.insn[6:0] == OPC_STORE_FP);
-  assign mem_stage[1] = dec_valid_q
-      && (dec_q.insn[6:0] == OPC_LOAD_FP || dec_q.insn[6:0] == OPC_STORE_FP);
-  assign store_stage[1] = dec_valid_q && (dec_q.insn[6:0] == OPC_STORE_FP);
-  assign mem_stage[2] = exe_seq && exe_q.is_mem;
-  assign store_stage[2] = exe_seq && exe_q.is_mem && exe_q.mem.is_store;
+  assign push_store = issue_push && (issue_i.insn[6:0] == OPC_STORE_FP);
+  assign pop_mem = dec_move && (dec_q.insn[6:0] == OPC_LOAD_FP || dec_q.insn[6:0] == OPC_STORE_FP);
+  assign pop_store = dec_move && (dec_q.insn[6:0] == OPC_STORE_FP);
+  assign exe_mem = exe_seq && exe_q.is_mem;
+  assign exe_store = exe_mem && exe_q.mem.is_store;
 
-  assign mem_in_dispatch_o = |mem_stage;
-  assign stores_in_dispatch_o = 2'(store_stage[0]) + 2'(store_stage[1]) + 2'(store_stage[2]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_mem_q <= '0;
+      fifo_store_q <= '0;
+      staged_mem_q <= '0;
+      staged_store_q <= '0;
+    end else if (drop) begin
+      fifo_mem_q <= '0;
+      fifo_store_q <= '0;
+      staged_mem_q <= '0;
+      staged_store_q <= '0;
+    end else begin
+      fifo_mem_q <= fifo_mem_q + ISSUE_FILL_W'(push_mem) - ISSUE_FILL_W'(pop_mem);
+      fifo_store_q <= fifo_store_q + ISSUE_FILL_W'(push_store) - ISSUE_FILL_W'(pop_store);
+      staged_mem_q <= staged_mem_q + SEND_FILL_W'(send_insn && exe_mem)
+          - SEND_FILL_W'(mem_valid_o && mem_ready_i);
+      staged_store_q <= staged_store_q + SEND_FILL_W'(send_insn && exe_store)
+          - SEND_FILL_W'(mem_valid_o && mem_ready_i && mem_o.is_store);
+    end
+  end
+
+  assign mem_in_dispatch_o = push_mem || (fifo_mem_q != '0) || exe_mem || (staged_mem_q != '0);
+  assign stores_in_dispatch_o = 4'(push_store) + 4'(fifo_store_q) + 4'(exe_store)
+      + 4'(staged_store_q);
 
   // Report-queue entry of the instruction, copy or reshuffle being placed. A copy leaves every
   // tag alone, because scratch registers have none.
@@ -465,8 +565,76 @@ module spw_dispatch
   );
 
 `ifndef SYNTHESIS
+  logic released_q;
+  iid_mask_t staged_q;
+
+  // Mark the cycles after the first edge out of reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= 1'b0;
+    end else begin
+      released_q <= 1'b1;
+    end
+  end
+
+  // Track the iids held in the register stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_q <= '0;
+    end else if (drop) begin
+      staged_q <= '0;
+    end else begin
+      staged_q <= (staged_q | (send_push ? iid_mask_t'(1) << alloc_iid : '0))
+          & ~(send_pop ? iid_mask_t'(1) << insn_o.iid : '0);
+    end
+  end
+
+  if (HELD_MEM_W > 4) begin : g_held_width_check
+    $error("stores_in_dispatch_o is too narrow for the stages of dispatch");
+  end
+
   no_issue_in_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !out_of_reset_q |-> !issue_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !released_q |-> !issue_ready_o);
+  issue_fill_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_fill <= ISSUE_FILL_W'(ISSUE_DEPTH));
+  ready_keeps_reserve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_ready_o && !drop |-> issue_fill <= ISSUE_FILL_W'(ISSUE_DEPTH - 1));
+  accept_within_reserve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_push |-> issue_fill < ISSUE_FILL_W'(ISSUE_DEPTH));
+  head_before_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dec_valid_q |-> tail_empty);
+  tail_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_push |-> !tail_full || tail_pop);
+  pop_only_by_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid_q && !dec_move && !drop
+    |=> dec_valid_q && $stable(
+      dec_q
+  ));
+  send_with_iid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send_push |-> alloc_valid && alloc_ready);
+  window_full_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_full |-> !send_push && !exe_fire);
+  send_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send_push |-> !send_full);
+  staged_not_duplicated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send_push |-> !staged_q[alloc_iid]);
+  staged_not_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(staged_q) == 32'(send_count));
+  staged_head_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !send_empty && !drop |-> staged_q[insn_o.iid]);
+  staged_head_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !send_empty && !send_pop && !drop |=> !send_empty && $stable(
+      send_head
+  ));
+  held_counts_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(stores_in_dispatch_o) <= HELD_MEM_MAX);
+  held_stores_are_memory :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stores_in_dispatch_o != '0 |-> mem_in_dispatch_o);
   mem_with_insn :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mem_valid_o && mem_ready_i |-> insn_valid_o && insn_ready_i);

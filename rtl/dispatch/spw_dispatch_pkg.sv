@@ -170,6 +170,26 @@ package spw_dispatch_pkg;
     vl_t new_vl;
   } rq_commit_t;
 
+  // Issue FIFO in front of decode, its head being the decode stage
+  localparam int unsigned ISSUE_DEPTH = 4;
+  localparam int unsigned ISSUE_FILL_W = $clog2(ISSUE_DEPTH + 1);
+
+  // Register stage to the sequencer and the LSU
+  localparam int unsigned SEND_DEPTH = 2;
+  localparam int unsigned SEND_FILL_W = $clog2(SEND_DEPTH + 1);
+
+  // Memory instructions and stores held in dispatch: the issue handshake, the issue FIFO, the
+  // tag stage and the register stage
+  localparam int unsigned HELD_MEM_MAX = 1 + ISSUE_DEPTH + 1 + SEND_DEPTH;
+  localparam int unsigned HELD_MEM_W = $clog2(HELD_MEM_MAX + 1);
+
+  // One entry of the register stage
+  typedef struct packed {
+    vinsn_t insn;
+    logic is_mem;
+    mem_insn_t mem;
+  } send_entry_t;
+
   // Layout of an element width code
   function automatic layout_e ew_layout(input ew_e ew);
     return layout_e'({1'b0, ew});

@@ -20,7 +20,7 @@ module spw_trap_ctrl
 
     input logic lsu_idle_i,
     input logic mem_in_dispatch_i,
-    input logic [1:0] stores_in_dispatch_i,
+    input logic [3:0] stores_in_dispatch_i,
     input logic drain_req_i,
     output logic drain_ack_o,
     input logic [5:0] store_count_i,

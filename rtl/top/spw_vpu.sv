@@ -81,7 +81,7 @@ module spw_vpu
   logic lsu_idle;
   logic [5:0] lsu_store_count;
   logic mem_in_dispatch;
-  logic [1:0] stores_in_dispatch;
+  logic [3:0] stores_in_dispatch;
 
   // Sequencer to lanes
   logic fma_uop_valid;

@@ -9,6 +9,7 @@ module tb_spw_dispatch;
 
   localparam int Timeout = 3000;
   localparam int SweepCount = 100000;
+  localparam int IssueDepth = spw_dispatch_pkg::ISSUE_DEPTH;
 
   logic clk;
   logic rst_n;
@@ -28,6 +29,8 @@ module tb_spw_dispatch;
   logic mem_valid;
   logic mem_ready;
   mem_insn_t mem;
+  logic mem_in_dispatch;
+  logic [3:0] stores_in_dispatch;
   logic mem_report_valid;
   mem_report_t mem_report;
   logic complete_valid;
@@ -55,8 +58,8 @@ module tb_spw_dispatch;
       .mem_valid_o(mem_valid),
       .mem_ready_i(mem_ready),
       .mem_o(mem),
-      .mem_in_dispatch_o(),
-      .stores_in_dispatch_o(),
+      .mem_in_dispatch_o(mem_in_dispatch),
+      .stores_in_dispatch_o(stores_in_dispatch),
       .mem_report_valid_i(mem_report_valid),
       .mem_report_i(mem_report),
       .complete_valid_i(complete_valid),
@@ -355,6 +358,85 @@ module tb_spw_dispatch;
     end
   end
 
+  // Register stage order, issue FIFO fill and memory instructions held in dispatch
+  iid_t staged_iids[$];
+  int fifo_monitor_errors;
+  int fifo_monitor_sends;
+  int fifo_full_cycles;
+  int fifo_empty_cycles;
+  int ready_falls;
+  bit ready_prev;
+  bit check_held;
+  int held_mem;
+  int held_stores;
+
+  function automatic void fifo_monitor_clear();
+    fifo_monitor_errors = 0;
+    fifo_monitor_sends = 0;
+    fifo_full_cycles = 0;
+    fifo_empty_cycles = 0;
+    ready_falls = 0;
+  endfunction
+
+  function automatic bit is_mem_word(input logic [31:0] word);
+    return word[6:0] == LOAD_FP || word[6:0] == STORE_FP;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      staged_iids.delete();
+      ready_prev <= 1'b0;
+    end else begin
+      int handshake_mem;
+      int handshake_stores;
+
+      // Compare every send with the order the register stage was filled in
+      if (dut.drop) begin
+        staged_iids.delete();
+      end else begin
+        if (insn_valid && insn_ready) begin
+          fifo_monitor_sends++;
+          if (staged_iids.size() == 0 || staged_iids[0] != insn.iid) begin
+            fifo_monitor_errors++;
+            $display("FAIL at cycle %0d: iid %0d sent out of order or never staged", cycle,
+                     insn.iid);
+          end else begin
+            void'(staged_iids.pop_front());
+          end
+          if ((mem_valid && mem_ready) != (insn.unit == UNIT_LOAD || insn.unit == UNIT_STORE)) begin
+            fifo_monitor_errors++;
+            $display("FAIL at cycle %0d: iid %0d left without its LSU half", cycle, insn.iid);
+          end
+        end
+        if (dut.send_push) begin
+          staged_iids.push_back(dut.alloc_iid);
+        end
+      end
+
+      // Count fill extremes and falls of ready that the core sees with valid high
+      if (dut.issue_fill == IssueDepth) fifo_full_cycles++;
+      if (dut.issue_fill == 0) fifo_empty_cycles++;
+      if (ready_prev && !issue_ready && issue_valid) ready_falls++;
+      ready_prev <= issue_ready;
+
+      // Memory instructions from their issue handshake until the LSU takes them
+      handshake_mem = (issue_valid && issue_ready && is_mem_word(issue_data.insn)) ? 1 : 0;
+      handshake_stores = (issue_valid && issue_ready && issue_data.insn[6:0] == STORE_FP) ? 1 : 0;
+      if (check_held) begin
+        if (int'(stores_in_dispatch) != held_stores + handshake_stores
+            || mem_in_dispatch != (held_mem + handshake_mem != 0)) begin
+          fifo_monitor_errors++;
+          $display("FAIL at cycle %0d: %0d stores and %0d memory instructions held, port says %0d and %0d",
+                   cycle, held_stores + handshake_stores, held_mem + handshake_mem,
+                   stores_in_dispatch, mem_in_dispatch);
+        end
+      end
+      held_mem = held_mem + handshake_mem - ((mem_valid && mem_ready) ? 1 : 0);
+      held_stores = held_stores + handshake_stores
+          - ((mem_valid && mem_ready && mem.is_store) ? 1 : 0);
+    end
+  end
+
   // Decode verdicts probed for the sweep
   logic [31:0] probe_insn;
   logic probe_legal;
@@ -559,6 +641,10 @@ module tb_spw_dispatch;
     issue_valid = 1'b0;
     manual_flush = 1'b0;
     discard_seen = '0;
+    check_held = 1'b0;
+    held_mem = 0;
+    held_stores = 0;
+    fifo_monitor_clear();
 
     $display("dispatch: directed tests");
     run_directed();

@@ -569,7 +569,9 @@
     accepted = 40 - issue_queue.size();
     check(reports.size() == 32, $sformatf("32 reports with completions held, got %0d",
                                           reports.size()));
-    check(accepted <= 34, $sformatf("issue stops near 32 in flight, accepted %0d", accepted));
+    check(accepted <= 32 + 1 + IssueDepth, $sformatf(
+          "issue stops at 32 in flight plus the tag stage and the issue FIFO, accepted %0d",
+          accepted));
     check(!issue_ready, "issue_ready low with 32 iids in flight");
     check(permit == '1, "every reported instruction holds permission");
     hold_complete = 1'b0;
@@ -947,6 +949,159 @@
     drain("after traffic");
   endtask
 
+  // Issue FIFO at full rate, then filled and emptied at random with valid held through ready
+  task automatic test_issue_fifo();
+    int vl;
+    int first_issue;
+    int first_sent;
+    int count;
+    bit consecutive;
+    bit in_order;
+    $display("dispatch: issue FIFO rate, fill and drain");
+    setvl(16, 32, 0, vl);
+    clear_reports();
+    issue(vadd_vv(8, 9, 10));
+    issue(vle(32, 16));
+    wait_reports(2, "tags set before the issue FIFO test");
+    drain("before the issue FIFO test");
+
+    // Accept and send one instruction per cycle when nothing stalls
+    clear_reports();
+    first_issue = issue_cycle.size();
+    first_sent = sent_log.size();
+    count = 24;
+    for (int i = 0; i < count; i++) begin
+      issue((i % 3 == 2) ? vle(32, 16) : vadd_vv(8, 9, 10));
+    end
+    wait_reports(count, "full-rate issue");
+    consecutive = (issue_cycle.size() == first_issue + count)
+        && (sent_log.size() == first_sent + count);
+    for (int i = 1; i < count && consecutive; i++) begin
+      if (issue_cycle[first_issue+i] != issue_cycle[first_issue+i-1] + 1
+          || sent_log[first_sent+i].when != sent_log[first_sent+i-1].when + 1) begin
+        consecutive = 0;
+      end
+    end
+    check(consecutive, "one instruction accepted and sent per cycle without stalls");
+    check(sent_log.size() > first_sent
+          && sent_log[first_sent].when - issue_cycle[first_issue] == 3,
+          "an instruction reaches the sequencer three cycles after its issue handshake");
+    drain("after full-rate issue");
+
+    // Stall decode and the core at random
+    clear_reports();
+    fifo_monitor_clear();
+    held_mem = 0;
+    held_stores = 0;
+    check_held = 1'b1;
+    count = 0;
+    for (int round = 0; round < 40; round++) begin
+      int burst;
+      report_ready_pct = 30 + $urandom_range(70);
+      insn_ready_pct = 20 + $urandom_range(80);
+      mem_ready_pct = 20 + $urandom_range(80);
+      max_delay = 2 + $urandom_range(20);
+      hold_complete = ($urandom_range(3) == 0);
+      burst = 10 + $urandom_range(40);
+      for (int i = 0; i < burst; i++) begin
+        unique case ($urandom_range(9))
+          0, 1, 2: issue(vadd_vv(2 * $urandom_range(15), 2 * $urandom_range(15),
+                                 2 * $urandom_range(15)));
+          3, 4: issue(vle(32, 8 * $urandom_range(3)));
+          5, 6: issue(vmem(1'b1, 3'd0, 1'b0, 2'b00, 1'b1, 5'd0, 5'd10, 3'b110,
+                           5'(8 * $urandom_range(3))));
+          7: issue(csr(3'b010, CSR_FFLAGS, 5'd0, 5'd1));
+          8: issue(csr(3'b101, CSR_VXRM, 5'($urandom_range(3)), 5'd0));
+          default: issue(opv(6'b000000, 1'b1, 5'd8, 5'd2, FVV, 5'd4));
+        endcase
+      end
+      count += burst;
+      wait_cycles($urandom_range(40));
+      hold_complete = 1'b0;
+
+      // Let the FIFO run empty now and then
+      if ($urandom_range(2) == 0) begin
+        hold_issue = 1'b1;
+        wait_cycles(10 + $urandom_range(30));
+        hold_issue = 1'b0;
+      end
+    end
+    hold_complete = 1'b0;
+    report_ready_pct = 100;
+    insn_ready_pct = 100;
+    mem_ready_pct = 100;
+    max_delay = 4;
+    wait_reports(count, "random issue FIFO traffic");
+    check_held = 1'b0;
+    in_order = (reports.size() == count);
+    for (int i = 1; i < reports.size(); i++) begin
+      if (reports[i].tag != reports[i-1].tag + 1'b1 || reports[i].status != RPT_DONE) begin
+        in_order = 0;
+      end
+    end
+    check(in_order, $sformatf(
+          "%0d instructions through the issue FIFO, each reported once, done and in order",
+          count));
+    check(fifo_monitor_errors == 0, $sformatf(
+          "register stage kept its order and the held store count matched, %0d errors",
+          fifo_monitor_errors));
+    check(fifo_monitor_sends > count / 2, $sformatf(
+          "register stage sent %0d of %0d", fifo_monitor_sends, count));
+    $display("dispatch: issue FIFO full in %0d cycles, empty in %0d, ready fell %0d times with valid high",
+             fifo_full_cycles, fifo_empty_cycles, ready_falls);
+    check(fifo_full_cycles > 0 && fifo_empty_cycles > 0 && ready_falls > 10,
+          "the issue FIFO was filled and emptied with valid held across falls of ready");
+    drain("after random issue FIFO traffic");
+
+    // Trap with the window, the tag stage and the issue FIFO full
+    $display("dispatch: trap with the issue FIFO full, drop and flush");
+    clear_reports();
+    report_ready_pct = 0;
+    hold_complete = 1'b1;
+    flush_delay = 30;
+    next_mem_fault = 1'b1;
+    next_mem_report = '0;
+    next_mem_report.trap = 1'b1;
+    next_mem_report.cause = CAUSE_LOAD_PAGE_FAULT;
+    next_mem_report.vstart = 0;
+    issue(vle(32, 4));
+    for (int i = 0; i < 44; i++) begin
+      issue((i % 2 == 0) ? vadd_vv(8, 9, 10) :
+                           vmem(1'b1, 3'd0, 1'b0, 2'b00, 1'b1, 5'd0, 5'd10, 3'b110, 5'd12));
+    end
+    for (int waited = 0; waited < Timeout && dut.issue_fill != IssueDepth; waited++) begin
+      @(posedge clk);
+    end
+    wait_cycles(2);
+    check(dut.issue_fill == IssueDepth && !issue_ready && issue_valid,
+          "issue FIFO full and ready low behind a full window");
+    check(stores_in_dispatch != 0 && mem_in_dispatch, "stores in the issue FIFO are counted");
+    report_ready_pct = 100;
+    wait_reports(1, "trap with the issue FIFO full");
+    wait_cycles(20);
+    check(reports.size() == 1 && reports[0].status == RPT_MEM_TRAP,
+          "only the trap is reported from the full pipeline");
+    check(issue_queue.size() == 0, "instructions behind the trap are accepted and dropped");
+    check(dut.issue_fill == 0 && issue_ready && stores_in_dispatch == 0 && !mem_in_dispatch
+          && !insn_valid && !mem_valid, "dispatch holds nothing while the old stream drops");
+    hold_complete = 1'b0;
+    wait_cycles(20);
+    flush_delay = 1;
+    clear_reports();
+    for (int i = 0; i < 12; i++) begin
+      issue((i % 3 == 0) ? vle(32, 16) : vadd_vv(8, 9, 10));
+    end
+    wait_reports(12, "new stream after the flush");
+    in_order = (reports.size() == 12);
+    for (int i = 0; i < reports.size(); i++) begin
+      if (reports[i].status != RPT_DONE || (i > 0 && reports[i].tag != reports[i-1].tag + 1'b1)) begin
+        in_order = 0;
+      end
+    end
+    check(in_order, "the new stream after the flush is reported in order");
+    drain("after the trap with the issue FIFO full");
+  endtask
+
   task automatic run_directed();
     test_reset();
     test_reset_traffic();
@@ -962,6 +1117,7 @@
     test_reshuffle();
     test_csr();
     test_traffic();
+    test_issue_fifo();
   endtask
 
   // Compare the decode verdict of every conversion with the model under each rounding mode
