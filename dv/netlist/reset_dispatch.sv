@@ -23,7 +23,7 @@ module reset_dispatch;
   logic insn_valid_o;
   logic mem_valid_o;
   logic mem_in_dispatch_o;
-  logic [1:0] stores_in_dispatch_o;
+  logic [3:0] stores_in_dispatch_o;
   logic [31:0] permit_o;
   logic [31:0] discard_o;
   logic err_clear_o;
