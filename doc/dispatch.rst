@@ -11,7 +11,9 @@ behind a trap. It also keeps the layout tag of every vector register and
 places a reshuffle ahead of an instruction that needs a register in another
 layout.
 
-The unit is a two-stage pipeline in front of a 32-entry report queue.
+The unit is a four-entry issue FIFO whose head is the decode stage, then the
+tag stage, which allocates the report-queue entry, and a two-entry register
+stage towards the sequencer and the LSU. The report queue has 32 entries.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +33,9 @@ The unit is a two-stage pipeline in front of a 32-entry report queue.
    * - ``spw_report_queue``
      - iid allocation, report order, permission, discard and freeing
    * - ``spw_dispatch``
-     - The two pipeline registers and the send logic
+     - The issue FIFO (decode register and a three-entry ``spw_fifo``), the
+       tag stage, the register stage (a two-entry ``spw_fifo``) and the
+       send logic
 
 Ports
 -----
@@ -50,10 +54,10 @@ unit does with them.
    * - ``issue_valid_i``, ``issue_ready_o``, ``issue_i``
      - in, out, in
      - 1, 1, ``issue_t``
-     - One instruction per cycle. Ready is low in reset, in the first cycle
-       after reset, while 32 iids are in flight and while the decode stage
-       holds an instruction that cannot move on. It is high while the old
-       stream is dropped after a trap.
+     - One instruction per cycle. Ready is a flop, high when at most two
+       issue FIFO entries were occupied in the cycle before. It is low in
+       reset and in the first cycle after reset, and high from the cycle
+       after a trap report's handshake while the old stream is dropped.
    * - ``report_valid_o``, ``report_ready_i``, ``report_o``
      - out, in, out
      - 1, 1, ``report_t``
@@ -65,18 +69,19 @@ unit does with them.
    * - ``insn_valid_o``, ``insn_ready_i``, ``insn_o``
      - out, in, out
      - 1, 1, ``vinsn_t``
-     - Instructions and reshuffles to the sequencer
+     - Instructions and reshuffles to the sequencer, from the register stage
    * - ``mem_valid_o``, ``mem_ready_i``, ``mem_o``
      - out, in, out
      - 1, 1, ``mem_insn_t``
      - Memory instructions to the LSU, in the same cycle as ``insn_o``
    * - ``mem_in_dispatch_o``, ``stores_in_dispatch_o``
      - out, out
-     - 1, 2
-     - Whether a memory instruction is in the issue handshake, the decode
-       stage or the tag stage, and how many of them are stores, for the
-       drain and the store count in trap control. The handshake cycle and
-       decode go by the major opcode only.
+     - 1, 4
+     - Whether a memory instruction is in the issue handshake, the issue
+       FIFO, the tag stage or the register stage, and how many of them are
+       stores (at most 8), for the drain and the store count in trap
+       control. The handshake cycle and the issue FIFO go by the major
+       opcode only.
    * - ``mem_report_valid_i``, ``mem_report_i``
      - in
      - 1, ``mem_report_t``
@@ -106,7 +111,9 @@ unit does with them.
 Instruction flow
 ----------------
 
-An accepted instruction enters the decode stage in the next cycle. There it
+An accepted instruction enters the issue FIFO. When the FIFO is empty it goes
+straight into the decode stage, the FIFO's head register, so it is decoded in
+the next cycle. There it
 is decoded and checked against the speculative ``vtype``, ``vl`` and
 ``vstart``, the current ``frm`` is captured with ``vxrm``, and a ``.vf``
 scalar is NaN-box checked at SEW. A ``vsetvl*`` updates the speculative
@@ -114,13 +121,29 @@ scalar is NaN-box checked at SEW. A ``vsetvl*`` updates the speculative
 checked against them. Every instruction that leaves the stage as a legal
 vector instruction sets the speculative ``vstart`` to 0.
 
-In the tag stage the instruction first sends the copies and reshuffles it
+In the tag stage the instruction first places the copies and reshuffles it
 needs, one per cycle, then the fold of a split reduction (see Reductions
-below), and then itself. Each of them takes the next iid and a
-report-queue entry. An instruction that does not enter the sequencer (an illegal one, a
-``vsetvl*`` or a CSR access) takes its entry without a handshake and is
-complete at once. A memory instruction is sent to the sequencer and the LSU
-in the same cycle, and only when both are ready.
+below), and then itself, into the register stage. Each of them takes the next
+iid and a report-queue entry as it enters. An instruction that does not enter
+the sequencer (an illegal one, a ``vsetvl*`` or a CSR access) takes its entry
+without entering the register stage and is complete at once. The tag stage
+holds while the report queue is full or both register-stage entries are
+taken, and decode holds behind it.
+
+The register stage offers its oldest entry to the sequencer in the next
+cycle. A memory instruction is sent to the sequencer and the LSU in the same
+cycle, and only when both are ready. Both stage ends look only at flops (the
+register stage's fill and the report queue's pointers), so the sequencer's
+and the LSU's ready never reach decode or the tag stage. An instruction
+accepted at issue in cycle t reaches the sequencer's input in cycle t+3 at the
+earliest.
+
+The issue FIFO is filled and drained as described in the interface document.
+``issue_ready_o`` for the next cycle is set from the number of occupied
+entries (the decode register and the three-entry ``spw_fifo`` behind it),
+which keeps the decode, hold and window terms off the ready flop. Four entries
+are the fewest that keep decode busy when a stall ends, because ready rises
+again only three cycles after decode resumes.
 
 A non-memory instruction without a scalar result is reported three cycles
 after its issue handshake when nothing older blocks it. A memory instruction
@@ -170,17 +193,18 @@ an illegal instruction, whose ``vstart`` CSR keeps its value.
 
 The report handshake is the commit point. After the handshake of a trap
 report, ``discard_o`` pulses in the next cycle for every entry younger than
-the trap, and their iids are given back at once. The decode and tag stages
-are emptied, and every instruction issued from then on is accepted and
-dropped until ``flush_i`` is seen in a later cycle. A flush in the handshake
+the trap, and their iids are given back at once. The issue FIFO, the tag
+stage and the register stage are emptied in that cycle, and every instruction
+issued from then on is accepted and dropped until ``flush_i`` is seen in a
+later cycle. A flush in the handshake
 cycle itself, or while no trap report is pending, has no effect. While the
 old stream is dropped, the speculative ``vtype``, ``vl``, ``vstart`` and
 layout tags are copied from their committed versions in every cycle.
 
 A completion that arrives in the cycle of the discard pulse for a discarded
 iid is ignored, as are scalar results and memory reports for entries that
-do not wait for them. A discarded iid can be sent again three cycles after
-the discard pulse at the earliest, so the sequencer and the LSU must not
+do not wait for them. A discarded iid can be allocated again three cycles
+after the discard pulse and reaches the sequencer a cycle later at the earliest, so the sequencer and the LSU must not
 report anything for it after the pulse, and the sequencer must hold
 ``insn_ready_i`` low while it still drains the old entry.
 
@@ -552,6 +576,21 @@ and ``vmv.x.s`` at e64 on a group copied by ``vmv4r.v`` with an e16 tag, the
 layout of ``vlm.v``, the fold and combine of every reduction kind with their
 accumulators and identities, the fault-only-first hold, and pipelined
 traffic with backpressure everywhere. A monitor checks the ``vstart`` field of every report in every part.
+
+The issue FIFO test first issues 24 instructions without stalls and checks
+that they are accepted and sent in consecutive cycles, three cycles apart
+from issue to the sequencer. It then fills and empties the FIFO at random
+for 40 rounds, with ``issue_valid_i`` held high across every fall of ready
+and the window filled by held completions, forwarded CSR accesses, random
+ready on the sequencer and the LSU and random report backpressure. Every
+instruction must be reported once, in order. A monitor compares every send
+with the order in which the register stage was filled and checks
+``stores_in_dispatch_o`` and ``mem_in_dispatch_o`` in every cycle against
+its own count of stores and memory instructions between the issue and LSU
+handshakes. Finally a trap is reported while the window, the tag stage and
+the FIFO are full. Only the trap may be reported, the waiting instructions
+are accepted and dropped, dispatch must hold nothing, and the stream after
+the flush runs in order.
 
 The sweep runs 100,000 random encodings of the OP-V, LOAD-FP and STORE-FP
 opcodes (random ``funct6``, ``vm``, width, ``mew``, ``nf`` and registers)

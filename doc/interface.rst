@@ -88,11 +88,25 @@ Issue and report
 The core issues vector instructions in program order, at most one per cycle,
 and keeps issuing younger ones without waiting for older reports. An
 instruction is accepted in a cycle where ``issue_valid_i`` and
-``issue_ready_o`` are both high. ``issue_ready_o`` is low while 32
-instructions are in flight inside the block, where an instruction stays in
-flight until it has been reported and has completed. The internal entries
-that dispatch inserts (reshuffles, scratch copies and reduction folds) count
-among the 32.
+``issue_ready_o`` are both high.
+
+Accepted instructions wait in a four-entry issue FIFO, whose oldest entry is
+the decode stage of dispatch. ``issue_ready_o`` comes straight from a flop. It
+is high in cycle t+1 when at most two FIFO entries are occupied in cycle t,
+and the fourth entry is kept in reserve for an instruction accepted in the
+last cycle before ready falls. Decode hands its instruction on only when no
+dispatch hold applies (a forwarded CSR access, a fault-only-first load) and
+the tag stage behind it moves, which needs room in the window and in the
+register stage to the sequencer. A full window therefore fills the FIFO and then lowers ``issue_ready_o``, and no
+accepted instruction is ever lost. When decode resumes in cycle t, ready
+rises again in cycle t+3, and the four entries keep decode busy until the
+next instruction arrives, so the block sustains one instruction per cycle.
+
+The window holds 32 instructions, where an instruction stays in the window
+until it has been reported and has completed. The internal entries that
+dispatch inserts (reshuffles, scratch copies and reduction folds) count among
+the 32. With the tag stage of dispatch and the issue FIFO, at most 37
+accepted instructions can be waiting for their report.
 
 Every accepted instruction of the current stream gets exactly one report, and
 reports leave in program order. The report handshake is the commit point.
@@ -124,8 +138,10 @@ Trap, discard and flush
 -----------------------
 
 After it reports a trap (illegal instruction or memory trap), the block
-discards every younger instruction it holds and then accepts and discards
-every issued instruction, without reports, until ``flush_i`` is pulsed. The
+discards every younger instruction it holds, the issue FIFO included, and then
+accepts and discards every issued instruction, without reports, until
+``flush_i`` is pulsed. ``issue_ready_o`` is high from the cycle after the
+trap report's handshake until the flush. The
 core pulses ``flush_i`` once for each trap report, in a cycle after that
 report's handshake and before it issues the first instruction of the new
 stream. A flush at any other time has no effect. A flush in the same cycle as
@@ -284,8 +300,9 @@ waits for ``drain_ack_o``.
 ``store_count_o`` in cycle t+1 is the number of vector stores pending in cycle
 t. A store issued in cycle t is therefore counted from cycle t+1. A store
 discarded behind a trap leaves the count at the latest three cycles after the
-handshake of the trap report. The count never exceeds 19 (16 in the LSU and 3
-in dispatch).
+handshake of the trap report. The count never exceeds 24 (16 in the LSU and 8
+in dispatch: the handshake cycle, four in the issue FIFO, the tag stage and
+two in the register stage to the sequencer).
 
 Reset
 -----
@@ -350,7 +367,19 @@ Dispatch to sequencer and LSU
 ``vinsn_t`` carries every legal instruction that uses the register file or
 memory, in program order, over a valid/ready handshake. Memory instructions
 also go to the LSU as ``mem_insn_t`` in the same cycle, and dispatch sends an
-instruction only when both can accept it. Each operand (``vopnd_t``) gives its
+instruction only when both can accept it. ``insn_valid_o`` of a memory
+instruction therefore follows ``mem_ready_i``, and ``mem_valid_o`` follows
+``insn_ready_i``, so neither ready may depend on its own valid.
+
+Both ports leave a two-entry register stage, so ``insn_o`` and ``mem_o`` come
+from flops and the sequencer's entry logic never shares a cycle with decode.
+An instruction accepted at issue in cycle t is offered to the sequencer in
+cycle t+3 at the earliest and enters its window in cycle t+4. The register
+stage takes one entry per cycle while it has a free entry, so it sustains one
+instruction per cycle while the sequencer is ready. Its entries already hold
+their iid and report-queue entry, which is why a discard pulse can name an
+iid that the sequencer has not yet seen. The register stage is emptied in the
+cycle of the discard pulse and sends nothing in that cycle. Each operand (``vopnd_t``) gives its
 physical base register, element width, mask layout flag and group size as a
 log2 of registers (fractional groups use one register). ``mem_insn_t`` keeps
 5-bit architectural register numbers, because memory operands are never
