@@ -587,8 +587,9 @@ instruction must be reported once, in order. A monitor compares every send
 with the order in which the register stage was filled and checks
 ``stores_in_dispatch_o`` and ``mem_in_dispatch_o`` in every cycle against
 its own count of stores and memory instructions between the issue and LSU
-handshakes. Finally a trap is reported while the window, the tag stage and
-the FIFO are full. Only the trap may be reported, the waiting instructions
+handshakes. Finally a trap is reported while the tag stage and the FIFO are
+full, once behind a full window and once behind a stalled sequencer with the
+register stage full. Only the trap may be reported, the waiting instructions
 are accepted and dropped, dispatch must hold nothing, and the stream after
 the flush runs in order.
 

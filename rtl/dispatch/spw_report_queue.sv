@@ -162,7 +162,9 @@ module spw_report_queue
   assign all_complete_o = (free_ptr_q == alloc_ptr_q);
 
   // Allocate, free and commit
-  assign full_o = (alloc_offset == PtrW'(Depth));
+  // Reuse the entry being freed in the same cycle. The register stage after allocation costs a
+  // cycle before the sequencer sees an iid again, and this wins it back.
+  assign full_o = (alloc_offset == PtrW'(Depth)) && !free_fire;
   assign alloc_ready_o = !full_o && !drop_q;
   assign alloc_fire = alloc_valid_i && alloc_ready_o;
   assign alloc_iid_o = alloc_ptr_q[IID_W-1:0];

@@ -1053,53 +1053,71 @@
           "the issue FIFO was filled and emptied with valid held across falls of ready");
     drain("after random issue FIFO traffic");
 
-    // Trap with the window, the tag stage and the issue FIFO full
-    $display("dispatch: trap with the issue FIFO full, drop and flush");
-    clear_reports();
-    report_ready_pct = 0;
-    hold_complete = 1'b1;
-    flush_delay = 30;
-    next_mem_fault = 1'b1;
-    next_mem_report = '0;
-    next_mem_report.trap = 1'b1;
-    next_mem_report.cause = CAUSE_LOAD_PAGE_FAULT;
-    next_mem_report.vstart = 0;
-    issue(vle(32, 4));
-    for (int i = 0; i < 44; i++) begin
-      issue((i % 2 == 0) ? vadd_vv(8, 9, 10) :
-                           vmem(1'b1, 3'd0, 1'b0, 2'b00, 1'b1, 5'd0, 5'd10, 3'b110, 5'd12));
-    end
-    for (int waited = 0; waited < Timeout && dut.issue_fill != IssueDepth; waited++) begin
-      @(posedge clk);
-    end
-    wait_cycles(2);
-    check(dut.issue_fill == IssueDepth && !issue_ready && issue_valid,
-          "issue FIFO full and ready low behind a full window");
-    check(stores_in_dispatch != 0 && mem_in_dispatch, "stores in the issue FIFO are counted");
-    report_ready_pct = 100;
-    wait_reports(1, "trap with the issue FIFO full");
-    wait_cycles(20);
-    check(reports.size() == 1 && reports[0].status == RPT_MEM_TRAP,
-          "only the trap is reported from the full pipeline");
-    check(issue_queue.size() == 0, "instructions behind the trap are accepted and dropped");
-    check(dut.issue_fill == 0 && issue_ready && stores_in_dispatch == 0 && !mem_in_dispatch
-          && !insn_valid && !mem_valid, "dispatch holds nothing while the old stream drops");
-    hold_complete = 1'b0;
-    wait_cycles(20);
-    flush_delay = 1;
-    clear_reports();
-    for (int i = 0; i < 12; i++) begin
-      issue((i % 3 == 0) ? vle(32, 16) : vadd_vv(8, 9, 10));
-    end
-    wait_reports(12, "new stream after the flush");
-    in_order = (reports.size() == 12);
-    for (int i = 0; i < reports.size(); i++) begin
-      if (reports[i].status != RPT_DONE || (i > 0 && reports[i].tag != reports[i-1].tag + 1'b1)) begin
-        in_order = 0;
+    // Trap with the whole pipeline full, behind a full window and then behind a stalled sequencer
+    for (int variant = 0; variant < 2; variant++) begin
+      int first_sent;
+      if (variant == 0) begin
+        $display("dispatch: trap with the issue FIFO full behind a full window, drop and flush");
+      end else begin
+        $display("dispatch: trap with the issue FIFO full behind a stalled sequencer");
       end
+      clear_reports();
+      report_ready_pct = 0;
+      hold_complete = 1'b1;
+      flush_delay = 30;
+      next_mem_fault = 1'b1;
+      next_mem_report = '0;
+      next_mem_report.trap = 1'b1;
+      next_mem_report.cause = CAUSE_LOAD_PAGE_FAULT;
+      next_mem_report.vstart = 0;
+      first_sent = sent_log.size();
+      issue(vle(32, 4));
+      if (variant == 1) begin
+        for (int waited = 0; waited < Timeout && sent_log.size() == first_sent; waited++) begin
+          @(posedge clk);
+        end
+        insn_ready_pct = 0;
+      end
+      for (int i = 0; i < (variant == 0 ? 44 : 12); i++) begin
+        issue((i % 2 == 0) ? vadd_vv(8, 9, 10) :
+                             vmem(1'b1, 3'd0, 1'b0, 2'b00, 1'b1, 5'd0, 5'd10, 3'b110, 5'd12));
+      end
+      for (int waited = 0; waited < Timeout && dut.issue_fill != IssueDepth; waited++) begin
+        @(posedge clk);
+      end
+      wait_cycles(2);
+      check(dut.issue_fill == IssueDepth && !issue_ready && issue_valid,
+            "issue FIFO full and ready low");
+      check(variant == 0 || dut.send_count == spw_dispatch_pkg::SEND_DEPTH, "register stage full");
+      check(stores_in_dispatch != 0 && mem_in_dispatch, "stores held in dispatch are counted");
+      report_ready_pct = 100;
+      wait_reports(1, "trap with the issue FIFO full");
+      wait_cycles(20);
+      check(reports.size() == 1 && reports[0].status == RPT_MEM_TRAP,
+            "only the trap is reported from the full pipeline");
+      check(issue_queue.size() == 0, "instructions behind the trap are accepted and dropped");
+      check(dut.issue_fill == 0 && issue_ready && stores_in_dispatch == 0 && !mem_in_dispatch
+            && !insn_valid && !mem_valid, "dispatch holds nothing while the old stream drops");
+      insn_ready_pct = 100;
+      hold_complete = 1'b0;
+      wait_cycles(20);
+      flush_delay = 1;
+      clear_reports();
+      first_sent = sent_log.size();
+      for (int i = 0; i < 12; i++) begin
+        issue((i % 3 == 0) ? vle(32, 16) : vadd_vv(8, 9, 10));
+      end
+      wait_reports(12, "new stream after the flush");
+      in_order = (reports.size() == 12) && (sent_log.size() == first_sent + 12);
+      for (int i = 0; i < reports.size(); i++) begin
+        if (reports[i].status != RPT_DONE
+            || (i > 0 && reports[i].tag != reports[i-1].tag + 1'b1)) begin
+          in_order = 0;
+        end
+      end
+      check(in_order, "the new stream after the flush is sent once and reported in order");
+      drain("after the trap with the issue FIFO full");
     end
-    check(in_order, "the new stream after the flush is reported in order");
-    drain("after the trap with the issue FIFO full");
   endtask
 
   task automatic run_directed();
