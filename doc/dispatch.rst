@@ -132,8 +132,8 @@ taken, and decode holds behind it.
 
 The register stage offers its oldest entry to the sequencer in the next
 cycle. A memory instruction is sent to the sequencer and the LSU in the same
-cycle, and only when both are ready. Both stage ends look only at flops (the
-register stage's fill and the report queue's pointers), so the sequencer's
+cycle, and only when both are ready. The tag stage decides from flops alone
+(the register stage's fill and the report queue's state), so the sequencer's
 and the LSU's ready never reach decode or the tag stage. An instruction
 accepted at issue in cycle t reaches the sequencer's input in cycle t+3 at the
 earliest.
@@ -158,9 +158,12 @@ Reports, permission and discard
 The report queue keeps four pointers into its 32 entries. Entries are
 allocated in program order, reported in program order, commit their layout
 tags in order once they hold permission, and are freed in order once reported
-and complete. A reshuffle counts as reported when it reaches
-the report pointer and is skipped there in one cycle without a report. An
-entry holds permission (``permit_o``) from the cycle in which every older
+and complete. A full queue takes a new allocation in the cycle it frees its
+oldest entry, which hides the register stage from the window: the sequencer
+can be offered a new instruction for an iid two cycles after it reports that
+iid complete. A reshuffle counts as reported when it reaches the report
+pointer and is skipped there in one cycle without a report. An entry holds
+permission (``permit_o``) from the cycle in which every older
 entry has been reported without a trap until it is freed.
 
 .. list-table:: Report contents
@@ -196,17 +199,18 @@ report, ``discard_o`` pulses in the next cycle for every entry younger than
 the trap, and their iids are given back at once. The issue FIFO, the tag
 stage and the register stage are emptied in that cycle, and every instruction
 issued from then on is accepted and dropped until ``flush_i`` is seen in a
-later cycle. A flush in the handshake
-cycle itself, or while no trap report is pending, has no effect. While the
-old stream is dropped, the speculative ``vtype``, ``vl``, ``vstart`` and
-layout tags are copied from their committed versions in every cycle.
+later cycle. A flush in the handshake cycle itself, or while no trap report
+is pending, has no effect. While the old stream is dropped, the speculative
+``vtype``, ``vl``, ``vstart`` and layout tags are copied from their committed
+versions in every cycle.
 
 A completion that arrives in the cycle of the discard pulse for a discarded
 iid is ignored, as are scalar results and memory reports for entries that
 do not wait for them. A discarded iid can be allocated again three cycles
-after the discard pulse and reaches the sequencer a cycle later at the earliest, so the sequencer and the LSU must not
-report anything for it after the pulse, and the sequencer must hold
-``insn_ready_i`` low while it still drains the old entry.
+after the discard pulse and offered to the sequencer one cycle later at the
+earliest, so the sequencer and the LSU must not report anything for it after
+the pulse, and the sequencer must hold ``insn_ready_i`` low while it still
+drains the old entry.
 
 vsetvl, vsetvli and vsetivli
 ----------------------------
