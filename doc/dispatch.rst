@@ -546,12 +546,18 @@ Known weaknesses
   pass per copied register.
 * Loads reshuffle a differently tagged destination even when they overwrite
   it completely, which costs one reshuffle per register.
-* The unit alone misses 400 MHz after placement. ``make synth-full`` gives
-  44,256 ASAP7 cells and +71.9 ps of WC setup slack after synthesis, but
-  after global route the output ``insn_o`` misses setup by 245.9 ps against
-  its 750 ps output budget (``make pnr PNR_DESIGNS=spw_dispatch``, stopped
-  after global route). Stitched to the sequencer, the same path has
-  +39.1 ps after synthesis (physical design document, Place and route).
+* The register stage costs a cycle of latency, so an instruction enters the
+  sequencer's window four cycles after its issue handshake at the earliest.
+  Issue throughput is not affected, and the report queue keeps the cycle out
+  of the window's turnaround by reusing an entry in the cycle it is freed.
+* The unit has not been placed or routed with the issue FIFO and the
+  register stage. ``make synth-unit-spw_dispatch`` gives 51,391 ASAP7 cells
+  and +505.1 ps of WC setup slack (+778.8 ps BC) after synthesis. The worst
+  path runs from the decode register through decode into the tag-stage
+  register, 42 cells deep. ``insn_o`` and ``mem_o`` leave the register
+  stage with +1,367.6 ps against their 750 ps output budget, and the
+  tightest output is ``stores_in_dispatch_o`` (+590.5 ps from
+  ``issue_valid_i``).
 
 Verification
 ------------
