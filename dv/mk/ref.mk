@@ -51,6 +51,15 @@ test-ref_fp:
 	  echo "--op $$op --src $$src --dst $$dst --count $(REF_VECTOR_COUNT) --seed $$seed --out $$file"; \
 	  seed=$$((seed + 1)); \
 	done | xargs -P $(JOBS) -L 1 python3 dv/unit/ref_fp/gen_ref_fp_extra.py >> $(REF_DIR)/gen.log
+	@echo "test-ref_fp: generating BF16 conversion and multiply-add files"
+	@set -o pipefail; \
+	for spec in wcvt:cvt:bf16:f32:201 ncvt:cvt:f32:bf16:202 fma:fma:bf16:f32:203; do \
+	  IFS=: read op list_op src dst seed <<< "$$spec"; \
+	  file=$(REF_VECTOR_DIR)/bf16-$$op.txt; \
+	  echo "$$list_op $$src $$dst 0 $$file" >> $(REF_DIR)/fp_list.txt; \
+	  python3 dv/unit/ref_fp/gen_ref_bf16.py --op $$op --count $(REF_VECTOR_COUNT) --seed $$seed \
+	    --out $$file >> $(REF_DIR)/gen.log || exit 1; \
+	done
 	@echo "test-ref_fp: generating integer and fixed-point vectors"
 	@python3 dv/unit/ref_fp/gen_ref_int_vectors.py --count 100 --seed 11 \
 	  --out $(REF_VECTOR_DIR)/int.txt >> $(REF_DIR)/gen.log

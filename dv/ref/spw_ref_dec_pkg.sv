@@ -249,7 +249,11 @@ package spw_ref_dec_pkg;
     OP_FREDMIN,
     OP_FREDMAX,
     OP_FWREDUSUM,
-    OP_FWREDOSUM
+    OP_FWREDOSUM,
+    // BF16
+    OP_FWCVTBF16_F_F,
+    OP_FNCVTBF16_F_F,
+    OP_FWMACCBF16
   } op_e;
 
   typedef enum logic [2:0] {
@@ -638,6 +642,7 @@ package spw_ref_dec_pkg;
                 5'b01010: op = OP_FWCVT_F_XU;
                 5'b01011: op = OP_FWCVT_F_X;
                 5'b01100: op = OP_FWCVT_F_F;
+                5'b01101: op = OP_FWCVTBF16_F_F;
                 5'b01110: op = OP_FWCVT_RTZ_XU_F;
                 5'b01111: op = OP_FWCVT_RTZ_X_F;
                 5'b10000: op = OP_FNCVT_XU_F;
@@ -648,6 +653,7 @@ package spw_ref_dec_pkg;
                 5'b10101: op = OP_FNCVT_ROD_F_F;
                 5'b10110: op = OP_FNCVT_RTZ_XU_F;
                 5'b10111: op = OP_FNCVT_RTZ_X_F;
+                5'b11101: op = OP_FNCVTBF16_F_F;
                 default:  op = OP_NONE;
               endcase
             end
@@ -689,6 +695,7 @@ package spw_ref_dec_pkg;
           6'b110100: op = OP_FWADD_W;
           6'b110110: op = OP_FWSUB_W;
           6'b111000: op = OP_FWMUL;
+          6'b111011: op = OP_FWMACCBF16;
           6'b111100: op = OP_FWMACC;
           6'b111101: op = OP_FWNMACC;
           6'b111110: op = OP_FWMSAC;
@@ -992,6 +999,27 @@ package spw_ref_dec_pkg;
             d.rounds = 1;
             d.vstart_zero = 1;
             d.fp_max_sew = 32;
+          end
+
+          // BF16 forms are reserved unless SEW is 16, and otherwise follow their FP16 forms
+          OP_FWMACCBF16: begin
+            shape(d, OPND_WIDE, OPND_SEW, src1);
+            d.rounds = 1;
+            d.fp_min_sew = 16;
+            d.fp_max_sew = 16;
+          end
+
+          OP_FWCVTBF16_F_F: begin
+            shape(d, OPND_WIDE, OPND_SEW, OPND_NONE);
+            d.fp_min_sew = 16;
+            d.fp_max_sew = 16;
+          end
+
+          OP_FNCVTBF16_F_F: begin
+            shape(d, OPND_SEW, OPND_WIDE, OPND_NONE);
+            d.rounds = 1;
+            d.fp_min_sew = 16;
+            d.fp_max_sew = 16;
           end
 
           default: ;

@@ -14,6 +14,10 @@ package spw_ref_fp_pkg;
   // Alignment headroom of the adder, above the largest product width
   localparam int ALIGN_TOP = 160;
 
+  // BF16 takes the one code of the format enum that the lanes never use, so every routine below
+  // can take it as a source or destination format
+  localparam fp_fmt_e REF_FMT_BF16 = fp_fmt_e'(2'd0);
+
   // Functions carry no_inline_task because Verilator would otherwise copy every body into each
   // caller, and the generated C++ then takes minutes to compile.
 
@@ -36,6 +40,7 @@ package spw_ref_fp_pkg;
   function automatic int exp_width(input fp_fmt_e fmt);
     /*verilator no_inline_task*/
     case (fmt)
+      REF_FMT_BF16: return BF16_EXP_W;
       FMT_F16: return F16_EXP_W;
       FMT_F32: return F32_EXP_W;
       default: return F64_EXP_W;
@@ -45,6 +50,7 @@ package spw_ref_fp_pkg;
   function automatic int man_width(input fp_fmt_e fmt);
     /*verilator no_inline_task*/
     case (fmt)
+      REF_FMT_BF16: return BF16_MAN_W;
       FMT_F16: return F16_MAN_W;
       FMT_F32: return F32_MAN_W;
       default: return F64_MAN_W;
@@ -64,6 +70,7 @@ package spw_ref_fp_pkg;
   function automatic logic [63:0] canonical_nan(input fp_fmt_e fmt);
     /*verilator no_inline_task*/
     case (fmt)
+      REF_FMT_BF16: return 64'h7fc0;
       FMT_F16: return {48'h0, F16_QNAN};
       FMT_F32: return {32'h0, F32_QNAN};
       default: return F64_QNAN;
@@ -74,10 +81,16 @@ package spw_ref_fp_pkg;
   function automatic logic [63:0] fmt_mask(input fp_fmt_e fmt);
     /*verilator no_inline_task*/
     case (fmt)
-      FMT_F16: return 64'h0000_0000_0000_ffff;
+      REF_FMT_BF16, FMT_F16: return 64'h0000_0000_0000_ffff;
       FMT_F32: return 64'h0000_0000_ffff_ffff;
       default: return '1;
     endcase
+  endfunction
+
+  // Check the NaN-boxing of a BF16 scalar, whose substitute is the BF16 canonical NaN
+  function automatic logic [63:0] unbox_bf16(input logic [63:0] value);
+    /*verilator no_inline_task*/
+    return (&value[63:16]) ? {48'h0, value[15:0]} : canonical_nan(REF_FMT_BF16);
   endfunction
 
   function automatic logic [63:0] pack(input logic sign, input int biased_exp,

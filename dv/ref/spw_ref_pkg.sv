@@ -457,6 +457,7 @@ package spw_ref_pkg;
         default: scalar = '0;
       endcase
       fscalar = (sew_bits == 64) ? frs1 : unbox_scalar(frs1, fmt);
+      if (d.op == OP_FWMACCBF16) fscalar = unbox_bf16(frs1);
 
       case (d.op)
         OP_MV_NR: begin
@@ -1137,6 +1138,9 @@ package spw_ref_pkg;
           OP_FNCVT_F_F: result = fp_convert(a, wide_fmt, fmt, frm, flags);
           OP_FNCVT_ROD_F_F: result = fp_convert(a, wide_fmt, fmt, RM_ROD, flags);
           OP_FREC7: result = fp_rec7(a, fmt, frm, flags);
+          OP_FWCVTBF16_F_F: result = fp_convert(a, REF_FMT_BF16, FMT_F32, frm, flags);
+          OP_FNCVTBF16_F_F: result = fp_convert(a, FMT_F32, REF_FMT_BF16, frm, flags);
+          OP_FWMACCBF16: result = fp_fma(b, a, old, REF_FMT_BF16, FMT_F32, 0, 0, frm, flags);
           default: result = fp_rsqrt7(a, fmt, flags);
         endcase
         if (wide_op) write_elem(int'(d.vd_reg), i, vd_bytes, result);

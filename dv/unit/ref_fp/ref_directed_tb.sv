@@ -897,6 +897,104 @@ module ref_directed_tb;
     check("group vectors", count > 0 && mismatches == 0);
   endtask
 
+  // BF16 legality and worked cases through step()
+  task automatic run_bf16();
+    test_mem mem;
+    ref_model model;
+    ref_report_t report;
+    logic [63:0] e16m1;
+    logic [31:0] acc;
+    bit all_nan;
+    e16m1 = mk_vtype(16, M1);
+    $display("ref_directed: BF16");
+
+    // BF16 spec, reserved unless SEW is 16
+    check_legal("vfwcvtbf16 e16", opv(6'b010010, 1, 2, 13, OPFVV, 4), e16m1, 0, 0, 1);
+    check_legal("vfwcvtbf16 e8", opv(6'b010010, 1, 2, 13, OPFVV, 4), mk_vtype(8, M1), 0, 0, 0);
+    check_legal("vfwcvtbf16 e32", opv(6'b010010, 1, 2, 13, OPFVV, 4), mk_vtype(32, M1), 0, 0, 0);
+    check_legal("vfwcvtbf16 e64", opv(6'b010010, 1, 2, 13, OPFVV, 4), mk_vtype(64, M1), 0, 0, 0);
+    check_legal("vfncvtbf16 e8", opv(6'b010010, 1, 4, 29, OPFVV, 2), mk_vtype(8, M1), 0, 0, 0);
+    check_legal("vfncvtbf16 e32", opv(6'b010010, 1, 4, 29, OPFVV, 2), mk_vtype(32, M1), 0, 0, 0);
+    check_legal("vfncvtbf16 e64", opv(6'b010010, 1, 4, 29, OPFVV, 2), mk_vtype(64, M1), 0, 0, 0);
+    check_legal("vfwmaccbf16.vv e8", opv(6'b111011, 1, 2, 3, OPFVV, 4), mk_vtype(8, M1), 0, 0, 0);
+    check_legal("vfwmaccbf16.vv e32", opv(6'b111011, 1, 2, 3, OPFVV, 4), mk_vtype(32, M1), 0, 0,
+                0);
+    check_legal("vfwmaccbf16.vf e64", opv(6'b111011, 1, 2, 10, OPFVF, 4), mk_vtype(64, M1), 0, 0,
+                0);
+    check_legal("vfwmaccbf16.vf e16", opv(6'b111011, 1, 2, 10, OPFVF, 4), e16m1, 0, 0, 1);
+
+    // V spec 5.2 and 13, widening and narrowing shapes of the FP16 forms
+    check_legal("vfwcvtbf16 m8", opv(6'b010010, 1, 8, 13, OPFVV, 16), mk_vtype(16, M8), 0, 0, 0);
+    check_legal("vfwcvtbf16 m4 v8", opv(6'b010010, 1, 4, 13, OPFVV, 8), mk_vtype(16, M4), 0, 0, 1);
+    check_legal("vfwcvtbf16 m4 v4", opv(6'b010010, 1, 16, 13, OPFVV, 4), mk_vtype(16, M4), 0, 0,
+                0);
+    check_legal("vfwcvtbf16 mf4", opv(6'b010010, 1, 2, 13, OPFVV, 4), mk_vtype(16, 3'b110), 0, 0, 1);
+    check_legal("vfwcvtbf16 v2,v3", opv(6'b010010, 1, 3, 13, OPFVV, 2), e16m1, 0, 0, 1);
+    check_legal("vfwcvtbf16 v2,v2", opv(6'b010010, 1, 2, 13, OPFVV, 2), e16m1, 0, 0, 0);
+    check_legal("vfwcvtbf16 v0.t vd=v0", opv(6'b010010, 0, 2, 13, OPFVV, 0), e16m1, 0, 0, 0);
+    check_legal("vfwcvtbf16 frm5", opv(6'b010010, 1, 2, 13, OPFVV, 4), e16m1, 0, 5, 1);
+    check_legal("vfwcvtbf16 vstart3", opv(6'b010010, 1, 2, 13, OPFVV, 4), e16m1, 3, 0, 1);
+    check_legal("vfncvtbf16 m1", opv(6'b010010, 1, 4, 29, OPFVV, 2), e16m1, 0, 0, 1);
+    check_legal("vfncvtbf16 odd vs2", opv(6'b010010, 1, 3, 29, OPFVV, 2), e16m1, 0, 0, 0);
+    check_legal("vfncvtbf16 v4,v4", opv(6'b010010, 1, 4, 29, OPFVV, 4), e16m1, 0, 0, 1);
+    check_legal("vfncvtbf16 v5,v4", opv(6'b010010, 1, 4, 29, OPFVV, 5), e16m1, 0, 0, 0);
+    check_legal("vfncvtbf16 frm5", opv(6'b010010, 1, 4, 29, OPFVV, 2), e16m1, 0, 5, 0);
+    check_legal("vfncvtbf16 m8", opv(6'b010010, 1, 16, 29, OPFVV, 8), mk_vtype(16, M8), 0, 0, 0);
+    check_legal("vfwmaccbf16.vv v8,v1,v9", opv(6'b111011, 1, 9, 1, OPFVV, 8), e16m1, 0, 0, 1);
+    check_legal("vfwmaccbf16.vv v8,v8,v9", opv(6'b111011, 1, 9, 8, OPFVV, 8), e16m1, 0, 0, 0);
+    check_legal("vfwmaccbf16.vv odd vd", opv(6'b111011, 1, 2, 3, OPFVV, 5), e16m1, 0, 0, 0);
+    check_legal("vfwmaccbf16.vv m8", opv(6'b111011, 1, 8, 16, OPFVV, 0), mk_vtype(16, M8), 0, 0,
+                0);
+    check_legal("vfwmaccbf16.vf frm7", opv(6'b111011, 1, 2, 10, OPFVF, 4), e16m1, 0, 7, 0);
+    check_legal("vfwmaccbf16.vf v0.t vd=v0", opv(6'b111011, 0, 2, 10, OPFVF, 0), e16m1, 0, 0, 0);
+
+    // Design review DR-15, an improperly boxed scalar becomes 0x7FC0 with no flags
+    mem   = new();
+    model = new(mem);
+    report = model.step(vsetvli(1, 2, 11'(e16m1)), 32, 0, 0, 1);
+    for (int i = 0; i < 32; i++) {model.vreg[4][2*i+1], model.vreg[4][2*i]} = 16'h3f80;
+    model.vreg[8] = '{default: 8'h00};
+    model.vreg[9] = '{default: 8'h00};
+    model.fflags = '0;
+    report = model.step(opv(6'b111011, 1, 4, 10, OPFVF, 8), 0, 0, 64'hffff_ffff_3f80_0000, 2);
+    all_nan = 1;
+    for (int i = 0; i < 32; i++) begin
+      acc = {model.vreg[8+i/16][4*(i%16)+3], model.vreg[8+i/16][4*(i%16)+2],
+             model.vreg[8+i/16][4*(i%16)+1], model.vreg[8+i/16][4*(i%16)]};
+      if (acc != 32'h7fc0_0000) all_nan = 0;
+    end
+    check("vfwmaccbf16.vf unboxed", report.status == 0 && all_nan && model.fflags == 0);
+
+    // Boxed scalar 2.0 times 1.0 plus 0
+    model.vreg[8] = '{default: 8'h00};
+    report = model.step(opv(6'b111011, 1, 4, 10, OPFVF, 8), 0, 0, 64'hffff_ffff_ffff_4000, 3);
+    check("vfwmaccbf16.vf boxed",
+          {model.vreg[8][3], model.vreg[8][2], model.vreg[8][1], model.vreg[8][0]} == 32'h4000_0000);
+
+    // Widening keeps subnormals and quiets a signaling NaN with invalid
+    {model.vreg[2][1], model.vreg[2][0]} = 16'h8001;
+    {model.vreg[2][3], model.vreg[2][2]} = 16'h7f81;
+    model.fflags = '0;
+    report = model.step(opv(6'b010010, 1, 2, 13, OPFVV, 4), 0, 0, 0, 4);
+    check("vfwcvtbf16 subnormal",
+          {model.vreg[4][3], model.vreg[4][2], model.vreg[4][1], model.vreg[4][0]} == 32'h8001_0000);
+    check("vfwcvtbf16 sNaN",
+          {model.vreg[4][7], model.vreg[4][6], model.vreg[4][5], model.vreg[4][4]} == 32'h7fc0_0000
+          && model.fflags == 5'b10000);
+
+    // Narrowing a tie at the largest finite value overflows to infinity, or stays finite by RTZ
+    {model.vreg[6][3], model.vreg[6][2], model.vreg[6][1], model.vreg[6][0]} = 32'h7f7f_8000;
+    model.fflags = '0;
+    report = model.step(opv(6'b010010, 1, 6, 29, OPFVV, 10), 0, 0, 0, 5);
+    check("vfncvtbf16 RNE overflow",
+          {model.vreg[10][1], model.vreg[10][0]} == 16'h7f80 && model.fflags == 5'b00101);
+    model.frm = 3'(RM_RTZ);
+    model.fflags = '0;
+    report = model.step(opv(6'b010010, 1, 6, 29, OPFVV, 10), 0, 0, 0, 6);
+    check("vfncvtbf16 RTZ overflow",
+          {model.vreg[10][1], model.vreg[10][0]} == 16'h7f7f && model.fflags == 5'b00001);
+  endtask
+
   task automatic run();
     passed = 0;
     failed = 0;
@@ -904,6 +1002,7 @@ module ref_directed_tb;
     run_vsetvl();
     run_smoke();
     run_examples();
+    run_bf16();
     run_int_vectors();
     run_red_vectors();
     run_int_groups();

@@ -10,6 +10,7 @@ module ref_fp_tb;
 
   function automatic fp_fmt_e parse_fmt(input string name);
     case (name)
+      "bf16":  return REF_FMT_BF16;
       "f16":   return FMT_F16;
       "f32":   return FMT_F32;
       default: return FMT_F64;
