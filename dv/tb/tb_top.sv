@@ -919,6 +919,9 @@ module tb_top;
   `include "spw_robust_tests.svh"
   `include "spw_fix_tests.svh"
 
+  // BF16 tests
+  `include "spw_bf16_tests.svh"
+
   // Hold assertions off until reset has reached every flop, because the block's own reset-time
   // checks would otherwise see the random start state at the first edge
   initial begin
@@ -951,7 +954,11 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     start_test();
-    run_named_test(test_name);
+    begin
+      bit bf16_found;
+      run_bf16_test(test_name, bf16_found);
+      if (!bf16_found) run_named_test(test_name);
+    end
     end_test();
   end
 
