@@ -738,6 +738,48 @@ module spw_cover
     }
   endgroup
 
+  covergroup bf16_ops with function sample (logic [1:0] operation, logic [2:0] vlmul, bit unmasked);
+    bf16_instruction: coverpoint operation {
+      bins vfwcvtbf16 = {0};
+      bins vfncvtbf16 = {1};
+      bins vfwmaccbf16_vv = {2};
+      bins vfwmaccbf16_vf = {3};
+    }
+    lmul: coverpoint vlmul {
+      bins mf4 = {3'b110};
+      bins mf2 = {3'b111};
+      bins m1 = {3'b000};
+      bins m2 = {3'b001};
+      bins m4 = {3'b010};
+    }
+    mask: coverpoint unmasked {bins masked = {0}; bins unmasked = {1};}
+    instruction_at_lmul: cross bf16_instruction, lmul;
+    instruction_by_mask: cross bf16_instruction, mask;
+  endgroup
+
+  covergroup bf16_narrow with function sample (logic [2:0] rm, logic [1:0] source_range);
+    rounding_mode: coverpoint rm {
+      bins rne = {0}; bins rtz = {1}; bins rdn = {2}; bins rup = {3}; bins rmm = {4};
+    }
+    fp32_source: coverpoint source_range {bins overflows = {1}; bins subnormal = {2};}
+    source_by_rounding_mode: cross rounding_mode, fp32_source;
+  endgroup
+
+  covergroup bf16_scalar with function sample (bit boxed);
+    vf_scalar: coverpoint boxed {bins boxed = {1}; bins improperly_boxed = {0};}
+  endgroup
+
+  covergroup bf16_illegal_sew with function sample (logic [1:0] operation, logic [1:0] sew_code);
+    bf16_instruction: coverpoint operation {
+      bins vfwcvtbf16 = {0};
+      bins vfncvtbf16 = {1};
+      bins vfwmaccbf16_vv = {2};
+      bins vfwmaccbf16_vf = {3};
+    }
+    reserved_sew: coverpoint sew_code {bins e8 = {0}; bins e32 = {2}; bins e64 = {3};}
+    instruction_at_reserved_sew: cross bf16_instruction, reserved_sew;
+  endgroup
+
   smoke smoke_cov = new();
   reset_first_cycle reset_first_cycle_cov = new();
   reset_mid_traffic reset_mid_traffic_cov = new();
@@ -769,6 +811,10 @@ module spw_cover
   elem_shapes elem_shapes_cov = new();
   elem_faults elem_faults_cov = new();
   random_robust random_robust_cov = new();
+  bf16_ops bf16_ops_cov = new();
+  bf16_narrow bf16_narrow_cov = new();
+  bf16_scalar bf16_scalar_cov = new();
+  bf16_illegal_sew bf16_illegal_sew_cov = new();
 
   // ---------------------------------------------------------------------------
   // Port tracking
@@ -936,6 +982,7 @@ module spw_cover
     if (is_vector_mem(insn)) sample_memory(insn, report);
     if (is_vector_mem(insn) && element_wise(insn)) sample_element_wise(issue, report);
     if (is_arith(insn)) sample_arith(issue, done, illegal);
+    if (is_arith(insn)) sample_bf16(issue, done, illegal);
     sample_bad_input(issue, report);
     if (done && is_load(insn) && insn[27:26] == 2'b00 && insn[24:20] == 5'b10000) begin
       trim_check = 1'b1;
@@ -1468,6 +1515,47 @@ module spw_cover
 
   function automatic logic [1:0] width_index(int unsigned sew);
     return (sew == 8) ? 2'd0 : (sew == 16) ? 2'd1 : (sew == 32) ? 2'd2 : 2'd3;
+  endfunction
+
+  // BF16 operation of an OP-V word: 0 to 3 for the four instructions, -1 for any other
+  function automatic int bf16_operation(logic [31:0] insn);
+    if (funct3(insn) == OPFVV && funct6(insn) == F6_VFUNARY0) begin
+      if (insn[19:15] == VS1_VFWCVTBF16_F_F) return 0;
+      if (insn[19:15] == VS1_VFNCVTBF16_F_F) return 1;
+    end
+    if (funct6(insn) == F6_VFWMACCBF16) begin
+      if (funct3(insn) == OPFVV) return 2;
+      if (funct3(insn) == OPFVF) return 3;
+    end
+    return -1;
+  endfunction
+
+  // Shapes, rounding modes, scalars and reserved widths of the BF16 instructions
+  function automatic void sample_bf16(issue_t issue, bit done, bit illegal);
+    int operation;
+    bit overflows;
+    bit subnormal;
+    operation = bf16_operation(issue.insn);
+    if (operation < 0 || model_vill()) return;
+    if (illegal && model_sew() != 16)
+      bf16_illegal_sew_cov.sample(2'(operation), width_code(model_sew()));
+    if (!done) return;
+    bf16_ops_cov.sample(2'(operation), model_vlmul(), issue.insn[25]);
+    if (operation == 3) bf16_scalar_cov.sample(&issue.frs1[63:16]);
+    if (operation != 1) return;
+
+    // Look for FP32 sources that overflow at RNE and sources in the subnormal range
+    overflows = 1'b0;
+    subnormal = 1'b0;
+    for (int i = model_vstart(); i < int'(model_vl()); i++) begin
+      logic [63:0] value;
+      value = model_element(issue.insn[24:20], 32, i);
+      if (value[30:0] >= 31'h7f7f_8000 && value[30:0] < 31'h7f80_0000) overflows = 1'b1;
+      if (value[30:23] == 8'h00 && value[22:0] != '0) subnormal = 1'b1;
+    end
+    bf16_narrow_cov.sample(model_frm(), 2'd0);
+    if (overflows) bf16_narrow_cov.sample(model_frm(), 2'd1);
+    if (subnormal) bf16_narrow_cov.sample(model_frm(), 2'd2);
   endfunction
 
   // Operand kinds of every active element, and the rounding mode in force
