@@ -3,10 +3,11 @@ Reference model
 
 The reference model is a SystemVerilog package, ``spw_ref_pkg``, that
 executes one vector instruction at a time on architectural state. It is
-written from the RISC-V V specification 1.0, Zvfh and IEEE 754-2019, never
-from the RTL, and it is the source of expected values for every checker that
-compares the block's registers, memory, reports and error record. It has the
-configuration of the block: VLEN 512, ELEN 64, Zvfh.
+written from the RISC-V V specification 1.0, Zvfh, the RISC-V BF16
+extensions specification and IEEE 754-2019, never from the RTL, and it is the
+source of expected values for every checker that compares the block's
+registers, memory, reports and error record. It has the configuration of the
+block: VLEN 512, ELEN 64, Zvfh, Zvfbfmin and Zvfbfwma.
 
 You compile it with the file list ``dv/ref/ref.f``, which pulls in the shared
 packages of ``rtl/pkg`` and then the three model packages:
@@ -17,7 +18,7 @@ packages of ``rtl/pkg`` and then the three model packages:
    * - Package
      - Contents
    * - ``spw_ref_fp_pkg``
-     - IEEE 754 arithmetic for f16, f32 and f64 on wide integers
+     - IEEE 754 arithmetic for bf16, f16, f32 and f64 on wide integers
    * - ``spw_ref_dec_pkg``
      - Decode, every legality rule and ``vset{i}vl{i}`` (class ``ref_dec``)
    * - ``spw_ref_pkg``
@@ -227,12 +228,13 @@ Legality
   ``vfirst.m``, ``vmsbf``, ``vmsif``, ``vmsof`` and ``viota``
 * an FP operand width without a format: FP instructions at SEW 8 except
   ``vfwcvt.f.x[u].v`` and ``vfncvt[.rtz].x[u].f.w``, widening FP at SEW 64,
-  ``vfwcvt.f.f.v`` and FP-producing narrowing converts at SEW 8
+  ``vfwcvt.f.f.v`` and FP-producing narrowing converts at SEW 8, and the
+  four BF16 instructions at any SEW other than 16
 * an ``frm`` of 5, 6 or 7 for instructions whose result can depend on the
   rounding mode: FP add, subtract, multiply, divide, square root, every FMA,
   ``vfrec7``, FP and integer conversions that round (not the ``rtz`` and
-  ``rod`` forms, and not the exact widening ``vfwcvt.f.f.v`` and
-  ``vfwcvt.f.x[u].v``) and the FP sum reductions
+  ``rod`` forms, and not the exact widening ``vfwcvt.f.f.v``,
+  ``vfwcvtbf16.f.f.v`` and ``vfwcvt.f.x[u].v``) and the FP sum reductions
 * a CSR number outside the forwarded set, and any write to ``vl``,
   ``vtype``, ``vlenb`` or ``spwerraddr``
 
@@ -259,6 +261,52 @@ flags as RISC-V does. Minimum and maximum are minimumNumber and maximumNumber
 with -0 below +0. ``vmfeq`` and ``vmfne`` are quiet and the orderings are
 signaling. ``vfrec7`` and ``vfrsqrt7`` follow the algorithm and tables of
 sections 13.9 and 13.10 of the V specification.
+
+BF16 instructions
+-----------------
+
+The model executes the two instructions of Zvfbfmin and the two of
+Zvfbfwma. Each is reserved unless SEW is 16, and otherwise follows every
+legality rule of its FP16 counterpart (``vfwcvt.f.f.v``, ``vfncvt.f.f.w``,
+``vfwmacc.vv`` and ``vfwmacc.vf``): widening LMUL at most 4, group
+alignment, the overlap rules, v0 for masked writes and the ``frm`` rule
+above. BF16 elements use EEW 16 and the FP32 elements EEW 32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Result
+     - Flags
+   * - ``vfwcvtbf16.f.f.v vd, vs2``
+     - ``vs2`` widened to FP32 exactly, subnormals included. A NaN gives
+       0x7FC00000
+     - NV for a signaling NaN
+   * - ``vfncvtbf16.f.f.w vd, vs2``
+     - ``vs2`` rounded to BF16 by ``frm``, with BF16 subnormal results. A NaN
+       gives 0x7FC0. Overflow gives infinity or the largest finite value by
+       the rounding direction
+     - NV, OF, UF (tininess after rounding) and NX
+   * - ``vfwmaccbf16.vv vd, vs1, vs2``
+     - ``vs1 * vs2 + vd``, with the exact product of the two BF16 operands
+       added to the FP32 accumulator and rounded once to FP32 by ``frm``
+     - As ``vfmacc`` at FP32, NV also for infinity times zero with a quiet
+       NaN accumulator
+   * - ``vfwmaccbf16.vf vd, rs1, vs2``
+     - As ``.vv`` with the BF16 scalar from ``frs1``
+     - As ``.vv``
+
+The ``.vf`` scalar is bits 15:0 of ``frs1`` when bits 63:16 are all ones, and
+otherwise the BF16 canonical NaN 0x7FC0. The substitute depends on the
+instruction and not on SEW, because the FP16 substitute 0x7E00 read as BF16
+is the number 2^125. For example, ``vfwmaccbf16.vf`` with ``frs1`` =
+0xFFFFFFFF_3F800000 and ``vs2`` all 0x3F80 gives 0x7FC00000 in every active
+element and no flag.
+
+Inside ``spw_ref_fp_pkg`` BF16 is the constant ``REF_FMT_BF16``, code 0 of
+``fp_fmt_e``, which the block never uses. Every format routine accepts it,
+so the conversions are ``fp_convert`` and the multiply-add is ``fp_fma``
+with a BF16 source format and an FP32 destination.
 
 Reductions
 ----------
@@ -296,6 +344,13 @@ The first compares results and flags bit for bit with softfloat vectors,
 * 44 files from ``dv/unit/ref_fp/gen_ref_fp_extra.py`` for divide, square
   root, FP widening and narrowing (also round-to-odd), FP to integer at 8 to
   64 bits and integer to FP
+* 3 files from ``dv/unit/ref_fp/gen_ref_bf16.py``, with expected values
+  from ``bf16_to_f32``, ``f32_to_bf16`` and ``f32_mul_add`` on the two
+  widened BF16 operands: all 65,536 BF16 encodings widened, 420 FP32
+  boundary values narrowed (ties, the overflow threshold, the subnormal
+  range and NaNs, both signs, every rounding mode) and 3,000 random ones,
+  and 2,200 products of BF16 subnormals and limits into zero, tiny, huge,
+  infinite and NaN accumulators followed by 3,000 random multiply-adds
 
 The second part runs 100 vectors per operation and SEW from
 ``dv/unit/ref_fp/gen_ref_int_vectors.py`` through ``step`` for 69 integer,
@@ -320,7 +375,11 @@ destination registers and ``vxsat``. The third part checks
 specification, each tagged with its section, runs short programs through
 ``step`` (loads, traps, resume, fault-only-first, AXI errors, CSRs, NaN
 boxing) and checks the worked examples of the specification (``viota``,
-``vmsbf``, ``vfrec7``, ``vfrsqrt7`` and others). Last, it runs 20,000 random
+``vmsbf``, ``vfrec7``, ``vfrsqrt7`` and others). The BF16 cases cover every
+reserved SEW, LMUL 8, alignment, overlap, masked v0 and ``frm`` rule of the
+four instructions, the improperly boxed ``.vf`` scalar above, a subnormal
+and a signaling NaN widened, and a tie at the largest finite value narrowed
+in RNE and RTZ. Last, it runs 20,000 random
 instruction words on random state with faulting pages and an error beat, and
 checks that every illegal instruction changes nothing, that every completed
 instruction leaves ``vstart`` at 0, that every trap has a memory cause and

@@ -16,9 +16,11 @@ Simulator
 
 Spike is taken from the PyPI package ``spike`` (version 0.0.5.dev20), which
 carries a complete Spike executable (``riscv/data/bin/spike``) beside its
-Python bindings. It runs with ``--isa=rv64gcv_zvfh_zvl512b``, which gives RVV
-1.0 with Zvfh at VLEN 512, the configuration of the block. Only the
-executable is used. The wheel is built for CPython 3.11, so
+Python bindings. Program traces run with
+``--isa=rv64gcv_zvfh_zvfbfmin_zvfbfwma_zvl512b``, which gives RVV 1.0 with
+Zvfh, the BF16 conversions and the BF16 widening multiply-add at VLEN 512,
+the configuration of the block. The estimate sweep runs with
+``--isa=rv64gcv_zvfh_zvl512b``. Only the executable is used. The wheel is built for CPython 3.11, so
 ``dv/sw/install_spike.sh`` fetches it with ``pip download`` for that tag and
 unpacks the executable into ``build/sw/spike``, which works whatever Python
 the host has. You can point the flow at another Spike by setting ``SPIKE``.
@@ -168,6 +170,26 @@ registers, because Spike starts them at zero and the block does not.
 Every program runs through both testbenches. ``ref_mix`` uses the ordered
 FP sum only, because Spike adds ``vfredusum`` in element order while the
 model and the block use the tree of the interface document.
+
+BF16 program
+------------
+
+``dv/tests/cases/spike/bf16.S`` runs the four BF16 instructions on Spike and
+is replayed into ``spw_vpu`` by the top-level test ``spike_bf16`` of ``make
+test-top``, in the same harness as ``spike_trace``. It widens BF16 values
+with subnormals, infinities and quiet and signaling NaNs, accumulates
+``vfwmaccbf16.vv`` and ``.vf`` products into FP32, uses an improperly boxed
+scalar (0xFFFFFFFF_3F800000), runs the masked forms and the legal overlap
+``vfwmaccbf16.vv v8, v1, v9``, and narrows 32 FP32 boundary values in all
+five rounding modes, with ``fflags`` read after each group. An LMUL 2 part
+with a tail stores its BF16 and FP32 results.
+
+The cross compiler (gcc 14) does not accept ``zvfbfwma`` in ``-march``, while
+its assembler knows the mnemonics. The program therefore enables them with
+``.option arch, +zvfbfmin, +zvfbfwma`` and builds with the usual
+``-march=rv64gcv_zvfh``. Stepped through ``tb_sw_ref``, its trace of 49
+vector instructions matched the reference model in every register write,
+scalar result and stored byte.
 
 Limits
 ------
