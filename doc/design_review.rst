@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by engineers who had no part
 in it. They worked concrete cases through the plan by hand. A second reading
-of the plan added the cases marked R2. The table gives each failing case,
+of the plan added the cases marked R2, and a review of the timing-margin rule and of BF16
+added DR-14 to DR-18. The table gives each failing case,
 its severity, what was changed and the test or run that covers it. Nothing in
 the reviews was simulated, so the last column is the only evidence.
 
@@ -87,6 +88,31 @@ mutants and by a coverage run, and V-11 by a soak of the release tree.
      - minor
      - The core keeps up to 32 instructions unreported, and the core BFM does so in every performance test.
      - ``test-top`` (``dr13_unreported`` and the ``perf_*`` tests)
+   * - DR-14
+     - 40 independent ``vfadd.vv`` at e32 m8 issued one per cycle. Each holds its window entry for 16 micro-ops while its report comes within 3 cycles, so a ready computed from the report queue stays high, the window fills, and an instruction accepted in the cycle ready falls is lost. Every dispatch hold fails the same way.
+     - critical
+     - A four-entry issue FIFO sits in front of decode, with decode as its head and one entry in reserve. ``issue_ready_o`` is a flop set when at most two entries are full. Decode pops only when the tag stage moves, which needs room in the window and in the register stage and no dispatch hold. A two-entry register stage feeds the sequencer and the LSU, and the report queue takes a new entry in the cycle it frees its oldest.
+     - ``test-dispatch`` (issue FIFO filled and emptied at random with valid held, traps with the FIFO and the register stage full), the assertions at the end of ``spw_dispatch``, ``test-top`` (``issue_ready_window_full``, ``issue_ready_holds``, the accepted-tag check in every test, and the ``perf_*`` tests)
+   * - DR-15
+     - ``fa0`` = 0xFFFFFFFF_3F800000, e16 m1, ``vfwmaccbf16.vf v8,fa0,v4`` with v4 all 0x3F80 and v8 zero. The FP16 boxing check substitutes 0x7E00, which as BF16 is +2^125, so the elements become 0x7E000000 instead of 0x7FC00000, and with v4 = 16.0 they overflow with OF and NX.
+     - serious
+     - The decode stage picks the BF16 check by the opcode (``funct6`` 111011), not by SEW: bits 15:0 of ``frs1`` when bits 63:16 are all ones, otherwise 0x7FC0. FP16 forms keep 0x7E00.
+     - ``test-dispatch`` (eight ``frs1`` values, including this one, and ``vfwmacc.vf`` at e16 keeping 0x7E00), ``test-ref_fp`` (the unboxed case of the BF16 directed checks), ``test-top`` (``dr15_bf16_unboxed``, ``spike_bf16``)
+   * - DR-16
+     - A second register between the lane's write report and the scoreboard clear makes ``vfmul.vv`` then ``vfadd.vv`` at e32 m8 chain in 3 cycles against the 2 required.
+     - major
+     - Exactly one cycle is spent on the chaining path (doc/sequencer.rst), and ``perf_chain`` still reads at most 2.
+     - ``test-top`` (``perf_chain``, ``chain_wb_delay``), ``test-sequencer``, ``formal`` (scoreboard)
+   * - DR-17
+     - One virtual-clock latency for every block, taken from the routed lane, gives a block with a shorter tree false skew credit on its port paths, and the stitched design with ideal clocks catches nothing.
+     - major
+     - Each block's ports are timed against its own insertion delay, with the largest skew between units, at least 30 ps, as added uncertainty.
+     - Not in place. A trial on ``spw_trap_ctrl`` showed that one latency cannot serve both corners, because its tree arrives at 110 to 128 ps at WC and at 59 to 69 ps at BC, so hold repair at CTS still failed. The constraint is unchanged (README, Known issues)
+   * - DR-18
+     - ``vfwmaccbf16.vv v8,v1,v9`` at e16 m1 after ``vle16.v v9``. v9 is read as an EEW-16 source and as the upper half of the EEW-32 accumulator, which one layout tag cannot serve.
+     - minor
+     - BF16 registers carry the EEW-16 tag, and dispatch serves the overlap with its scratch copies exactly as for ``vfwmacc.vv``.
+     - ``test-dispatch`` (this case, a copy shared by both sources, and sources in v31), ``test-ref_fp`` (the legality case), ``test-top`` (``dr18_bf16_overlap``, ``spike_bf16``)
    * - R2-1
      - ``vwadd.vv v8,v9,v10`` at e16, vl 24, with v9 tagged 16. The source must be read in the 16-bit layout while the partly written destination needs the 32-bit layout, so one tag cannot serve both.
      - major
