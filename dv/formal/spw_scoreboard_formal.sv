@@ -225,8 +225,9 @@ module spw_scoreboard_formal
     end
   end
 
-  // Block on every older write still pending after this cycle's progress on a word the query
-  // reads, and on every such write or read of a word it writes
+  // Block on every older write still pending at the start of the cycle on a word the query
+  // reads, and on every such write or read of a word it writes. This cycle's progress must not
+  // unblock a query before the next cycle.
   always_comb begin
     logic [Words-1:0] reads;
     logic [Words-1:0] writes;
@@ -237,9 +238,8 @@ module spw_scoreboard_formal
     if (rst_ni && init_done_q && query_valid_i && live_q[query_id_i]) begin
       for (int e = 0; e < Entries; e++) begin
         if (older_q[e][query_id_i] && live_q[e] && !drop_i[e]) begin
-          assert (((reads & write_next[e]) == '0) || query_block);
-          assert (((writes & (write_next[e] | read_a_next[e] | read_b_next[e] | read_v0_next[e]))
-              == '0) || query_block);
+          assert (((reads & write_pending[e]) == '0) || query_block);
+          assert (((writes & (write_pending[e] | read_pending[e])) == '0) || query_block);
         end
       end
     end

@@ -104,10 +104,8 @@ module spw_scoreboard_sva
   // Reference window
   logic [Entries-1:0] live_q;
   logic [Entries-1:0][Entries-1:0] older_q;
-  logic [Entries-1:0][Words-1:0] write_next;
-  logic [Entries-1:0][Words-1:0] read_a_next;
-  logic [Entries-1:0][Words-1:0] read_b_next;
-  logic [Entries-1:0][Words-1:0] read_v0_next;
+  logic [Entries-1:0][Words-1:0] write_pending;
+  logic [Entries-1:0][Words-1:0] read_pending;
 
   spw_scoreboard_window #(
       .Entries(Entries),
@@ -128,15 +126,15 @@ module spw_scoreboard_sva
       .drop_i(drop_i),
       .live_o(live_q),
       .older_o(older_q),
-      // Queries see this cycle's progress, so only the next-state words are checked
+      .write_pending_o(write_pending),
+      .read_pending_o(read_pending),
+      // Queries do not see this cycle's progress, so only the held words are checked
       // verilator lint_off PINCONNECTEMPTY
-      .write_pending_o(),
-      .read_pending_o(),
+      .write_next_o(),
+      .read_a_next_o(),
+      .read_b_next_o(),
+      .read_v0_next_o()
       // verilator lint_on PINCONNECTEMPTY
-      .write_next_o(write_next),
-      .read_a_next_o(read_a_next),
-      .read_b_next_o(read_b_next),
-      .read_v0_next_o(read_v0_next)
   );
 
   // Gather the words each query reads and writes
@@ -184,18 +182,17 @@ module spw_scoreboard_sva
   assume property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_valid_i |-> !live_q[alloc_id_i] || drop_i[alloc_id_i]);
 
-  // Block on every pending older access
+  // Block on every older access pending at the start of the cycle, whatever this cycle clears
   for (genvar q = 0; q < NumQuery; q++) begin : g_query_check
     for (genvar e = 0; e < Entries; e++) begin : g_older
       older_write_blocks :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         query_checked[q] && older_q[e][query_id_i[q]] && live_q[e] && !drop_i[e]
-        && (query_reads[q] & write_next[e]) != '0 |-> query_block_o[q]);
+        && (query_reads[q] & write_pending[e]) != '0 |-> query_block_o[q]);
       older_access_blocks :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         query_checked[q] && older_q[e][query_id_i[q]] && live_q[e] && !drop_i[e]
-        && (query_writes[q] & (write_next[e] | read_a_next[e] | read_b_next[e] | read_v0_next[e]))
-        != '0 |-> query_block_o[q]);
+        && (query_writes[q] & (write_pending[e] | read_pending[e])) != '0 |-> query_block_o[q]);
     end
   end
 

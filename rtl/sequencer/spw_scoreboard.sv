@@ -194,11 +194,6 @@ module spw_scoreboard
   logic [Entries-1:0][NumSpans-1:0] span_held;
   logic [Entries-1:0] v0_held;
   logic [Entries-1:0][IdW-1:0] age;
-  logic [Entries-1:0] write_match;
-  logic [Entries-1:0] read_match;
-  logic [NumClear-1:0][NumClear-1:0] write_same;
-  logic [NumClear-1:0][NumClear-1:0] read_same;
-  logic [NumClear-1:0][WordW-1:0] write_port_hi;
   query_t [NumQuery-1:0] query;
 
   // Apply only this cycle's drops to the held spans
@@ -207,27 +202,6 @@ module spw_scoreboard
       age[e] = IdW'(e) - start_i;
       span_held[e] = drop_i[e] ? '0 : span_valid_q[e];
       v0_held[e] = v0_q[e] && !drop_i[e];
-    end
-  end
-
-  // Mark the entries that a clear port names, valid or not
-  always_comb begin
-    write_match = '0;
-    read_match  = '0;
-    for (int c = 0; c < NumClear; c++) begin
-      write_match[write_clear_id_i[c]] = 1'b1;
-      read_match[read_clear_id_i[c]]   = 1'b1;
-      for (int d = 0; d < NumClear; d++) begin
-        write_same[c][d] = (write_clear_id_i[c] == write_clear_id_i[d]);
-        read_same[c][d]  = (read_clear_id_i[c] == read_clear_id_i[d]);
-      end
-    end
-  end
-
-  // Select the high bound of the write span each write port names
-  always_comb begin
-    for (int c = 0; c < NumClear; c++) begin
-      write_port_hi[c] = span_hi_q[write_clear_id_i[c]][SpanWrite];
     end
   end
 
@@ -244,37 +218,25 @@ module spw_scoreboard
     end
   end
 
-  // Queries see this cycle's progress, so a dependent micro-op can issue in the cycle its
-  // producer's report arrives. The clear valids come late from the lane reports, so every hit is
-  // computed ahead from the registered spans, and a valid clear only removes the hit on the one
-  // entry its port names. A clear raises a low bound, so the hit after it is the hit before it
-  // ANDed with the compare against the new bound. Where two valid ports name one entry, the hit
-  // must survive both, which is safe because each clear covers only words that are done.
+  // Compare the queries with the registered spans only. A clear then reaches the queries one
+  // cycle after its report, which spends the spare cycle of chaining and keeps the lane reports
+  // and the stream rings off the issue path.
   // A span whose low bound passed its high bound is not treated as empty. The streams clear a
   // kind with its last access before that can happen, and a stale span only blocks more.
   for (genvar q = 0; q < NumQuery; q++) begin : g_query
     logic [IdW-1:0] query_age;
     logic [Entries-1:0] older;
     logic [Entries-1:0] write_hit;
-    logic [Entries-1:0][2:0] read_kind_hit;
     logic [Entries-1:0] read_hit;
-    logic [NumClear-1:0][2:0] read_port_kind_hit;
-    logic [NumClear-1:0][2:0] read_kind_kept;
-    logic [NumClear-1:0] write_keep;
-    logic [NumClear-1:0] read_keep;
-    logic [NumClear-1:0] write_port_hit;
-    logic [NumClear-1:0] read_port_hit;
-    logic other_hit;
 
     assign query_age = query_id_i[q] - start_i;
 
-    // Find the older entries that block before any clear
     always_comb begin
       for (int e = 0; e < Entries; e++) begin
         older[e] = age_lt(age[e], query_age);
-        write_hit[e] = older[e] && write_span_hit(query[q], span_held[e][SpanWrite],
-                                                  span_lo_q[e][SpanWrite], span_hi_q[e][SpanWrite]);
-        read_kind_hit[e] = read_span_hits(
+        write_hit[e] = write_span_hit(query[q], span_held[e][SpanWrite], span_lo_q[e][SpanWrite],
+                                      span_hi_q[e][SpanWrite]);
+        read_hit[e] = |read_span_hits(
           query[q].write_valid,
           query[q].write_lo,
           query[q].write_hi,
@@ -282,42 +244,11 @@ module spw_scoreboard
           span_lo_q[e][SpanReadB:SpanReadA],
           span_hi_q[e][SpanReadB:SpanReadA],
           v0_held[e]
-        ) & {3{older[e]}};
-        read_hit[e] = |read_kind_hit[e];
-      end
-      other_hit = |((write_hit & ~write_match) | (read_hit & ~read_match));
-    end
-
-    // Check each named entry again with its port's clear applied
-    always_comb begin
-      for (int c = 0; c < NumClear; c++) begin
-        write_keep[c] = !write_clear_last_i[c] &&
-            (!write_clear_set_i[c] ||
-             write_span_hit(query[q], 1'b1, write_clear_lo_i[c], write_port_hi[c]));
-        read_port_kind_hit[c] = read_kind_hit[read_clear_id_i[c]];
-        read_kind_kept[c][0] = !read_clear_set_i[c][0] ||
-            word_le(read_clear_lo_i[c][0], query[q].write_hi);
-        read_kind_kept[c][1] = !read_clear_set_i[c][1] ||
-            word_le(read_clear_lo_i[c][1], query[q].write_hi);
-        read_kind_kept[c][2] = 1'b1;
-        read_keep[c] = !read_clear_last_i[c] && |(read_port_kind_hit[c] & read_kind_kept[c]);
+        );
       end
     end
 
-    // Let the late clear valids pick between the two
-    always_comb begin
-      for (int c = 0; c < NumClear; c++) begin
-        write_port_hit[c] = write_hit[write_clear_id_i[c]];
-        read_port_hit[c]  = |read_port_kind_hit[c];
-        for (int d = 0; d < NumClear; d++) begin
-          write_port_hit[c] &= !write_same[c][d] || !write_clear_valid_i[d] || write_keep[d];
-          read_port_hit[c] &= !read_same[c][d] || !read_clear_valid_i[d] || read_keep[d];
-        end
-      end
-    end
-
-    assign query_block_o[q] = query_valid_i[q] && (other_hit || (|write_port_hit)
-        || (|read_port_hit));
+    assign query_block_o[q] = query_valid_i[q] && |(older & (write_hit | read_hit));
   end
 
 `ifndef SYNTHESIS
