@@ -256,7 +256,11 @@ Writeback
 the two raw write queues (8 entries each). Each head that needs a bank
 requests the bank of its word, and a round-robin arbiter per bank grants one
 write per cycle. A head whose byte enables are all zero needs no bank and
-completes at once.
+completes at once. A raw write that leaves the input slice while its queue is
+empty is offered to the arbiter in the same cycle and enters the queue only if
+it is not granted, so an LSU or permute write reaches the bank in the cycle
+after it arrives. This shortens the path from a load's data to its first
+consumer by one cycle, which the SGEMM loop needs.
 
 Mask destinations go through the mask accumulator, which is shared by the
 integer and FPU ports. Only one mask-destination instruction may be in the
@@ -270,7 +274,8 @@ Reports and credits
 -------------------
 
 ``report_o`` carries one pulse per event and is registered in the output
-slice. Every micro-op gives exactly one ``read_done`` and one ``write_done``
+slice, so a ``write_done`` is loaded at the same clock edge as its bank
+write. Every micro-op gives exactly one ``read_done`` and one ``write_done``
 pulse on its port, in micro-op order.
 
 .. list-table::

@@ -265,8 +265,9 @@ a single block bit. It is set when an entry older than the querying one has a
 write span that overlaps a word read or written, or a read span or v0 bit
 that overlaps the word written. The scoreboard finds the older entries by age,
 counted from the window's oldest position (``start``), because the iids are
-taken in circular order. Reports that arrive in the same cycle are already
-applied to the spans. The queries are listed below.
+taken in circular order. A report moves the spans at the end of the cycle in
+which it arrives, so the queries see it one cycle later (section Chaining and
+timing). The queries are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -524,54 +525,50 @@ kept.
 Chaining and timing
 -------------------
 
-A lane writes its bank in cycle W and its ``write_done`` reaches the
-sequencer in cycle W+1. In that cycle the report retires the producer's write
-record, the stream head's query sees its operand word leave the producer's
-span, and the micro-op issues, so it leaves in cycle W+2. The query words,
-the candidate heads and the next micro-op are all prepared in earlier cycles.
+A lane writes its bank at the end of cycle W and loads ``write_done`` into
+its output slice at the same edge. In cycle W+1 the report retires the
+producer's write record, and the scoreboard moves the write span at the end
+of that cycle. In cycle W+2 the stream head's query sees its operand word
+outside the producer's span and the micro-op issues, so ``uop_valid_o`` is
+high from cycle W+3. The dependent micro-op therefore leaves the sequencer
+two cycles after the producer's bank write, which is the most that the
+chaining target allows. Read reports take the same path, so they lift the
+block of a younger writer one cycle later as well.
 
-The retirement is the only late signal, so the scoreboard prepares every
-query from the registered spans. Each clear port (three vector streams and
-the memory stream, for writes and for reads) names one entry with its iid,
-new low bound and last flag before its valid bit is known. For every query
-the scoreboard computes:
+The queries compare with the registered spans only, and a report that
+arrives in a cycle never changes that cycle's block bits. This costs the one
+cycle of chaining that the target leaves spare, and in exchange neither the
+lane reports nor the in-flight rings of the streams reach the issue. The
+window itself is not delayed. Completion, the release of the mask
+accumulator and the return of credits still act on a report in the cycle it
+arrives, because the window, not the FMA, sets the pace of the SGEMM loop. An
+entry that finishes is dropped from the block bits in the same cycle, so the
+scoreboard never holds a finished entry longer than the window does. A block
+that a report has already lifted lasts one cycle more and never longer, so it
+can delay an issue but never lose one.
 
-* the hits of the older entries that no clear port names, ORed together,
-* for each clear port, the hit of the entry it names with the spans as held,
-* for each clear port, whether that hit stays once the port's clear is
-  applied.
+No other register may be placed between the lane's bank write and the
+scoreboard query. A second one would make the dependent micro-op leave three
+cycles after the write.
 
-A clear only raises a low bound or clears a kind, so the hit that stays is
-the held hit ANDed with the compare of the new low bound against the query's
-words, or nothing after a last access. A write port selects the held hit and
-the high bound of its entry's write span. A read port selects the held hits
-of read span A, read span B and v0 separately, because its clear moves the
-two spans apart. The valid bit of each port then only picks between the held
-hit and the hit that stays, and the block bit is the OR of the three parts.
-If two valid ports name the same entry, the hit must survive both clears.
-This is safe because a clear only ever covers words that are done. It does
-not happen in the sequencer, where every iid belongs to one stream, but the
-formal harness drives it. The spans themselves are still updated with the
-clears at the end of the cycle.
+The issue path starts at flops on every input:
+
+#. the query words of the stream head, the registered spans, the window's
+   ``start`` and the drop of each entry (``drop``, from the entry state and
+   the finish flags),
+#. one overlap compare per span and one age compare per entry, ORed over
+   the 32 entries into the block bit,
+#. the AND of the block bit with permission, credit and the mask accumulator
+   into the issue,
+#. the issue's own endpoints: ``uop_valid_o``, the ring tail, the entry's
+   issue flag (``issue_fin_q`` or ``read_issue_fin_q``) and the valid bit of
+   the mask owner.
 
 Word bounds and ages go through one compare chain (``chain_below``), which
 starts at the lowest bit and costs one XOR and one multiplexer per bit. Ages
 are zero-extended to the seven bits of a word index. Synthesis drops the
 stages of the equal constant bits, so the age compare stays five stages long.
-Generic synthesis of ``spw_scoreboard`` (Yosys ``synth -noabc``) gives the
-same cell count and the same longest topological path (30 cells) with the
-shared chain as with two separate ones.
-
-In order, the path is:
-
-#. the lane's registered report and the counter check of each lane, ANDed
-   over the four lanes into the retirement of the oldest record,
-#. for each query and clear port, the choice between the two prepared hits,
-   ANDed over the ports that name the same entry and ORed into the block bit,
-#. the AND of the block bit with permission, credit and the mask accumulator
-   into the issue,
-#. the issue's own endpoints: ``uop_valid_o``, the ring tail, the entry's
-   issue flag (``issue_fin_q``) and the valid bit of the mask owner.
+The hazard compare stays in one stage.
 
 Everything else that an issue changes is loaded without it. The output
 micro-op (``uop_o``) is loaded whenever a micro-op waits, because the lanes
@@ -615,7 +612,9 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
      - What it shows
    * - ``chaining``
      - LMUL=8 ``vfmul.vv`` then dependent ``vfadd.vv``. The first dependent
-       micro-op leaves 2 cycles after the producer's first bank write.
+       micro-op leaves at most 2 cycles after the producer's first write
+       report. The lane model reports a write one cycle after it, so the test
+       counts from the report, as ``perf_chain`` does.
    * - ``dr01_reshuffle``
      - A reshuffle entry of v8 waits for an older FPU reader and is waited for
        by a younger FMA reader and a load.
@@ -627,7 +626,7 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
        granted only after the lanes have reported the read.
    * - ``dr03_word_offset``
      - An LMUL=4 reader of v12 waits for word 24 of an LMUL=8 producer of v8
-       and chains on it within 2 cycles.
+       and leaves 1 or 2 cycles after the write report of that word.
    * - ``dr04_mask_once``
      - Compares into v0 and v1 and their mask consumers (masked add,
        ``vcpop.m``, mask logical) wait for the whole mask.
@@ -677,9 +676,9 @@ four entries, two report sources and one query. The harness keeps the exact
 pending words of every entry, removed by free per-word done inputs, and
 assumes only what the streams promise: a span moves up only past words that
 are done, and a whole kind is cleared only when all of its words are done.
-It proves that a query is blocked whenever an older live entry still has a
-pending write on a word the query reads, or a pending write or read on a word
-it writes. This is the scoreboard's share of the rule that a chained read
+It proves that a query is blocked whenever an older live entry had a write
+pending at the start of the cycle on a word the query reads, or a pending
+write or read on a word it writes, whatever the reports of that cycle clear. This is the scoreboard's share of the rule that a chained read
 never sees an element group before its producer writes it, and that no group
 is overwritten before every older reader has it. The proof does not show that
 a query is never blocked without cause. The tests show progress instead,
@@ -695,9 +694,10 @@ loops kept the FMA port busy in 100% of the cycles. These figures come from
 the unit testbench with ideal lanes and LSU, and the top-level targets are
 measured separately.
 
-The top-level perf tests with the span scoreboard measured the figures below,
-the same as with the union scoreboard before it. The prepared queries of
-section Chaining and timing gave the same figures again.
+The top-level perf tests measured the figures below with the registered
+queries of section Chaining and timing and the lane's raw write bypass (lane
+document, section Writeback). The runs used the plain top-level build of
+``make soak-build``.
 
 .. list-table::
    :header-rows: 1
@@ -707,17 +707,29 @@ section Chaining and timing gave the same figures again.
      - Target
    * - ``perf_chain``, from the producer's first write report to the first
        dependent micro-op
-     - 1 cycle
+     - 2 cycles
      - at most 2 cycles
-   * - ``perf_sgemm`` (4,096 FMA micro-ops in 4,519 cycles)
-     - 90.6%
+   * - ``perf_sgemm`` (4,096 FMA micro-ops in 4,512 cycles)
+     - 90.8%
      - at least 90%
    * - ``perf_sgemm_wide`` (``vfwmacc.vf``)
-     - 95.9%
+     - 96.1%
      - at least 85%
+   * - ``perf_sgemm_single`` (one B register)
+     - 56.6%
+     - none
+   * - ``perf_fmacc_vv`` at e16, e32 and e64
+     - 100% at each SEW
+     - at least 90%
    * - ``perf_copy``
-     - 80.4% of 32 bytes per cycle
+     - 80.9% of 32 bytes per cycle
      - at least 80%
+
+With the registered queries alone, ``perf_sgemm`` fell to 89.4% (4,582
+cycles) and ``perf_copy`` to 80.3%, because the first ``vfmacc`` after a load
+waited one cycle longer for its B row. The raw write bypass takes that cycle
+back out of the load's lane write. Before both changes, with same-cycle
+clears, the figures were 1 cycle, 90.6%, 95.9% and 80.4%.
 
 An earlier top-level run (``perf_sgemm``, seed 91) measured 93.2%, with the
 LSU branches of that time, and 298 cycles in which the first ``vfmacc`` after
@@ -728,7 +740,7 @@ The waits come from the window, not from the FMA. A load can enter the window
 only once the instruction 32 places before it has completed, and a ``vfmacc``
 entry stays about 14 cycles after its last micro-op. From entry to the issue
 of its first consumer, a load then takes about 44 cycles: 9 to its AXI read,
-30 in memory, 2 to the lane write and 3 to the consumer. Each cycle removed
+30 in memory, 1 to the lane write and 4 to the consumer. Each cycle removed
 from either path lets the loads run further ahead.
 
 Limitations

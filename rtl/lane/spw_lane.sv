@@ -469,11 +469,20 @@ module spw_lane
   // ---------------------------------------------------------------------------
 
   logic [NumRaw-1:0] raw_wr_empty;
+  logic [NumRaw-1:0] raw_wr_push;
+  logic [NumRaw-1:0] raw_wr_pop;
   raw_wr_t [NumRaw-1:0] raw_wr_head;
+  raw_wr_t [NumRaw-1:0] raw_wr_offer;
   logic [NumWbSources-1:0] wb_valid;
   wb_entry_t [NumWbSources-1:0] wb_entry;
 
   for (genvar raw = 0; raw < NumRaw; raw++) begin : g_raw_write
+    // Offer a write straight from the input slice while its queue is empty, and queue it only
+    // if its bank is not granted. This saves a cycle on every load write.
+    assign raw_wr_offer[raw] = raw_wr_empty[raw] ? raw_wr_q[raw] : raw_wr_head[raw];
+    assign raw_wr_push[raw]  = raw_wr_valid_q[raw] && !(raw_wr_empty[raw] && wb_done[NumFu+raw]);
+    assign raw_wr_pop[raw]   = wb_done[NumFu+raw] && !raw_wr_empty[raw];
+
     // verilator lint_off PINCONNECTEMPTY
     // Credits keep the queue from filling, and the FIFO asserts it.
     spw_fifo #(
@@ -483,21 +492,21 @@ module spw_lane
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .clear_i(1'b0),
-        .push_i (raw_wr_valid_q[raw]),
+        .push_i (raw_wr_push[raw]),
         .data_i (raw_wr_q[raw]),
         .full_o (),
-        .pop_i  (wb_done[NumFu+raw]),
+        .pop_i  (raw_wr_pop[raw]),
         .data_o (raw_wr_head[raw]),
         .empty_o(raw_wr_empty[raw]),
         .count_o()
     );
     // verilator lint_on PINCONNECTEMPTY
 
-    assign wb_valid[NumFu+raw] = !raw_wr_empty[raw];
+    assign wb_valid[NumFu+raw] = !raw_wr_empty[raw] || raw_wr_valid_q[raw];
     assign wb_entry[NumFu+raw] = '{
-            word: raw_wr_head[raw].word,
-            data: raw_wr_head[raw].data,
-            enable: byte_bits(raw_wr_head[raw].be),
+            word: raw_wr_offer[raw].word,
+            data: raw_wr_offer[raw].data,
+            enable: byte_bits(raw_wr_offer[raw].be),
             mask_dst: 1'b0,
             mask_last: 1'b0,
             fflags: '0,
@@ -598,6 +607,12 @@ module spw_lane
                                    - PendingW'(wb_done[fu]);
       end
     end
+  end
+
+  for (genvar raw = 0; raw < NumRaw; raw++) begin : g_raw_check
+    raw_write_behind_queue :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      raw_wr_valid_q[raw] && !raw_wr_empty[raw] |-> raw_wr_push[raw]);
   end
 
   for (genvar fu = 0; fu < NumFu; fu++) begin : g_check

@@ -253,14 +253,21 @@ module tb_spw_lane;
   endfunction
 
   // Queue the collected micro-ops. An instruction whose result the model computes first gets
-  // full raw writes of every word it reads that an unmodelled result left unknown.
+  // full raw writes of every word it reads that an unmodelled result left unknown. A masked
+  // instruction whose result is not modelled gets them for v0 only, because the model still
+  // predicts its enables from v0.
   function automatic void commit_insn(input bit unknown);
-    if (!unknown) begin
-      int reads[$];
-      foreach (pending_uops[i]) uop_reads(pending_uops[i], reads);
-      foreach (reads[i]) begin
-        if (!gen_known[reads[i]]) add_raw_write(reads[i], 1'b1);
+    int reads[$];
+    foreach (pending_uops[i]) begin
+      if (!unknown) begin
+        uop_reads(pending_uops[i], reads);
+      end else if (pending_uops[i].masked) begin
+        reads.push_back(0);
+        reads.push_back(1);
       end
+    end
+    foreach (reads[i]) begin
+      if (!gen_known[reads[i]]) add_raw_write(reads[i], 1'b1);
     end
     foreach (pending_uops[i]) begin
       tb_uop entry;
