@@ -448,11 +448,10 @@ writes the bank. The sequencer applies a report to its scoreboard at the end
 of the cycle in which the report arrives, and its hazard checks see it in the
 next cycle. A micro-op that depends on the written word therefore raises
 its ``uop_valid`` two cycles after the bank write when nothing else holds it,
-and never earlier. ``read_done`` lifts the hazard of a
-younger writer with the same delay. No further register may be placed between
-the lane's bank write and the sequencer's hazard check, because the
-requirements allow at most two cycles from the producer's write to the
-dependent micro-op.
+and never earlier. ``read_done`` lifts the hazard of a younger writer with
+the same delay. No further register may be placed between the lane's bank
+write and the sequencer's hazard check, because the requirements allow at
+most two cycles from the producer's write to the dependent micro-op.
 
 Lane functional units
 ~~~~~~~~~~~~~~~~~~~~~
