@@ -13,6 +13,9 @@
 //                                  also pulse flush in the trap report's own cycle, and at random
 //                                  times outside a trap, both of which the block must ignore
 //   set_single_step(on)            issue a stream instruction only against a step credit
+//   set_hold_through_trap(on)      keep the presented instruction valid across a trap report, so
+//                                  the block accepts and discards it, and withdraw it only in the
+//                                  flush cycle
 //   grant_step()                   allow one more stream instruction in single-step mode
 //   finished()                     every instruction issued and reported
 //   quiet()                        nothing presented, in flight, injected or waiting for flush
@@ -56,6 +59,7 @@ module spw_core_bfm
   bit flush_with_report = 1'b0;
   int unsigned stray_flush_pct = 0;
   bit single_step = 1'b0;
+  bit hold_through_trap = 1'b0;
   int unsigned step_credit = 0;
   longint unsigned rng_state = 64'hbb67_ae85_84ca_a73b;
 
@@ -74,6 +78,7 @@ module spw_core_bfm
   longint unsigned last_trap_vstart = 0;
   int unsigned retry_count = 0;
   longint unsigned cycle = 0;
+  bit stale = 1'b0;
 
   // Statistics
   longint unsigned issued_count = 0;
@@ -82,6 +87,7 @@ module spw_core_bfm
   longint unsigned discard_count = 0;
   longint unsigned protocol_errors = 0;
   longint unsigned extra_flush_count = 0;
+  longint unsigned stale_accept_count = 0;
   longint unsigned first_issue_cycle = 0;
   longint unsigned last_report_cycle = 0;
 
@@ -137,6 +143,10 @@ module spw_core_bfm
   function automatic void set_single_step(bit on);
     single_step = on;
     step_credit = 0;
+  endfunction
+
+  function automatic void set_hold_through_trap(bit on);
+    hold_through_trap = on;
   endfunction
 
   function automatic void grant_step();
@@ -207,6 +217,7 @@ module spw_core_bfm
       state = CoreRun;
       flush_countdown = 0;
       current_index = -1;
+      stale = 1'b0;
       flush_q <= 1'b0;
       report_ready_q <= 1'b0;
       if (issue_in_reset && pc < stream.size()) begin
@@ -223,8 +234,17 @@ module spw_core_bfm
       cycle++;
       presenting = issue_valid_q;
 
+      // Count an instruction taken after a trap report as discarded, because the block drops it
+      if (issue_valid_q && issue_ready_i && stale) begin
+        stale_accept_count++;
+        discard_count++;
+        next_tag   = issue_q.tag + 1'b1;
+        presenting = 1'b0;
+        stale      = 1'b0;
+      end
+
       // Take the issue handshake
-      if (issue_valid_q && issue_ready_i) begin
+      if (issue_valid_q && issue_ready_i && presenting) begin
         inflight_t accepted;
         accepted.entry = current_entry;
         accepted.index = current_index;
@@ -266,7 +286,8 @@ module spw_core_bfm
             resume_after_trap(head, report_i);
             state = CoreTrap;
             flush_countdown = flush_delay;
-            presenting = 1'b0;
+            if (hold_through_trap && presenting) stale = 1'b1;
+            else presenting = 1'b0;
           end
         end
       end
@@ -277,6 +298,13 @@ module spw_core_bfm
         if (flush_countdown == 0) begin
           flush_q <= 1'b1;
           state = CoreFlushed;
+
+          // Withdraw a held instruction of the old stream with the flush, since the next one
+          // presented is the first of the new stream
+          if (stale) begin
+            presenting = 1'b0;
+            stale = 1'b0;
+          end
         end else begin
           flush_countdown--;
         end
@@ -310,5 +338,15 @@ module spw_core_bfm
       report_ready_q <= (next_random() % 100) >= report_stall_pct;
     end
   end
+
+  // Hold valid and payload until accepted. The only withdrawals are at a trap report, or in the
+  // flush cycle when the instruction is held through the trap.
+  logic trap_taken;
+  assign trap_taken = report_valid_i && report_ready_q && report_i.status != RPT_DONE;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_valid_o && !issue_ready_i && (hold_through_trap || !trap_taken) |=>
+                   flush_o || (issue_valid_o && $stable(issue_o)))
+  else $error("core: issue payload changed or withdrawn before it was accepted");
 
 endmodule
