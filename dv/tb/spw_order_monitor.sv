@@ -25,6 +25,10 @@ module spw_order_monitor
   // handshakes. The monitor also fails on a write by an instruction discarded behind a trap, and it
   // collects the FP flags of every instruction for the per-instruction flag check.
   //
+  // Each report must carry the tag of the oldest accepted instruction of the current stream that
+  // has no report yet. A trap report drops every younger one, and an instruction accepted between
+  // a trap report and its flush must never be reported.
+  //
   // What it reads inside the block:
   //   report queue allocation   iid, core tag and whether the entry is internal
   //   lane inputs               iid of every micro-op and raw write, per port
@@ -67,6 +71,13 @@ module spw_order_monitor
   } pending_t;
 
   typedef struct {
+    longint unsigned seq;
+    tag_t tag;
+    logic [31:0] insn;
+    longint unsigned cycle;
+  } awaited_t;
+
+  typedef struct {
     bit allocated;
     bit own_done;
     int unsigned open_parts;
@@ -95,6 +106,7 @@ module spw_order_monitor
   slot_t slots[WINDOW_DEPTH];
   iid_t orphans[$];
   pending_t unreported[$];
+  awaited_t awaited[$];
   bit dropping = 1'b0;
 
   // Writers in flight
@@ -116,6 +128,7 @@ module spw_order_monitor
   longint unsigned writes_in_window = 0;
   longint unsigned flags_compared = 0;
   longint unsigned flag_errors = 0;
+  longint unsigned tags_reported = 0;
   int unsigned printed = 0;
 
   // Taps inside the block
@@ -213,6 +226,57 @@ module spw_order_monitor
     end
   endfunction
 
+  // Every accepted instruction of the current stream is reported once, in program order
+  function automatic void check_report_tag(tag_t tag, bit trap);
+    int position;
+    if (awaited.size() == 0) begin
+      fail($sformatf("report of tag %0d, but no accepted instruction awaits a report", tag));
+      return;
+    end
+    position = -1;
+    foreach (awaited[i]) begin
+      if (position < 0 && awaited[i].tag == tag) position = i;
+    end
+    if (position < 0) begin
+      fail($sformatf(
+           "report of tag %0d, which was never accepted, was discarded or was already reported (tag %0d, issue %0d, is next)",
+           tag,
+           awaited[0].tag,
+           awaited[0].seq
+           ));
+      return;
+    end
+    if (position > 0) begin
+      fail($sformatf(
+           "report of tag %0d (issue %0d) before that of tag %0d (issue %0d, %08h, accepted in cycle %0d)",
+           tag,
+           awaited[position].seq,
+           awaited[0].tag,
+           awaited[0].seq,
+           awaited[0].insn,
+           awaited[0].cycle
+           ));
+    end
+    tags_reported++;
+    awaited.delete(position);
+
+    // Discard every younger instruction behind a trap
+    if (trap) awaited.delete();
+  endfunction
+
+  // Accepted instructions still waiting for their report, for the end of a test
+  function automatic int unsigned awaiting_reports();
+    return awaited.size();
+  endfunction
+
+  function automatic void print_awaiting(int unsigned limit);
+    foreach (awaited[i]) begin
+      if (i >= limit) break;
+      $display("  never reported: tag %0d, issue %0d, %08h, accepted in cycle %0d", awaited[i].tag,
+               awaited[i].seq, awaited[i].insn, awaited[i].cycle);
+    end
+  endfunction
+
   function automatic bit is_memory(logic [31:0] insn);
     logic [2:0] width;
     width = insn[14:12];
@@ -299,6 +363,7 @@ module spw_order_monitor
     foreach (tag_known[i]) tag_known[i] = 1'b0;
     orphans.delete();
     unreported.delete();
+    awaited.delete();
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int source = 0; source < NumSources; source++) lane_queue[lane][source].delete();
     end
@@ -346,7 +411,13 @@ module spw_order_monitor
         if (!was_dropping && is_memory(issue_i.insn)) begin
           unreported.push_back('{seq: issue_seq, tag: tag, insn: issue_i.insn});
         end
+        if (!was_dropping) begin
+          awaited.push_back('{seq: issue_seq, tag: tag, insn: issue_i.insn, cycle: cycle});
+        end
       end
+
+      // Match each report with the oldest accepted instruction
+      if (report_valid_i && report_ready_i) check_report_tag(report_i.tag, report_i.status != RPT_DONE);
 
       // Place every allocated iid in program order
       if (alloc_fire) begin
