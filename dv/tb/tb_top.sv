@@ -894,6 +894,11 @@ module tb_top;
         u_mem.read_count, u_mem.write_count);
     check_final_dump();
     if (u_core.protocol_errors != 0) mismatch("report protocol errors in the core model");
+    if (u_order.awaiting_reports() != 0) begin
+      mismatch($sformatf("%0d accepted instructions were never reported",
+                         u_order.awaiting_reports()));
+      u_order.print_awaiting(5);
+    end
     if (u_mem.serial_count != 0) begin
       mismatch($sformatf("%0d requests of an ordered access sent before the previous response",
                          u_mem.serial_count));
@@ -918,6 +923,9 @@ module tb_top;
   `include "spw_stress_tests.svh"
   `include "spw_robust_tests.svh"
   `include "spw_fix_tests.svh"
+
+  // Issue-ready, dispatch-stage and chaining tests
+  `include "spw_timing_tests.svh"
 
   // Hold assertions off until reset has reached every flop, because the block's own reset-time
   // checks would otherwise see the random start state at the first edge
@@ -951,7 +959,8 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     start_test();
-    run_named_test(test_name);
+    if (is_timing_test(test_name)) run_timing_test(test_name);
+    else run_named_test(test_name);
     end_test();
   end
 

@@ -1,0 +1,403 @@
+// Issue-ready, dispatch-stage and chaining tests, included in tb_top
+
+  localparam int unsigned WindowFillCount = 36;
+  localparam int unsigned GroupEgs = 16;
+  localparam int unsigned ConsumerBase = 24;
+  localparam int unsigned AxiLatency = 30;
+
+  // Issue-port probes
+  bit timing_probe_enable = 1'b0;
+  logic issue_ready_q = 1'b0;
+  logic issue_fire_q = 1'b0;
+  longint unsigned held_cycles = 0;
+  longint unsigned ready_falls = 0;
+  longint unsigned falls_after_accept = 0;
+  longint unsigned first_report_cycle = 0;
+
+  // Chaining probes, per EG of the producer and of the consumer
+  longint unsigned fma_issue_count = 0;
+  longint unsigned fma_issue_at[GroupEgs];
+  int unsigned fma_done_count[NUM_LANES];
+  longint unsigned producer_write_at[GroupEgs];
+  longint unsigned consumer_issue_at[GroupEgs];
+
+  function automatic void clear_timing_probes();
+    held_cycles = 0;
+    ready_falls = 0;
+    falls_after_accept = 0;
+    first_report_cycle = 0;
+    fma_issue_count = 0;
+    foreach (fma_done_count[lane]) fma_done_count[lane] = 0;
+    for (int k = 0; k < GroupEgs; k++) begin
+      fma_issue_at[k] = 0;
+      producer_write_at[k] = 0;
+      consumer_issue_at[k] = 0;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && timing_probe_enable) begin
+
+      // Count falls of ready under a held instruction
+      if (issue_valid && !issue_ready) begin
+        held_cycles++;
+        if (issue_ready_q) ready_falls++;
+        if (issue_fire_q) falls_after_accept++;
+      end
+      if (report_valid && report_ready && first_report_cycle == 0) first_report_cycle = cycle;
+
+      // Note the producer's FMA micro-ops and their write reports, in micro-op order per lane
+      if (u_vpu.fma_uop_valid && fma_issue_count < GroupEgs) begin
+        fma_issue_at[fma_issue_count] = cycle;
+        fma_issue_count++;
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (u_vpu.lane_report[lane].write_done[PORT_FMA] && fma_done_count[lane] < GroupEgs) begin
+          if (cycle > producer_write_at[fma_done_count[lane]]) begin
+            producer_write_at[fma_done_count[lane]] = cycle;
+          end
+          fma_done_count[lane]++;
+        end
+      end
+
+      // Note the consumer's FP add micro-ops by their destination words
+      if (u_vpu.fpu_uop_valid && int'(u_vpu.fpu_uop.vd_word) >= 2 * ConsumerBase
+          && int'(u_vpu.fpu_uop.vd_word) < 2 * ConsumerBase + GroupEgs
+          && u_vpu.fpu_uop.eg < GroupEgs && consumer_issue_at[u_vpu.fpu_uop.eg] == 0) begin
+        consumer_issue_at[u_vpu.fpu_uop.eg] = cycle;
+      end
+    end
+    issue_ready_q <= issue_ready;
+    issue_fire_q  <= issue_valid && issue_ready;
+  end
+
+  // One e32 m8 FP or integer instruction on random register groups
+  function automatic tb_insn_t random_m8_op();
+    string fp_ops[8] = '{
+        "vfadd.vv",
+        "vfsub.vv",
+        "vfmul.vv",
+        "vfmin.vv",
+        "vfmax.vv",
+        "vfsgnj.vv",
+        "vfmacc.vv",
+        "vfadd.vf"
+    };
+    string int_ops[8] = '{
+        "vadd.vv",
+        "vsub.vv",
+        "vand.vv",
+        "vxor.vv",
+        "vsll.vv",
+        "vmul.vv",
+        "vmacc.vv",
+        "vadd.vx"
+    };
+    string name;
+    int unsigned vd;
+    int unsigned vs2;
+    longint source;
+    vd  = 8 * gen.rnd(4);
+    vs2 = 8 * gen.rnd(4);
+    source = 8 * gen.rnd(4);
+    name = gen.coin(50) ? fp_ops[gen.rnd(8)] : int_ops[gen.rnd(8)];
+    if (name == "vfadd.vf") source = box32(32'(gen.fp_special(32)));
+    if (name == "vadd.vx") source = gen.rnd64();
+    return v_op(name, vd, vs2, source);
+  endfunction
+
+  function automatic void add_window_fill(ref tb_program_t stream, input int unsigned count);
+    for (int i = 0; i < count; i++) stream.push_back(random_m8_op());
+  endfunction
+
+  // Fail a test whose stream never pressed against a full block
+  function automatic void check_ready_fell(string where);
+    $display("  %s: ready fell %0d times under a held instruction, %0d of them right after an accept, %0d held cycles",
+             where, ready_falls, falls_after_accept, held_cycles);
+    if (falls_after_accept == 0) begin
+      mismatch($sformatf("%s: issue_ready never fell right after an accept, so the window never filled",
+                         where));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Issue ready against a full window
+  // ---------------------------------------------------------------------------
+
+  task automatic test_issue_ready_window_full();
+    tb_program_t stream;
+    $display("  40 independent vfadd.vv at e32 m8 back to back, then random e32 m8 FP and integer work");
+    setup_perf_env();
+    run_init_only();
+
+    // Issue the review's case with valid held across every fall of ready
+    clear_timing_probes();
+    timing_probe_enable = 1'b1;
+    stream.push_back(gen.set_vtype(128, 32, 3));
+    for (int i = 0; i < 40; i++) stream.push_back(v_op("vfadd.vv", (i % 2) ? 24 : 0, 8, 16));
+    add_dump(stream);
+    run_program(stream);
+    timing_probe_enable = 1'b0;
+    check_ready_fell("40 vfadd.vv");
+
+    // Fill the window again and again with a random mix
+    stream.delete();
+    clear_timing_probes();
+    timing_probe_enable = 1'b1;
+    stream.push_back(gen.set_vtype(128, 32, 3));
+    for (int round = 0; round < 4; round++) begin
+      add_window_fill(stream, WindowFillCount);
+      if (round % 2 == 1) add_dump(stream);
+    end
+    run_program(stream);
+    timing_probe_enable = 1'b0;
+    check_ready_fell("random e32 m8 mix");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Every dispatch hold behind a full window
+  // ---------------------------------------------------------------------------
+
+  task automatic test_issue_ready_holds();
+    tb_program_t stream;
+    longint unsigned trim_page;
+    longint unsigned trap_page;
+    $display("  full windows with a dispatch hold after each, traps in a full issue queue");
+    setup_perf_env();
+    u_core.set_hold_through_trap(1'b1);
+    u_core.set_report_stalls(seed % 2 == 0 ? 20 : 0);
+    trim_page = DataBase + 6 * 4096;
+    trap_page = DataBase + 8 * 4096;
+    for (int page = 0; page < 4; page++) preload_fp_page(DataBase + page * 4096, 32);
+    run_init_only();
+    clear_timing_probes();
+    timing_probe_enable = 1'b1;
+    stream.push_back(gen.set_vtype(128, 32, 3));
+
+    // Forwarded CSR writes
+    add_window_fill(stream, WindowFillCount);
+    stream.push_back(csr_op("csrrw", CsrVxrm, gen.rnd(4)));
+    stream.push_back(csr_op("csrrwi", CsrFrm, gen.rnd(5)));
+
+    // Fault-only-first loads, one of them trimming vl, then vl read back
+    add_window_fill(stream, WindowFillCount);
+    stream.push_back(vleff(32, 16, DataBase + 1024));
+    add_window_fill(stream, 8);
+    stream.push_back(vleff(32, 8, trim_page - 4 * (24 + gen.rnd(64))));
+    stream.push_back(csr_read(CsrVl));
+    add_window_fill(stream, WindowFillCount);
+    stream.push_back(gen.set_vtype(128, 32, 3));
+
+    // Flag and fixed-point CSR accesses
+    add_window_fill(stream, WindowFillCount);
+    stream.push_back(csr_read(CsrFflags));
+    stream.push_back(csr_op("csrrwi", CsrFflags, 0));
+    add_window_fill(stream, WindowFillCount);
+    stream.push_back(csr_op("csrrw", CsrFflags, 64'h5));
+    stream.push_back(csr_op("csrrwi", CsrVxsat, 1));
+    stream.push_back(csr_read(CsrVcsr));
+    add_window_fill(stream, WindowFillCount);
+    stream.push_back(csr_op("csrrw", CsrVcsr, 64'h3));
+    stream.push_back(csr_read(CsrFcsr));
+    stream.push_back(csr_op("csrrw", CsrFcsr, 64'h20));
+    stream.push_back(csr_read(CsrVxsat));
+
+    // Back-to-back vsetvl forms
+    add_window_fill(stream, WindowFillCount);
+    stream.push_back(vsetvli(64, vtypei(32, 2)));
+    stream.push_back(vsetivli(9, 10'(vtypei(16, 1))));
+    stream.push_back(vsetvl(100, 64'(vtypei(8, 3))));
+    stream.push_back(gen.set_vtype(128, 32, 3));
+
+    // Scalar results
+    add_window_fill(stream, WindowFillCount);
+    stream.push_back(vmv_x_s(8));
+    stream.push_back(vfmv_f_s(16));
+    stream.push_back(vcpop(0));
+    stream.push_back(vfirst(24));
+
+    // Reads at another width, each preceded by a reshuffle
+    add_window_fill(stream, WindowFillCount);
+    stream.push_back(gen.set_vtype(256, 16, 3));
+    stream.push_back(v_op("vadd.vv", 24, 8, 16));
+    stream.push_back(gen.set_vtype(128, 32, 3));
+
+    // Illegal instruction and a translation fault in the middle of a full issue queue
+    add_window_fill(stream, WindowFillCount);
+    stream.push_back(raw(enc_opv(6'b000001, 1'b1, 2, 4, OpIvv, 6)));
+    add_window_fill(stream, WindowFillCount);
+    stream.push_back(vle(32, 8, trap_page - 4 * (8 + gen.rnd(100))));
+    add_window_fill(stream, WindowFillCount);
+    add_dump(stream);
+
+    u_tlb.set_fault(trim_page >> PAGE_BITS, 1);
+    u_tlb.set_fault(trap_page >> PAGE_BITS, 1);
+    run_program(stream);
+    timing_probe_enable = 1'b0;
+    $display("  %0d traps, %0d instructions accepted after a trap report and discarded",
+             u_core.trap_count, u_core.stale_accept_count);
+    if (u_core.trap_count < 2) mismatch($sformatf("%0d traps, expected at least 2", u_core.trap_count));
+    check_ready_fell("dispatch holds");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Chaining on writes delayed by writeback arbitration
+  // ---------------------------------------------------------------------------
+
+  // Integer, FP and load work on v0 to v7 at e32 m2, whose writes meet the producer's in the banks
+  function automatic void add_bank_traffic(ref tb_program_t stream, input int unsigned count);
+    string int_ops[5] = '{"vadd.vv", "vmul.vv", "vsll.vv", "vxor.vv", "vmacc.vv"};
+    string fp_ops[3] = '{"vfadd.vv", "vfsgnjx.vv", "vfmin.vv"};
+    stream.push_back(gen.set_vtype(32, 32, 1));
+    for (int i = 0; i < count; i++) begin
+      int unsigned vd;
+      int unsigned vs2;
+      int unsigned vs1;
+      vd  = 2 * gen.rnd(4);
+      vs2 = 2 * gen.rnd(4);
+      vs1 = 2 * gen.rnd(4);
+      case (gen.rnd(6))
+        0: stream.push_back(vle(32, vd, DataBase + gen.rnd(48) * 64));
+        1, 2: stream.push_back(v_op(fp_ops[gen.rnd(3)], vd, vs2, vs1));
+        default: stream.push_back(v_op(int_ops[gen.rnd(5)], vd, vs2, vs1));
+      endcase
+    end
+  endfunction
+
+  task automatic test_chain_wb_delay();
+    tb_program_t stream;
+    int unsigned rounds;
+    longint chain_max;
+    longint chain_min;
+    int unsigned delayed;
+    $display("  vfmul.vv then dependent vfadd.vv at e32 m8 under bank-write contention");
+    setup_perf_env();
+    preload_fp_page(DataBase, 32);
+    preload_fp_page(DataBase + 4096, 32);
+    run_init_only();
+    rounds = 3;
+    chain_max = -1000;
+    chain_min = 1000;
+    delayed = 0;
+    for (int round = 0; round < rounds; round++) begin
+      longint unsigned base_latency;
+      stream.delete();
+      clear_timing_probes();
+      timing_probe_enable = 1'b1;
+
+      // Start contention ahead of the producer, then between producer and consumer, then behind
+      add_bank_traffic(stream, 4 + gen.rnd(10));
+      stream.push_back(gen.set_vtype(128, 32, 3));
+      stream.push_back(v_op("vfmul.vv", 8, 16, ConsumerBase));
+      add_bank_traffic(stream, gen.rnd(4));
+      stream.push_back(gen.set_vtype(128, 32, 3));
+      stream.push_back(v_op("vfadd.vv", ConsumerBase, 8, 16));
+      add_bank_traffic(stream, 6 + gen.rnd(12));
+      add_dump(stream);
+      run_program(stream);
+      timing_probe_enable = 1'b0;
+
+      // Compare each consumer EG with the write report of the producer's EG it reads
+      if (fma_issue_count != GroupEgs) begin
+        mismatch($sformatf("round %0d: %0d producer micro-ops seen, expected %0d", round,
+                           fma_issue_count, GroupEgs));
+        continue;
+      end
+      base_latency = producer_write_at[0] - fma_issue_at[0];
+      for (int k = 0; k < GroupEgs; k++) begin
+        longint lag;
+        if (producer_write_at[k] == 0 || consumer_issue_at[k] == 0) begin
+          mismatch($sformatf("round %0d EG %0d: producer write report at %0d, consumer issue at %0d",
+                             round, k, producer_write_at[k], consumer_issue_at[k]));
+          continue;
+        end
+        if (producer_write_at[k] - fma_issue_at[k] < base_latency) begin
+          base_latency = producer_write_at[k] - fma_issue_at[k];
+        end
+        lag = longint'(consumer_issue_at[k]) - longint'(producer_write_at[k]);
+        if (lag > chain_max) chain_max = lag;
+        if (lag < chain_min) chain_min = lag;
+      end
+      for (int k = 0; k < GroupEgs; k++) begin
+        if (producer_write_at[k] - fma_issue_at[k] > base_latency) delayed++;
+      end
+      $display("  round %0d: producer EG 0 issued at %0d and reported written at %0d, consumer EG 0 at %0d",
+               round, fma_issue_at[0], producer_write_at[0], consumer_issue_at[0]);
+    end
+    $display("  %0d of %0d producer writes came later than the fastest, consumer lag %0d to %0d cycles",
+             delayed, rounds * GroupEgs, chain_min, chain_max);
+    report_perf("chain_wb_delay_producer_writes_delayed", real'(delayed), -1.0, "EGs");
+    report_perf("chain_wb_delay_consumer_lag_max", real'(chain_max), -1.0, "cycles");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Write of v0 behind an older masked load
+  // ---------------------------------------------------------------------------
+
+  // A masked load reads its two v0 words before its first translation, and it is reported once
+  // translated, so a younger v0 writer may start before the load's first read beat returns,
+  // which is 30 cycles after its first AR. Waiting for the load to complete starts it later.
+  task automatic test_v0_war_turnaround();
+    tb_program_t stream;
+    int lmul_logs[2] = '{0, 3};
+    $display("  masked vle32 with 30-cycle AXI data, then vmflt.vf v0 at e32 m1 and m8");
+    setup_perf_env();
+    preload_fp_page(DataBase, 32);
+    preload_fp_page(DataBase + 4096, 32);
+    run_init_only();
+    foreach (lmul_logs[i]) begin
+      int unsigned vl;
+      longint start;
+      longint bound;
+      vl = 16 << lmul_logs[i];
+
+      // Give v0 the mask layout and the other groups the e32 layout, so no reshuffle intervenes
+      stream.delete();
+      stream.push_back(gen.set_vtype(vl, 32, lmul_logs[i]));
+      stream.push_back(v_op("vadd.vi", 8, 8, 0));
+      stream.push_back(v_op("vadd.vi", 16, 16, 0));
+      stream.push_back(v_op("vmflt.vf", 0, 16, box32(32'h3f80_0000)));
+      run_program(stream, 1'b0);
+
+      // Measure from the load's first AR to the v0 writer's first micro-op
+      stream.delete();
+      clear_probes();
+      clear_timing_probes();
+      probe_enable = 1'b1;
+      timing_probe_enable = 1'b1;
+      stream.push_back(vle(32, 8, DataBase + 4096 + i * 1024, 1'b1));
+      stream.push_back(v_op("vmflt.vf", 0, 16, box32(32'h0000_0000)));
+      add_dump(stream);
+      run_program(stream);
+      probe_enable = 1'b0;
+      timing_probe_enable = 1'b0;
+      $display("  m%0d: load reported at cycle %0d, first AR at %0d, v0 writer's first micro-op at %0d",
+               1 << lmul_logs[i], first_report_cycle, ar_first, fpu_uop_first);
+      if (ar_first == 0 || fpu_uop_first == 0) begin
+        mismatch("v0 turnaround probes saw no AR or no FP compare micro-op");
+        continue;
+      end
+      start = longint'(fpu_uop_first) - longint'(ar_first);
+      bound = AxiLatency;
+      report_perf($sformatf("v0_war_writer_after_first_ar_m%0d", 1 << lmul_logs[i]), real'(start),
+                  real'(bound), "cycles", 1'b0);
+    end
+  endtask
+
+  function automatic bit is_timing_test(string name);
+    case (name)
+      "issue_ready_window_full", "issue_ready_holds", "chain_wb_delay", "v0_war_turnaround":
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic run_timing_test(string name);
+    gen = new(seed, DataBase, DataPages);
+    case (name)
+      "issue_ready_window_full": test_issue_ready_window_full();
+      "issue_ready_holds": test_issue_ready_holds();
+      "chain_wb_delay": test_chain_wb_delay();
+      default: test_v0_war_turnaround();
+    endcase
+  endtask
