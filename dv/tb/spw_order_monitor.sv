@@ -417,7 +417,9 @@ module spw_order_monitor
       end
 
       // Match each report with the oldest accepted instruction
-      if (report_valid_i && report_ready_i) check_report_tag(report_i.tag, report_i.status != RPT_DONE);
+      if (report_valid_i && report_ready_i) begin
+        check_report_tag(report_i.tag, report_i.status != RPT_DONE);
+      end
 
       // Place every allocated iid in program order
       if (alloc_fire) begin

@@ -13,6 +13,16 @@
   longint unsigned ready_falls = 0;
   longint unsigned falls_after_accept = 0;
   longint unsigned first_report_cycle = 0;
+  longint unsigned traps_while_held = 0;
+
+  // Raw-port and completion probes, lane 0 standing for every lane
+  longint unsigned lsu_read_first = 0;
+  longint unsigned lsu_read_last = 0;
+  longint unsigned lsu_write_first = 0;
+  longint unsigned lsu_write_last = 0;
+  longint unsigned xln_write_last = 0;
+  longint unsigned completion_at[$];
+  longint unsigned int_uop_first = 0;
 
   // Chaining probes, per EG of the producer and of the consumer
   longint unsigned fma_issue_count = 0;
@@ -26,6 +36,14 @@
     ready_falls = 0;
     falls_after_accept = 0;
     first_report_cycle = 0;
+    traps_while_held = 0;
+    lsu_read_first = 0;
+    lsu_read_last = 0;
+    lsu_write_first = 0;
+    lsu_write_last = 0;
+    xln_write_last = 0;
+    completion_at.delete();
+    int_uop_first = 0;
     fma_issue_count = 0;
     foreach (fma_done_count[lane]) fma_done_count[lane] = 0;
     for (int k = 0; k < GroupEgs; k++) begin
@@ -45,6 +63,22 @@
         if (issue_fire_q) falls_after_accept++;
       end
       if (report_valid && report_ready && first_report_cycle == 0) first_report_cycle = cycle;
+      if (report_valid && report_ready && report.status != RPT_DONE && issue_valid && !issue_ready) begin
+        traps_while_held++;
+      end
+
+      // Note raw-port traffic and completions
+      if (u_vpu.lane_report[0].read_done[PORT_LSU_RD]) begin
+        if (lsu_read_first == 0) lsu_read_first = cycle;
+        lsu_read_last = cycle;
+      end
+      if (u_vpu.lane_report[0].write_done[PORT_LSU_WR]) begin
+        if (lsu_write_first == 0) lsu_write_first = cycle;
+        lsu_write_last = cycle;
+      end
+      if (u_vpu.lane_report[0].write_done[PORT_XLN_WR]) xln_write_last = cycle;
+      if (u_vpu.complete_valid) completion_at.push_back(cycle);
+      if (u_vpu.int_uop_valid && int_uop_first == 0) int_uop_first = cycle;
 
       // Note the producer's FMA micro-ops and their write reports, in micro-op order per lane
       if (u_vpu.fma_uop_valid && fma_issue_count < GroupEgs) begin
@@ -166,6 +200,7 @@
     setup_perf_env();
     u_core.set_hold_through_trap(1'b1);
     u_core.set_report_stalls(seed % 2 == 0 ? 20 : 0);
+    u_core.set_flush_delay(2 + seed % 5);
     trim_page = DataBase + 6 * 4096;
     trap_page = DataBase + 8 * 4096;
     for (int page = 0; page < 4; page++) preload_fp_page(DataBase + page * 4096, 32);
@@ -234,8 +269,8 @@
     u_tlb.set_fault(trap_page >> PAGE_BITS, 1);
     run_program(stream);
     timing_probe_enable = 1'b0;
-    $display("  %0d traps, %0d instructions accepted after a trap report and discarded",
-             u_core.trap_count, u_core.stale_accept_count);
+    $display("  %0d traps, %0d of them reported while an instruction was held, %0d instructions accepted after a trap report and discarded",
+             u_core.trap_count, traps_while_held, u_core.stale_accept_count);
     if (u_core.trap_count < 2) mismatch($sformatf("%0d traps, expected at least 2", u_core.trap_count));
     check_ready_fell("dispatch holds");
   endtask
@@ -268,7 +303,7 @@
     tb_program_t stream;
     int unsigned rounds;
     longint chain_max;
-    longint chain_min;
+    int unsigned waiting;
     int unsigned delayed;
     $display("  vfmul.vv then dependent vfadd.vv at e32 m8 under bank-write contention");
     setup_perf_env();
@@ -277,7 +312,7 @@
     run_init_only();
     rounds = 3;
     chain_max = -1000;
-    chain_min = 1000;
+    waiting = 0;
     delayed = 0;
     for (int round = 0; round < rounds; round++) begin
       longint unsigned base_latency;
@@ -305,7 +340,6 @@
       end
       base_latency = producer_write_at[0] - fma_issue_at[0];
       for (int k = 0; k < GroupEgs; k++) begin
-        longint lag;
         if (producer_write_at[k] == 0 || consumer_issue_at[k] == 0) begin
           mismatch($sformatf("round %0d EG %0d: producer write report at %0d, consumer issue at %0d",
                              round, k, producer_write_at[k], consumer_issue_at[k]));
@@ -314,9 +348,14 @@
         if (producer_write_at[k] - fma_issue_at[k] < base_latency) begin
           base_latency = producer_write_at[k] - fma_issue_at[k];
         end
-        lag = longint'(consumer_issue_at[k]) - longint'(producer_write_at[k]);
-        if (lag > chain_max) chain_max = lag;
-        if (lag < chain_min) chain_min = lag;
+
+        // Take the lag only where the consumer's previous EG had left before this write report
+        if (k > 0 && consumer_issue_at[k-1] < producer_write_at[k]) begin
+          longint lag;
+          lag = longint'(consumer_issue_at[k]) - longint'(producer_write_at[k]);
+          waiting++;
+          if (lag > chain_max) chain_max = lag;
+        end
       end
       for (int k = 0; k < GroupEgs; k++) begin
         if (producer_write_at[k] - fma_issue_at[k] > base_latency) delayed++;
@@ -324,20 +363,61 @@
       $display("  round %0d: producer EG 0 issued at %0d and reported written at %0d, consumer EG 0 at %0d",
                round, fma_issue_at[0], producer_write_at[0], consumer_issue_at[0]);
     end
-    $display("  %0d of %0d producer writes came later than the fastest, consumer lag %0d to %0d cycles",
-             delayed, rounds * GroupEgs, chain_min, chain_max);
+    $display("  %0d of %0d producer writes came later than the fastest, %0d consumer EGs waited for their write",
+             delayed, rounds * GroupEgs, waiting);
     report_perf("chain_wb_delay_producer_writes_delayed", real'(delayed), -1.0, "EGs");
-    report_perf("chain_wb_delay_consumer_lag_max", real'(chain_max), -1.0, "cycles");
+    if (waiting > 0) report_perf("chain_wb_delay_waiting_lag_max", real'(chain_max), -1.0, "cycles");
   endtask
 
   // ---------------------------------------------------------------------------
   // Write of v0 behind an older masked load
   // ---------------------------------------------------------------------------
 
+  // A masked divide of one micro-op reads v0 with its operands as it enters the divider, so a
+  // younger v0 writer may start before the divide's fixed latency has passed. Waiting for the
+  // divide to complete starts it later.
+  task automatic test_v0_war_turnaround();
+    tb_program_t stream;
+    longint start;
+    $display("  masked vdiv.vv at e32 mf2, one micro-op, then vmflt.vf v0 in the FP stream");
+    setup_perf_env();
+    run_init_only();
+
+    // Give v0 the mask layout and the other registers the e32 layout, so no reshuffle intervenes
+    stream.push_back(gen.set_vtype(8, 32, -1));
+    stream.push_back(v_op("vadd.vi", 8, 8, 0));
+    stream.push_back(v_op("vadd.vi", 16, 16, 0));
+    stream.push_back(v_op("vadd.vi", 24, 24, 1));
+    stream.push_back(v_op("vmflt.vf", 0, 16, box32(32'h3f80_0000)));
+    run_program(stream, 1'b0);
+
+    // Measure from the divide's micro-op to the v0 writer's first micro-op
+    stream.delete();
+    clear_probes();
+    clear_timing_probes();
+    probe_enable = 1'b1;
+    timing_probe_enable = 1'b1;
+    stream.push_back(v_op("vdiv.vv", 8, 16, 24, 1'b1));
+    stream.push_back(v_op("vmflt.vf", 0, 16, box32(32'h0000_0000)));
+    add_dump(stream);
+    run_program(stream);
+    probe_enable = 1'b0;
+    timing_probe_enable = 1'b0;
+    $display("  divide micro-op at cycle %0d, v0 writer's first micro-op at %0d", int_uop_first,
+             fpu_uop_first);
+    if (int_uop_first == 0 || fpu_uop_first == 0) begin
+      mismatch("v0 turnaround probes saw no divide or no FP compare micro-op");
+      return;
+    end
+    start = longint'(fpu_uop_first) - longint'(int_uop_first);
+    report_perf("v0_war_writer_after_masked_vdiv_e32", real'(start), real'(IDIV_LATENCY_E32),
+                "cycles", 1'b0);
+  endtask
+
   // A masked load reads its two v0 words before its first translation, and it is reported once
   // translated, so a younger v0 writer may start before the load's first read beat returns,
   // which is 30 cycles after its first AR. Waiting for the load to complete starts it later.
-  task automatic test_v0_war_turnaround();
+  task automatic test_v0_war_masked_load();
     tb_program_t stream;
     int lmul_logs[2] = '{0, 3};
     $display("  masked vle32 with 30-cycle AXI data, then vmflt.vf v0 at e32 m1 and m8");
@@ -373,6 +453,13 @@
       timing_probe_enable = 1'b0;
       $display("  m%0d: load reported at cycle %0d, first AR at %0d, v0 writer's first micro-op at %0d",
                1 << lmul_logs[i], first_report_cycle, ar_first, fpu_uop_first);
+      $display("  m%0d: LSU reads reported from %0d to %0d, LSU writes from %0d to %0d, last cross-lane write %0d",
+               1 << lmul_logs[i], lsu_read_first, lsu_read_last, lsu_write_first, lsu_write_last,
+               xln_write_last);
+      if (completion_at.size() >= 2) begin
+        $display("  m%0d: first completions at %0d and %0d", 1 << lmul_logs[i], completion_at[0],
+                 completion_at[1]);
+      end
       if (ar_first == 0 || fpu_uop_first == 0) begin
         mismatch("v0 turnaround probes saw no AR or no FP compare micro-op");
         continue;
@@ -386,7 +473,8 @@
 
   function automatic bit is_timing_test(string name);
     case (name)
-      "issue_ready_window_full", "issue_ready_holds", "chain_wb_delay", "v0_war_turnaround":
+      "issue_ready_window_full", "issue_ready_holds", "chain_wb_delay", "v0_war_turnaround",
+          "v0_war_masked_load":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -398,6 +486,7 @@
       "issue_ready_window_full": test_issue_ready_window_full();
       "issue_ready_holds": test_issue_ready_holds();
       "chain_wb_delay": test_chain_wb_delay();
-      default: test_v0_war_turnaround();
+      "v0_war_turnaround": test_v0_war_turnaround();
+      default: test_v0_war_masked_load();
     endcase
   endtask
