@@ -373,44 +373,66 @@
   // Write of v0 behind an older masked load
   // ---------------------------------------------------------------------------
 
+  // Let every older instruction complete before a measurement, because the drain at the end of a
+  // program covers memory instructions only. An fflags read is reported after everything older
+  // has completed.
+  task automatic settle_window();
+    tb_program_t stream;
+    stream.push_back(csr_read(CsrFflags));
+    run_program(stream, 1'b0);
+    repeat (20) @(negedge clk);
+  endtask
+
   // A masked divide of one micro-op reads v0 with its operands as it enters the divider, so a
   // younger v0 writer may start before the divide's fixed latency has passed. Waiting for the
   // divide to complete starts it later.
   task automatic test_v0_war_turnaround();
     tb_program_t stream;
-    longint start;
-    $display("  masked vdiv.vv at e32 mf2, one micro-op, then vmflt.vf v0 in the FP stream");
+    longint start[2];
+    $display("  vdiv.vv at e32 mf2, one micro-op, unmasked then masked, each followed by vmflt.vf v0");
     setup_perf_env();
     run_init_only();
+    for (int masked = 0; masked < 2; masked++) begin
 
-    // Give v0 the mask layout and the other registers the e32 layout, so no reshuffle intervenes
-    stream.push_back(gen.set_vtype(8, 32, -1));
-    stream.push_back(v_op("vadd.vi", 8, 8, 0));
-    stream.push_back(v_op("vadd.vi", 16, 16, 0));
-    stream.push_back(v_op("vadd.vi", 24, 24, 1));
-    stream.push_back(v_op("vmflt.vf", 0, 16, box32(32'h3f80_0000)));
-    run_program(stream, 1'b0);
+      // Give v0 the mask layout and the other registers the e32 layout, so no reshuffle intervenes
+      stream.delete();
+      stream.push_back(gen.set_vtype(8, 32, -1));
+      stream.push_back(v_op("vadd.vi", 8, 8, 0));
+      stream.push_back(v_op("vadd.vi", 16, 16, 0));
+      stream.push_back(v_op("vadd.vi", 24, 24, 1));
+      stream.push_back(v_op("vmflt.vf", 0, 16, box32(32'h3f80_0000)));
+      run_program(stream, 1'b0);
+      settle_window();
 
-    // Measure from the divide's micro-op to the v0 writer's first micro-op
+      // Measure from the divide's micro-op to the v0 writer's first micro-op
+      stream.delete();
+      clear_probes();
+      clear_timing_probes();
+      probe_enable = 1'b1;
+      timing_probe_enable = 1'b1;
+      stream.push_back(v_op("vdiv.vv", 8, 16, 24, masked == 1));
+      stream.push_back(v_op("vmflt.vf", 0, 16, box32(32'h0000_0000)));
+      run_program(stream, 1'b0);
+      settle_window();
+      probe_enable = 1'b0;
+      timing_probe_enable = 1'b0;
+      $display("  masked %0d: divide micro-op at cycle %0d, v0 writer's first micro-op at %0d, completions at %0d and %0d",
+               masked, int_uop_first, fpu_uop_first,
+               completion_at.size() > 0 ? completion_at[0] : 0,
+               completion_at.size() > 1 ? completion_at[1] : 0);
+      if (int_uop_first == 0 || fpu_uop_first == 0) begin
+        mismatch("v0 turnaround probes saw no divide or no FP compare micro-op");
+        return;
+      end
+      start[masked] = longint'(fpu_uop_first) - longint'(int_uop_first);
+    end
+
+    // Compare the registers once, after both rounds
     stream.delete();
-    clear_probes();
-    clear_timing_probes();
-    probe_enable = 1'b1;
-    timing_probe_enable = 1'b1;
-    stream.push_back(v_op("vdiv.vv", 8, 16, 24, 1'b1));
-    stream.push_back(v_op("vmflt.vf", 0, 16, box32(32'h0000_0000)));
     add_dump(stream);
     run_program(stream);
-    probe_enable = 1'b0;
-    timing_probe_enable = 1'b0;
-    $display("  divide micro-op at cycle %0d, v0 writer's first micro-op at %0d", int_uop_first,
-             fpu_uop_first);
-    if (int_uop_first == 0 || fpu_uop_first == 0) begin
-      mismatch("v0 turnaround probes saw no divide or no FP compare micro-op");
-      return;
-    end
-    start = longint'(fpu_uop_first) - longint'(int_uop_first);
-    report_perf("v0_war_writer_after_masked_vdiv_e32", real'(start), real'(IDIV_LATENCY_E32),
+    report_perf("v0_war_writer_after_vdiv_e32", real'(start[0]), -1.0, "cycles");
+    report_perf("v0_war_writer_after_masked_vdiv_e32", real'(start[1]), real'(IDIV_LATENCY_E32),
                 "cycles", 1'b0);
   endtask
 
@@ -420,24 +442,28 @@
   task automatic test_v0_war_masked_load();
     tb_program_t stream;
     int lmul_logs[2] = '{0, 3};
-    $display("  masked vle32 with 30-cycle AXI data, then vmflt.vf v0 at e32 m1 and m8");
+    $display("  vle32 with 30-cycle AXI data, unmasked then masked, then vmflt.vf v0 at e32 m1 and m8");
     setup_perf_env();
     preload_fp_page(DataBase, 32);
     preload_fp_page(DataBase + 4096, 32);
     run_init_only();
-    foreach (lmul_logs[i]) begin
-      int unsigned vl;
-      longint start;
-      longint bound;
-      vl = 16 << lmul_logs[i];
+    for (int round = 0; round < 4; round++) begin
+      int lmul_log;
+      bit masked;
+      string name;
+      lmul_log = lmul_logs[round / 2];
+      masked = round % 2 == 1;
+      if (masked) name = $sformatf("v0_war_writer_after_masked_load_ar_m%0d", 1 << lmul_log);
+      else name = $sformatf("v0_war_writer_after_load_ar_m%0d", 1 << lmul_log);
 
       // Give v0 the mask layout and the other groups the e32 layout, so no reshuffle intervenes
       stream.delete();
-      stream.push_back(gen.set_vtype(vl, 32, lmul_logs[i]));
+      stream.push_back(gen.set_vtype(16 << lmul_log, 32, lmul_log));
       stream.push_back(v_op("vadd.vi", 8, 8, 0));
       stream.push_back(v_op("vadd.vi", 16, 16, 0));
       stream.push_back(v_op("vmflt.vf", 0, 16, box32(32'h3f80_0000)));
       run_program(stream, 1'b0);
+      settle_window();
 
       // Measure from the load's first AR to the v0 writer's first micro-op
       stream.delete();
@@ -445,30 +471,29 @@
       clear_timing_probes();
       probe_enable = 1'b1;
       timing_probe_enable = 1'b1;
-      stream.push_back(vle(32, 8, DataBase + 4096 + i * 1024, 1'b1));
+      stream.push_back(vle(32, 8, DataBase + 4096 + round * 512, masked));
       stream.push_back(v_op("vmflt.vf", 0, 16, box32(32'h0000_0000)));
-      add_dump(stream);
-      run_program(stream);
+      run_program(stream, 1'b0);
+      settle_window();
       probe_enable = 1'b0;
       timing_probe_enable = 1'b0;
-      $display("  m%0d: load reported at cycle %0d, first AR at %0d, v0 writer's first micro-op at %0d",
-               1 << lmul_logs[i], first_report_cycle, ar_first, fpu_uop_first);
-      $display("  m%0d: LSU reads reported from %0d to %0d, LSU writes from %0d to %0d, last cross-lane write %0d",
-               1 << lmul_logs[i], lsu_read_first, lsu_read_last, lsu_write_first, lsu_write_last,
-               xln_write_last);
-      if (completion_at.size() >= 2) begin
-        $display("  m%0d: first completions at %0d and %0d", 1 << lmul_logs[i], completion_at[0],
-                 completion_at[1]);
-      end
+      $display("  %s: load reported at cycle %0d, first AR at %0d, v0 writer's first micro-op at %0d",
+               name, first_report_cycle, ar_first, fpu_uop_first);
+      $display("  %s: LSU writes reported from %0d to %0d, %0d completions, the first at %0d",
+               name, lsu_write_first, lsu_write_last, completion_at.size(),
+               completion_at.size() > 0 ? completion_at[0] : 0);
       if (ar_first == 0 || fpu_uop_first == 0) begin
         mismatch("v0 turnaround probes saw no AR or no FP compare micro-op");
         continue;
       end
-      start = longint'(fpu_uop_first) - longint'(ar_first);
-      bound = AxiLatency;
-      report_perf($sformatf("v0_war_writer_after_first_ar_m%0d", 1 << lmul_logs[i]), real'(start),
-                  real'(bound), "cycles", 1'b0);
+      report_perf(name, real'(longint'(fpu_uop_first) - longint'(ar_first)),
+                  masked ? real'(AxiLatency) : -1.0, "cycles", 1'b0);
     end
+
+    // Compare the registers once, after every round
+    stream.delete();
+    add_dump(stream);
+    run_program(stream);
   endtask
 
   function automatic bit is_timing_test(string name);
