@@ -894,6 +894,11 @@ module tb_top;
         u_mem.read_count, u_mem.write_count);
     check_final_dump();
     if (u_core.protocol_errors != 0) mismatch("report protocol errors in the core model");
+    if (u_order.awaiting_reports() != 0) begin
+      mismatch($sformatf("%0d accepted instructions were never reported",
+                         u_order.awaiting_reports()));
+      u_order.print_awaiting(5);
+    end
     if (u_mem.serial_count != 0) begin
       mismatch($sformatf("%0d requests of an ordered access sent before the previous response",
                          u_mem.serial_count));
@@ -921,6 +926,9 @@ module tb_top;
 
   // BF16 tests
   `include "spw_bf16_tests.svh"
+
+  // Issue-ready, dispatch-stage and chaining tests
+  `include "spw_timing_tests.svh"
 
   // Hold assertions off until reset has reached every flop, because the block's own reset-time
   // checks would otherwise see the random start state at the first edge
@@ -954,7 +962,9 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     start_test();
-    begin
+    if (is_timing_test(test_name)) begin
+      run_timing_test(test_name);
+    end else begin
       bit bf16_found;
       run_bf16_test(test_name, bf16_found);
       if (!bf16_found) run_named_test(test_name);
