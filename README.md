@@ -1,7 +1,7 @@
 # Sparwood-VPU
 
-Sparwood-VPU is a RISC-V Vector 1.0 unit with Zvfh that sits beside one scalar
-core. VLEN is 512 bits and ELEN 64, the datapath is four 64-bit lanes, and
+Sparwood-VPU is a RISC-V Vector 1.0 unit with Zvfh, Zvfbfmin and Zvfbfwma that sits
+beside one scalar core. VLEN is 512 bits and ELEN 64, the datapath is four 64-bit lanes, and
 memory traffic leaves through one 256-bit AXI4 manager port towards the
 coherent L2. It is written in SystemVerilog for 400 MHz on ASAP7 and has one
 configuration (`spw_pkg::SpwDefaultCfg`). This page describes release 1.0.
@@ -73,13 +73,17 @@ struct fields, the handshakes and the ordering rules, and
   `vxsat` ORed from active elements.
 - FP add, subtract, min, max, compares, classify and sign injection in FP16,
   FP32 and FP64 with the widening forms, through a two-stage dual-path adder.
-- Every FP multiply-add form, `vfmul` and the widening forms through a
+- Every FP multiply-add form, `vfmul`, the widening forms and the BF16
+  widening multiply-add `vfwmaccbf16.vv` and `.vf` (Zvfbfwma) through a
   five-stage packed Booth and CSA FMA, rounded once in all five modes.
 - `vfdiv`, `vfrdiv` and `vfsqrt` through a packed SRT divider with a
   prescaled divisor, two radix-4 steps per cycle and a fixed latency of 9, 13
   and 20 cycles at FP16, FP32 and FP64 (doc/fdiv.rst).
-- Every single-width, widening and narrowing conversion, round to odd,
-  `vfrec7` and `vfrsqrt7`, pipelined in three cycles (doc/fcvt.rst).
+- Every single-width, widening and narrowing conversion, the BF16
+  conversions `vfwcvtbf16.f.f.v` and `vfncvtbf16.f.f.w` (Zvfbfmin), round to
+  odd, `vfrec7` and `vfrsqrt7`, pipelined in three cycles (doc/fcvt.rst).
+  BF16 instructions are legal at SEW 16 only, use the EEW-16 layout, and a
+  `.vf` scalar that is not NaN-boxed becomes the BF16 canonical NaN 0x7FC0.
 - Slides, `vslide1*` and `vfslide1*`, `vrgather`, `vrgatherei16`,
   `vcompress`, `viota`, `vcpop.m`, `vfirst.m`, `vmsbf`, `vmsif` and `vmsof`
   in the permute unit (doc/permute.rst).
@@ -112,14 +116,17 @@ struct fields, the handshakes and the ordering rules, and
 The test commands, which CI runs through `.ci/run`, are:
 
 ```
+make tb-top
 make lint elab test formal
 make coverage
 make mutants
 ```
 
 `.ci/run` installs what the tests use, starts `make mutants` at the lowest
-priority beside the first line, so that the mutant copies use the cores that
-the long top-level tests leave idle, and fails when any of the three fails.
+priority beside the other lines, so that the mutant copies use the cores that
+the top-level tests leave idle, and fails when any of them fails. It builds
+`tb_top` alone first, because inside `make test` its compile would share the
+job slots with every unit target.
 
 | Target | What it runs |
 |---|---|
@@ -138,8 +145,8 @@ the long top-level tests leave idle, and fails when any of the three fails.
 | `make netlist-test` | The FP and integer units' testbenches on their ASAP7 synthesis netlists in Verilator, from random flop state (outside CI) |
 | `make netlist-reset` | Icarus runs of eight unit netlists from X through reset and their first operations (outside CI) |
 
-The top-level testbench `tb_top` is built once, with Verilator's line and
-user coverage and the cover points, in `build/tb/obj` (`make tb-top`).
+The top-level testbench `tb_top` is built once at `-O1`, with its test-task
+block at `-O0`, with Verilator's line and user coverage and the cover points, in `build/tb/obj` (`make tb-top`).
 `make test-top` and the replay tests of `make test-sw` run on that build, and
 every top-level test writes its coverage data beside its log. `make coverage`
 takes the data of the last `make test-top` run when that run finished on the
@@ -152,7 +159,9 @@ the run.
 `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache` from Debian,
 and Spike from the PyPI package `spike`, whose wheel carries a complete Spike
 binary. Verilator 5.052, slang, Yosys, SymbiYosys and eqy are taken from
-the machine. `make model` needs Debian's `rumur`, `make netlist-reset` needs
+the machine. Spike runs with `--isa=rv64gcv_zvfh_zvfbfmin_zvfbfwma_zvl512b`.
+The packaged gcc does not accept Zvfbfwma in `-march`, so the BF16 program
+enables the mnemonics with `.option arch`. `make model` needs Debian's `rumur`, `make netlist-reset` needs
 Icarus Verilog, and the synthesis, layout and netlist targets need the
 OpenROAD flow scripts in `$FLOW_HOME`.
 
