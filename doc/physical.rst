@@ -138,6 +138,18 @@ feeds nothing but the reset synchronizer. In a unit run the port stands for
 the synchronized reset, so its recovery and removal checks are timed like
 data once the reset net has been buffered.
 
+The architecture asks for the ports of a unit laid out alone to be timed
+against a virtual clock whose latency is that unit's own clock-tree insertion
+delay, with the largest skew between units as added uncertainty (at least
+30 ps). This is not in place. A trial on ``spw_trap_ctrl`` measured its tree
+after CTS at 110 to 128 ps at WC and 59 to 69 ps at BC, and with a virtual
+clock at the WC mean (127.9 ps) hold repair at CTS still failed, now on the
+output paths at BC (-84.5 ps after 1,369 hold buffers). The flow reads one SDC
+for both corners and ``set_clock_latency`` takes no corner, so one latency is
+wrong at one corner or the other. Input and output delays given with
+``-reference_pin`` on a register clock pin of the unit would follow the
+propagated tree at each corner, but that was not tried.
+
 Flow settings
 -------------
 

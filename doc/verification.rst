@@ -630,6 +630,69 @@ legality rule.
      - RV64GCV programs run on Spike, their vector stream replayed into the block
      - whole programs
      - see Spike comparison
+   * - ``bf16_shapes``
+     - The four BF16 instructions at LMUL 1/4 to 4 with a tail, masked and unmasked, each shape in its own rounding mode, results stored and ``fflags`` read
+     - every BF16 instruction at every legal LMUL
+     - run, seed 601
+   * - ``bf16_vstart``
+     - BF16 consumers behind ``vle16`` loads that fault at elements 20 and 5 and are resumed, then each instruction started at ``vstart`` 3 to 31
+     - ``vstart`` resume next to a trapping load
+     - run, seed 602
+   * - ``bf16_subnormal``
+     - BF16 subnormal products and widenings into small FP32 accumulators in all five rounding modes, narrowed back, flags read
+     - BF16 subnormals feeding an FP32 accumulator
+     - run, seed 603
+   * - ``bf16_nan``
+     - Signaling and quiet NaNs in each BF16 operand and accumulator, infinity times zero
+     - signaling NaNs
+     - run, seed 604
+   * - ``dr15_bf16_unboxed``
+     - ``vfwmaccbf16.vf v8,fa0,v4`` with ``fa0`` = 0xFFFFFFFF_3F800000 and four other boxed or unboxed scalars, v4 all 0x3F80 or 0x4180, v8 zero
+     - DR-15
+     - run, seed 605
+   * - ``bf16_narrow_limits``
+     - ``vfncvtbf16.f.f.w`` of FP32 values at the overflow threshold, at ties and in the subnormal range in all five modes, masked and unmasked
+     - narrowing overflow and underflow
+     - run, seed 606
+   * - ``bf16_illegal``
+     - Each BF16 instruction at SEW 8, 32 and 64, at LMUL 8, misaligned, with illegal overlaps, masked into v0, with ``frm`` 5 and 7, and under ``vill``
+     - reserved BF16 shapes
+     - run, seed 607
+   * - ``dr18_bf16_overlap``
+     - ``vfwmaccbf16.vv v8,v1,v9`` at e16 m1 after ``vle16.v v9``, and the ``.vf``, ``vfwcvtbf16`` and LMUL 2 forms of the overlap in the highest-numbered register
+     - DR-18
+     - run, seed 608
+   * - ``bf16_chain``
+     - ``vfwmaccbf16`` and ``vfwcvtbf16`` chained on ``vle16`` producers at LMUL 1 and 4 in the measurement setting
+     - chaining on a load
+     - run, seed 609
+   * - ``random_bf16``
+     - 300 random instructions: the four BF16 forms, ``vle16`` and ``vse16``, other loads and stores, FP operations, ``frm`` changes and unboxed scalars
+     - mixed BF16 streams
+     - run, seeds 610 and 611
+   * - ``perf_sgemm_bf16``, ``spike_bf16``
+     - The BF16 SGEMM loop (see Measurements) and the BF16 Spike program
+     - budget, whole program
+     - run
+   * - ``issue_ready_window_full``
+     - 40 independent ``vfadd.vv`` at e32 m8 issued back to back with ``issue_valid_i`` held across every fall of ``issue_ready_o``, then random e32 m8 FP and integer streams that fill the window again and again. The test fails if the stream never met a full block
+     - DR-14
+     - run, seeds 501 and 502
+   * - ``issue_ready_holds``
+     - The full-window stream with every dispatch hold in it: ``csrw vxrm``, fault-only-first loads (one trims ``vl``), ``fflags``, ``vxsat``, ``vcsr`` and ``fcsr`` accesses, back-to-back ``vsetvl*``, every scalar-result instruction, a reshuffle, and an illegal instruction and a translation fault with flush and resume
+     - DR-14 with each hold
+     - run, seeds 503 and 504
+   * - ``chain_wb_delay``
+     - ``vfmul.vv`` then a dependent ``vfadd.vv`` at e32 m8, with integer, FP and load work on v0 to v7 whose writes meet the producer's in the banks. The test prints how many producer writes were delayed and the largest lag of a waiting consumer group
+     - DR-16, a reader never sees an old word
+     - run, seeds 505 to 507
+   * - ``v0_war_turnaround``, ``v0_war_masked_load``
+     - A masked ``vdiv.vv`` and a masked load, each followed by ``vmflt.vf v0,...``, beside the same streams unmasked. The v0 writer must start within the divide's fixed latency (18 cycles at e32) and within the 30-cycle AXI latency of the load's first read
+     - write-after-read on v0 (top-level mutant M81)
+     - run, seeds 508 and 509
+
+Every top-level test also checks that each accepted tag is reported exactly
+once and in program order, with no report for a tag that was never accepted.
 
 Robustness stream
 ~~~~~~~~~~~~~~~~~
@@ -795,6 +858,10 @@ target (``perf_sgemm_single`` and ``dr12_lmul8_banks``) are only reported.
      - e16, 256 iterations of ``vle16`` and eight ``vfwmacc.vf`` into FP32 accumulator pairs
      - FMA busy, as above
      - at least 85%
+   * - ``perf_sgemm_bf16``
+     - e16, 256 iterations of ``vle16`` into v8 and v9 alternately and eight ``vfwmaccbf16.vf`` into FP32 accumulator pairs
+     - FMA busy, as above
+     - at least 85%
    * - ``perf_sgemm_single``
      - As ``perf_sgemm`` with the B row always in v8
      - FMA busy, as above
@@ -912,8 +979,8 @@ input data in initialized sections.
 Results
 -------
 
-The figures below come from ``make test-top`` on the release tree. That run
-passed 114 tests and the BFM self-test, and none failed. The known-failure
+The figures below come from ``make test-top`` on the current tree. That run
+passed 136 tests and the BFM self-test, and none failed. The known-failure
 list is empty, and every measurement meets its target. The test lines and
 the closing count are printed by every run of ``make test-top``, so check
 the log of your own run for the current state.
@@ -926,33 +993,49 @@ the log of your own run for the current state.
      - Target
      - Verdict
    * - SGEMM ``vfmacc.vf`` FMA busy
-     - 90.6%
+     - 90.8%
      - at least 90%
      - met
    * - SGEMM ``vfwmacc.vf`` FMA busy
-     - 95.9%
+     - 96.1%
+     - at least 85%
+     - met
+   * - SGEMM ``vfwmaccbf16.vf`` FMA busy (``perf_sgemm_bf16``)
+     - 96.1%
      - at least 85%
      - met
    * - SGEMM single B register FMA busy
-     - 58.6%
+     - 56.6%
      - none
      - reported
    * - LMUL=8 ``vfmul.vv`` to ``vfadd.vv`` chaining
-     - 1 cycle
+     - 2 cycles
      - at most 2 cycles
      - met
    * - LMUL=8 ``vle32`` and ``vse32`` copy
-     - 80.4% of 32 bytes per cycle
+     - 80.9% of 32 bytes per cycle
      - at least 80%
      - met
    * - LMUL=8 ``vfmacc.vv`` FMA micro-ops per cycle (DR-12)
-     - 54.7%
+     - 56.6%
      - none
      - reported
    * - LMUL=8 ``vfmacc.vv`` with two accumulators, FMA busy at e16, e32 and e64 (``perf_fmacc_vv``)
-     - 99.6% at each SEW
+     - 100% at each SEW
      - at least 90%
      - met
+   * - v0 writer after a masked ``vdiv.vv`` at e32 (``v0_war_turnaround``)
+     - 7 cycles
+     - at most 18 cycles
+     - met
+   * - v0 writer after a masked load's first AR, m1 and m8 (``v0_war_masked_load``)
+     - 5 cycles
+     - at most 30 cycles
+     - met
+   * - Largest lag of a chained group under bank contention (``chain_wb_delay``)
+     - 2 cycles, with 19 to 22 producer groups delayed
+     - none
+     - reported
 
 .. list-table:: Access rates
    :header-rows: 1

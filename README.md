@@ -296,14 +296,14 @@ No test is known to fail: `dv/tests/cases/known_failures.txt` is empty.
 Missed budgets and targets:
 
 - `spw_lsu` has 284,774 ASAP7 cells (`make synth-unit-spw_lsu`) against its budget
-  of 150,000. Its two data buffers alone take about a quarter of it, and
-  only the PDK's register-file macros behind a RAM wrapper, which the
-  architecture does not plan, would shrink them (doc/physical.rst, LSU
+  of 150,000. Its two data buffers are a large part of it, and only the
+  PDK's register-file macros behind a RAM wrapper, which the architecture
+  does not plan, would shrink them (doc/physical.rst, LSU
   size). Two attempts were made, and the miss stands for this release.
-- `spw_sequencer` has 176,112 ASAP7 cells (`make synth-full`) against its
-  budget of 120,000 (doc/physical.rst, Sequencer size). The three lane
-  streams (63,147 cells) are its largest part. Two attempts were made, and
-  the miss stands for this release.
+- `spw_sequencer` has 163,128 ASAP7 cells (`make synth-unit-spw_sequencer`)
+  against its budget of 120,000 (doc/physical.rst, Sequencer size). The
+  three lane streams are its largest part. Two attempts were made, and the
+  miss stands.
 - The block has 2,112,182 cells, far above the architecture's estimate of
   400,000 to 500,000, and one lane has 370,666.
 - The permute unit (123,686 cells with the reduction unit) is not "well
@@ -319,10 +319,17 @@ Missed budgets and targets:
   out-of-memory killer with 28 violations left, when a CI run started beside
   it. `spw_trap_ctrl` missed twice in hold repair at CTS (-51.5 ps left),
   and `spw_fp_add_unit` missed twice, stopped in detailed route for time.
-  `spw_int_unit` was not laid out. Most of these misses sit at a unit's
-  ports, where the SDC times inputs and outputs from the ideal clock while
-  the unit's flops see the propagated clock tree. The constraint was not
-  changed.
+  `spw_int_unit` was not laid out. These layouts are of the release 1.0
+  RTL, and no block was laid out again after the dispatch, sequencer, lane
+  and BF16 changes. Most of these misses sit at a unit's ports, where the
+  SDC times inputs and outputs from the ideal clock while the unit's flops
+  see the propagated clock tree.
+- Unit ports are not yet timed against each block's own clock-tree
+  insertion delay (design review DR-17). A trial on `spw_trap_ctrl` with a
+  virtual clock at its WC insertion delay (127.9 ps) failed hold repair at
+  CTS again, because one latency cannot serve both corners: its tree
+  arrives at 110 to 128 ps at WC and at 59 to 69 ps at BC. The SDC is
+  unchanged (doc/physical.rst, Constraints).
 - 47 of the 200 worst WC endpoints of the stitched design have less than
   the 250 ps of setup slack that the design aims for before placement,
   because the lane, LSU, sequencer and permute unit are never routed here.
@@ -340,7 +347,10 @@ Mutants and coverage:
 - Top-level mutant M81 (`spw_scoreboard`, the `v0` read flag kept set after
   an entry's last read) survives the whole top-level list. It only delays a
   younger instruction that writes `v0`, and no figure of the requirements
-  measures that (dv/mutants/README.rst, Top-level results).
+  measures that. The cycle-count tests `v0_war_turnaround` and
+  `v0_war_masked_load`, whose bounds come from the architecture's hazard
+  rules, do not reach the mutated clear either, so M81 survives them too
+  (dv/mutants/README.rst, Top-level results).
 - Mutants M11 and M37 take the two waivers the mutant rule allows. M11
   (`spw_lsu_load`, the bad mark of an unsent read slot) is equivalent by the
   argument in `dv/mutants/README.rst`, which the assertion
@@ -370,7 +380,7 @@ Conservative rules:
 - A source needed in a second layout is copied into hidden scratch
   registers through the permute unit, and the cross-lane stream sends one
   instruction at a time, so reshuffles run about 16 cycles apart.
-  `dr12_lmul8_banks` reads 54.7% because its window contains the
+  `dr12_lmul8_banks` reads 56.6% because its window contains the
   reshuffles of its operands. Sixteen scratch registers and two accumulator
   registers make each lane's register file 56% larger than the
   architectural one (doc/lane.rst).
@@ -386,8 +396,9 @@ Verification limits:
 - `fast_slot_reuse` meets its pass condition, but only 2 of its 1,174
   recycled read slots send their read within three cycles of the release,
   so a later timing change could leave the tightest case unreached.
-- The copy target is met with little margin (80.4% against 80%), and so is
-  SGEMM `vfmacc.vf` (90.6% against 90%).
+- The copy target is met with little margin (80.9% against 80%), and so is
+  SGEMM `vfmacc.vf` (90.8% against 90%). Chaining reads 2 cycles, exactly
+  the target, because one cycle is spent on the registered chaining report.
 - The top-level testbench switches assertions off for the first three
   clock edges, because a simulation that starts with random flop state and
   reset already low sees the async reset only at its first edge.
