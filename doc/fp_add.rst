@@ -322,7 +322,7 @@ Timing and area
 In ``make synth-full`` on the release RTL the unit has 20,877 ASAP7 cells
 inside the lane, and the lane has +699.3 ps of setup slack at WC. The
 physical design document gives these figures and the unit's layout attempts
-(Full design of the release tree, Place and route). The input stage holds
+(Full design, Place and route). The input stage holds
 the worst path of the unit alone, from an f32 source of a widening form
 through its leading zero count, the exponent difference and the far-path
 shift cap or close-path shift limit.

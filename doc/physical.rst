@@ -200,18 +200,22 @@ because cells have no position yet. Expect the placed figures to be lower.
 Results
 -------
 
-Slack is in picoseconds against the 2500 ps clock. Every figure is of the
-release tree.
+Slack is in picoseconds against the 2500 ps clock. The synthesis figures are
+of the current tree. The layouts and the gate-level runs are of the release
+1.0 RTL, and no block was laid out again after the dispatch, chaining and
+BF16 changes.
 
-Full design of the release tree
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Full design
+~~~~~~~~~~~
 
-The unit figures come from ``make -j2 synth-full JOBS=2``, except the LSU
-rows, which come from ``make synth-unit-spw_lsu`` after the last change of
-the LSU. The stitched figures come from ``make synth-stitch`` with that LSU
-netlist and the other units' netlists of ``make synth-full``. Every netlist
-is of the release RTL. The figures are taken after synthesis, without wire
-parasitics, and cover setup to data pins and outputs only.
+The unit figures come from ``make synth-unit-<unit>`` for each unit of
+``make synth-full``, and the stitched figures from ``make synth-top`` and
+``make synth-stitch`` with those netlists. The figures are taken after
+synthesis, without wire parasitics, and cover setup to data pins and outputs
+only. The LSU, the trap controller and the permute unit were synthesized
+from RTL that the dispatch, chaining and BF16 changes left unchanged, apart
+from the width of the trap controller's ``stores_in_dispatch_i``, whose
+netlist was made again.
 
 Each unit keeps its large submodules as modules of their own, and the
 indented rows give them. The remainder row of a unit is what lies outside
@@ -227,28 +231,28 @@ those modules. The slack of a unit is that of the unit timed alone with the
      - WC setup slack alone
      - BC setup slack alone
    * - ``spw_dispatch``
-     - 44,256
-     - 5,536
-     - +71.9
-     - +696.2
+     - 52,339
+     - 6,655
+     - +563.4
+     - +767.1
    * - ``spw_sequencer``
-     - 176,112
-     - 20,589
-     - +154.1
-     - +727.4
+     - 163,128
+     - 19,301
+     - +418.7
+     - +696.5
    * - |ind| ``u_scoreboard`` (``spw_scoreboard``)
-     - 47,944
-     - 5,343
+     - 34,962
+     - 4,047
      -
      -
    * - |ind| three vector streams (``spw_seq_vec_stream``)
-     - 63,147
-     - 7,031
+     - 63,088
+     - 7,036
      -
      -
    * - |ind| ``u_mem`` (``spw_seq_mem_stream``)
-     - 14,046
-     - 1,510
+     - 14,094
+     - 1,517
      -
      -
    * - |ind| ``u_xlane`` (``spw_seq_xlane_stream``)
@@ -257,13 +261,13 @@ those modules. The slack of a unit is that of the unit timed alone with the
      -
      -
    * - |ind| remainder
-     - 34,009
-     - 5,201
+     - 34,018
+     - 5,197
      -
      -
    * - ``spw_lane`` (each of four)
-     - 370,666
-     - 45,482
+     - 372,417
+     - 45,679
      - +699.3
      - +1620.4
    * - |ind| ``u_vrf`` (``spw_lane_vrf``)
@@ -272,13 +276,13 @@ those modules. The slack of a unit is that of the unit timed alone with the
      -
      -
    * - |ind| five operand collectors
-     - 104,534
-     - 12,806
+     - 104,863
+     - 12,805
      -
      -
    * - |ind| ``u_fma`` (``spw_fma_unit``)
-     - 43,446
-     - 5,264
+     - 43,592
+     - 5,331
      -
      -
    * - |ind| ``u_fp_add`` (``spw_fp_add_unit``)
@@ -292,13 +296,13 @@ those modules. The slack of a unit is that of the unit timed alone with the
      -
      -
    * - |ind| ``u_fcvt`` (``spw_fcvt_unit``)
-     - 26,492
-     - 3,036
+     - 27,512
+     - 3,149
      -
      -
    * - |ind| ``u_int`` (``spw_int_unit``)
-     - 63,226
-     - 7,242
+     - 63,253
+     - 7,249
      -
      -
    * - |ind| ``u_writeback`` (``spw_lane_writeback``)
@@ -307,8 +311,8 @@ those modules. The slack of a unit is that of the unit timed alone with the
      -
      -
    * - |ind| remainder
-     - 43,684
-     - 6,021
+     - 43,913
+     - 6,032
      -
      -
    * - ``spw_lsu``
@@ -342,7 +346,7 @@ those modules. The slack of a unit is that of the unit timed alone with the
      -
      -
    * - ``spw_trap_ctrl``
-     - 676
+     - 681
      - 112
      - +926.6
      - +938.8
@@ -357,67 +361,40 @@ those modules. The slack of a unit is that of the unit timed alone with the
      -
      -
    * - ``spw_vpu`` (four lanes, every unit and 14 cells of its own)
-     - 2,112,182
-     - 259,158
-     - +30.2 stitched
-     - +891.2 stitched
+     - 2,114,290
+     - 259,774
+     - +269.2 stitched
+     - +938.8 stitched
 
 .. |ind| unicode:: U+2003
 
-No endpoint of the stitched design has negative setup slack at either
-corner. At WC, 47 of the 200 paths that the report lists have less than the
-250 ps that the design aims for before placement, because the lane, LSU,
-sequencer and permute unit are not routed here and their wires are never
-timed. They fall into three groups:
+No endpoint of the stitched design has less than 250 ps of WC setup slack,
+the margin that the design aims for before placement. The worst paths run
+inside the LSU's store unit, from ``u_store/rec_send_q`` into
+``u_store/bursts_q`` (+269.2 ps, 44 cells deep), and the worst BC path is
+``drain_req_i`` to ``drain_ack_o``. Three groups that had less margin before
+are now cut by registers:
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - Endpoints
-     - WC slack
-     - Logic depth
-   * - Dispatch report queue pointer (``u_report_queue.free_ptr_q``) to
-       output ``issue_ready_o``, behind the 750 ps output budget
-     - 1
-     - +30.2
-     - 40
-   * - Dispatch execute stage (``exe_q``) through decode into the sequencer's
-       input entry (``u_sequencer/in_entry_q``)
-     - 13
-     - +39.1 to +241.9
-     - 45 to 50
-   * - Chaining path, from a vector stream's report pointer (``write_ptr_q``)
-       into the sequencer's issue flags (``read_issue_fin_q``, ``issue_fin_q``)
-     - 33
-     - +154.1 to +231.7
-     - 45 to 48
+     - Change
+   * - Dispatch report queue to ``issue_ready_o``
+     - ``issue_ready_o`` is a flop set from the issue FIFO's fill (dispatch
+       document). Alone, the output has +1,598.5 ps
+   * - Dispatch execute stage through decode into the sequencer's input entry
+     - A two-entry register stage sits between them, so ``insn_o`` and
+       ``mem_o`` leave flops
+   * - Chaining, from a vector stream's report pointer into the issue flags
+     - The scoreboard's queries see only the registered spans, so a lane
+       report reaches the issue a cycle after it arrives (sequencer
+       document, section Chaining and timing)
 
-These paths were not pipelined, because a register on the issue path or the
-chaining path costs a cycle of issue or of chaining. They are listed under
-Known issues in the README. The LSU's worst stitched path has +269.2 ps,
-from ``u_store/rec_send_q`` into ``u_store/bursts_q``.
-
-Sequencer chaining path
-~~~~~~~~~~~~~~~~~~~~~~~
-
-On the chaining path a lane report clears the scoreboard, and the same
-cycle's query lets a dependent micro-op issue. The scoreboard prepares each
-query's hits from the registered spans, and the late clear valids only pick
-between the held hit and the hit that stays after the clear (sequencer
-document, section Chaining and timing). The vector streams load ``uop_o``
-and the free ring slot without the issue, and the issue flags and the mask
-owner are decoded ahead of it. The count of reads in flight
-(``reads_out_q``) is updated one cycle after the issue, so it is not on the
-path.
-
-The sequencer meets timing alone with +154.1 ps at WC and +727.4 ps at BC
-(``make synth-full``). In the stitched design its worst paths are the
-chaining group of the table above (+154.1 to +231.7 ps), which run inside
-the sequencer from a vector stream's report pointer (``write_ptr_q``) into
-the issue flags. The prepared hits cost cells for the selection of each
-clear port's hit bits and high bound from the 32 entries, and for the
-compares of the new low bounds.
+With BF16, ``spw_fma_unit`` alone has 45,466 cells and +608.2 ps of WC setup
+slack (+1171.2 ps at BC), and ``spw_fcvt_unit`` alone 27,514 cells and
++857.6 ps (+1302.6 ps at BC), from ``make flow-finish FLOW_DESIGN=<unit>
+FLOW_STEPS=synth FLOW_STAGE=1_synth``.
 
 Place and route
 ~~~~~~~~~~~~~~~
@@ -626,7 +603,7 @@ made.
 
 The lane, the LSU, the sequencer and the permute unit are not laid out,
 because they are beyond what a machine with 24 GiB routes. Their figures
-after synthesis (Full design of the release tree) stand instead. They carry
+after synthesis (Full design) stand instead. They carry
 no wire parasitics and cover setup only.
 
 Timing misses
@@ -657,7 +634,7 @@ LSU size
 
 The architecture gives ``spw_lsu`` a budget of 150,000 ASAP7 cells with every
 access type. ``make synth-unit-spw_lsu`` gives 284,774 cells, so the LSU
-misses its budget. The table under Full design of the release tree splits
+misses its budget. The table under Full design splits
 them by submodule. You can see where the cells go in more detail with a
 generic synthesis that keeps the hierarchy::
 
@@ -700,10 +677,11 @@ Sequencer size
 ~~~~~~~~~~~~~~
 
 The architecture gives ``spw_sequencer`` a budget of 120,000 ASAP7 cells with
-reduction folds and segment expansion. ``make synth-full`` gives 176,112
-cells, so the sequencer misses its budget. The three vector streams
-(63,147 cells) are its largest part, ahead of the scoreboard (47,944 cells),
-as the table under Full design of the release tree shows. You can see where
+reduction folds and segment expansion. ``make synth-unit-spw_sequencer``
+gives 163,128 cells, so the sequencer misses its budget. The three vector
+streams (63,088 cells) are its largest part, ahead of the scoreboard
+(34,962 cells),
+as the table under Full design shows. You can see where
 the cells go with::
 
    make size SIZE_TOP=spw_sequencer
@@ -712,8 +690,7 @@ The scoreboard keeps a write span, two read spans and a v0 bit per entry,
 46 flops. A report only moves the low bound of one span, and a query
 compares the few words of its micro-op with the spans of the 32 entries.
 Most of the scoreboard is these 7-bit comparisons, each built as a chain of
-one XOR and one multiplexer per bit, and the prepared hits of the chaining
-path (Sequencer chaining path).
+one XOR and one multiplexer per bit.
 
 Gate-level simulation
 ---------------------

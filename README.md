@@ -167,45 +167,50 @@ OpenROAD flow scripts in `$FLOW_HOME`.
 
 ## Measured results
 
-Every figure below is of the release tree. Earlier trees' figures are in
-doc/physical.rst and doc/verification.rst.
+Every figure below is of the current tree unless its row says otherwise.
 
 ### Tests
 
-A clean-clone `.ci/run` with an empty HOME on the release tree passed in
-48.4 minutes on the 8-core development machine, while a layout run
-shared it (detailed route of `spw_fma_unit` on three threads). No test is in the
-known-failure list.
+A clean-clone `.ci/run` with an empty HOME passed in 28.0 minutes on the
+8-core development machine, while a synthesis of `spw_lane` shared it. No
+test is in the known-failure list.
 
 | Target | Result |
 |---|---|
 | `make lint`, `make elab` | passed |
-| `make test`: `test-dispatch` | 404,481 passed, 0 failed |
+| `make test`: `test-dispatch` | 467,867 passed, 0 failed |
 | `test-sequencer` | 19 passed, 0 failed |
 | `test-lsu` | 62 passed, 0 failed |
-| `test-fp_add`, `test-fma` | 141,027 and 132,636 passed, 0 failed |
-| `test-fdiv`, `test-fcvt` | 58,528 and 93,765 passed, 0 failed |
-| `test-int`, `test-lane` | 28,324 and 23,197 passed, 0 failed |
+| `test-fp_add`, `test-fma` | 141,027 and 156,699 passed, 0 failed |
+| `test-fdiv`, `test-fcvt` | 58,528 and 166,628 passed, 0 failed |
+| `test-int`, `test-lane` | 28,324 and 25,689 passed, 0 failed |
 | `test-permute` | 2,842 passed, 0 failed (28 cases reset in mid-instruction, 131 skipped because they need one register in two layouts, doc/permute.rst) |
-| `test-ref_fp`, `test-ref_mem` | 259 and 3,367 passed, 0 failed |
+| `test-ref_fp`, `test-ref_mem` | 300 and 3,367 passed, 0 failed |
 | `test-sw` | 7 passed, 0 failed |
-| `test-top` | 115 passed, 0 failed (114 tests and the BFM self-test) |
+| `test-top` | 137 passed, 0 failed (136 tests and the BFM self-test) |
 | `make formal` | passed (`abc pdr`, unbounded) |
-| `make coverage` | 99.7% of lines, 98.0% of branches, 98 of 98 cover points (doc/coverage.rst) |
-| `make mutants` | `49 killed, 7 proved, 2 waived, 0 open, 0 failed, 14 outside this run` (the 14 are the top-level rows of `make mutants-top`) |
+| `make coverage` | 99.7% of lines, 98.1% of branches, 110 of 110 cover points (doc/coverage.rst) |
+| `make mutants` | `58 killed, 7 proved, 2 waived, 0 open, 0 failed, 13 outside this run` (the 13 are the top-level rows of `make mutants-top`) |
 
 | Step of `.ci/run` | Time |
 |---|---|
-| `make -j8 lint elab test formal` | 2,889 s |
-| of which the coverage build of `tb_top` | 1,557 s |
-| of which the longest top-level tests | `stress_drain_elem` seed 321 1,312 s, `stress_mem_chain` seed 341 1,184 s |
-| `make coverage`, taking the data of `make test-top` | 5 s |
-| `make mutants`, beside the first step at the lowest priority | 2,894 s |
-| Whole `.ci/run`, with the package installation | 2,902 s |
+| `make -j8 tb-top`, the coverage build of `tb_top` alone | 1,331 s |
+| `make -j8 lint elab test formal` | 335 s |
+| of which the 136 top-level tests on eight jobs | 109 s (longest `stress_drain_elem` seed 321, 110 s) |
+| `make coverage`, taking the data of `make test-top` | 4 s |
+| `make mutants`, beside the other steps at the lowest priority | 1,670 s |
+| Whole `.ci/run`, with the package installation | 1,682 s |
+
+The `tb_top` build is the critical path. Nearly all of it is one generated
+file of 33 MB, the initial block that holds every test task as one
+coroutine, which is compiled alone at `-O0`.
 
 Outside CI, `make soak SOAK_BASE=8000 SOAK_COUNT=20 SOAK_STRESS_COUNT=3`
-ran 265 top-level runs on fresh seeds of the release tree with none failed
-(doc/verification.rst, Soak results).
+ran 265 top-level runs on fresh seeds of the release 1.0 tree with none
+failed (doc/verification.rst, Soak results). The soak was not repeated on
+the current tree. The dispatch and chaining changes were run on 46 and 16
+fresh seeds of the random and stress tests on plain `-O1` builds, and none
+failed.
 
 ### Performance
 
@@ -215,37 +220,42 @@ cycles and the core model keeping up to 32 instructions unreported.
 
 | Figure | Measured | Target | Met |
 |---|---|---|---|
-| SGEMM `vle32` plus eight `vfmacc.vf`, FMA busy over 256 iterations (`perf_sgemm`) | 90.6% | at least 90% | yes |
-| Same with `vfwmacc.vf`, FP16 to FP32 (`perf_sgemm_wide`) | 95.9% | at least 85% | yes |
-| Single-register SGEMM form, FMA busy | 58.6% | none | reported |
-| LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first bank write (`perf_chain`) | 1 cycle | at most 2 | yes |
-| LMUL=8 `vle32`/`vse32` copy (`perf_copy`) | 80.4% of 32 bytes per cycle | at least 80% | yes |
+| SGEMM `vle32` plus eight `vfmacc.vf`, FMA busy over 256 iterations (`perf_sgemm`) | 90.8% | at least 90% | yes |
+| Same with `vfwmacc.vf`, FP16 to FP32 (`perf_sgemm_wide`) | 96.1% | at least 85% | yes |
+| Same with `vle16` and `vfwmaccbf16.vf`, BF16 to FP32 (`perf_sgemm_bf16`) | 96.1% | at least 85% | yes |
+| Single-register SGEMM form, FMA busy | 56.6% | none | reported |
+| LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first bank write (`perf_chain`) | 2 cycles | at most 2 | yes |
+| LMUL=8 `vle32`/`vse32` copy (`perf_copy`) | 80.9% of 32 bytes per cycle | at least 80% | yes |
 | Same copy in the LSU testbench (`test-lsu`) | 91.6% of 32 bytes per cycle | at least 80% | yes |
-| LMUL=8 `vfmacc.vv` with two accumulators, FMA busy at e16, e32 and e64 (`perf_fmacc_vv`) | 99.6% at each SEW | at least 90% | yes |
+| LMUL=8 `vfmacc.vv` with two accumulators, FMA busy at e16, e32 and e64 (`perf_fmacc_vv`) | 100% at each SEW | at least 90% | yes |
 | Strided and indexed loads at e32, elements per cycle (`perf_strided_load`, `perf_indexed_load`) | 0.918 | about 1 (test threshold 0.85) | yes |
 | Strided and indexed stores at e32, elements per cycle (`perf_strided_store`, `perf_indexed_store`) | 0.463 | about 0.5 (test threshold 0.45) | yes |
 
 ### Synthesis and timing
 
-ASAP7 cells and setup slack after synthesis, from `make -j2 synth-full
-JOBS=2`, `make synth-unit-spw_lsu` after the last LSU change, and `make
-synth-stitch` (doc/physical.rst, Full design of the release tree). Each unit is synthesized on its own and timed alone with the SDC's
-750 ps port budgets, without wire parasitics. The four lanes are identical
-but for their `LaneId` constant, so one lane is synthesized for all four.
-The stitched design links the unit netlists and times the paths between
-units from their real registers.
+ASAP7 cells and setup slack after synthesis, from `make synth-unit-<unit>`
+for each unit of `make synth-full`, `make synth-top` and `make synth-stitch`
+(doc/physical.rst, Full design). Each unit is synthesized on its own and
+timed alone with the SDC's 750 ps port budgets, without wire parasitics. The
+four lanes are identical but for their `LaneId` constant, so one lane is
+synthesized for all four. The stitched design links the unit netlists and
+times the paths between units from their real registers.
 
 | Block | Cells | WC setup slack | BC setup slack |
 |---|---|---|---|
-| `spw_dispatch` | 44,256 | +71.9 ps | +696.2 ps |
-| `spw_sequencer` | 176,112 | +154.1 ps | +727.4 ps |
-| `spw_lane` (each of four, with every lane unit) | 370,666 | +699.3 ps | +1620.4 ps |
+| `spw_dispatch` | 52,339 | +563.4 ps | +767.1 ps |
+| `spw_sequencer` | 163,128 | +418.7 ps | +696.5 ps |
+| `spw_lane` (each of four, with every lane unit) | 372,417 | +699.3 ps | +1620.4 ps |
 | `spw_lsu` | 284,774 | +269.2 ps | +795.0 ps |
-| `spw_trap_ctrl` | 676 | +926.6 ps | +938.8 ps |
+| `spw_trap_ctrl` | 681 | +926.6 ps | +938.8 ps |
 | `spw_permute_unit` with `spw_reduce_unit` | 123,686 | +552.4 ps | +1397.9 ps |
-| `spw_vpu`, stitched | 2,112,182 | +30.2 ps | +891.2 ps |
+| `spw_vpu`, stitched | 2,114,290 | +269.2 ps | +938.8 ps |
 
-No endpoint of the stitched design has negative setup slack.
+Every setup endpoint of the stitched design has at least the 250 ps of WC
+slack that the design aims for before placement. The worst path runs inside
+the LSU's store unit, from `rec_send_q` into `bursts_q`. The stitched design
+is timed with ideal clocks and no hold check, so hold is checked only in the
+unit layouts.
 
 ### Layout
 
@@ -304,8 +314,8 @@ Missed budgets and targets:
   against its budget of 120,000 (doc/physical.rst, Sequencer size). The
   three lane streams are its largest part. Two attempts were made, and the
   miss stands.
-- The block has 2,112,182 cells, far above the architecture's estimate of
-  400,000 to 500,000, and one lane has 370,666.
+- The block has 2,114,290 cells, far above the architecture's estimate of
+  400,000 to 500,000, and one lane has 372,417.
 - The permute unit (123,686 cells with the reduction unit) is not "well
   below a lane" as the architecture asks of central control. Most of it is
   its 4,096-bit source group buffer and the selects around it.
@@ -330,14 +340,6 @@ Missed budgets and targets:
   CTS again, because one latency cannot serve both corners: its tree
   arrives at 110 to 128 ps at WC and at 59 to 69 ps at BC. The SDC is
   unchanged (doc/physical.rst, Constraints).
-- 47 of the 200 worst WC endpoints of the stitched design have less than
-  the 250 ps of setup slack that the design aims for before placement,
-  because the lane, LSU, sequencer and permute unit are never routed here.
-  The paths are dispatch's report queue into `issue_ready_o` (+30.2 ps), its
-  execute stage into the sequencer's input entry (+39.1 ps to +241.9 ps) and
-  the chaining path (+154.1 ps to +231.7 ps). A register on any of them costs
-  a cycle of issue or chaining, and none was added (doc/physical.rst, Full
-  design of the release tree).
 - `spw_vpu`'s own netlist was not simulated from X. By an estimate from the
   LSU netlist, Icarus needs about 21 GB to compile it (doc/physical.rst,
   Reset from X).
@@ -405,9 +407,11 @@ Verification limits:
 - The reset-from-X run of the reduction unit covers reductions with `vl` of
   zero only, because the testbench does not model the permute unit's
   request and data protocol.
-- CI aims at half an hour, and the clean-clone `.ci/run` of the release
-  tree took 48.4 minutes beside a layout run. Its critical path is the
-  coverage build of `tb_top` followed by the longest stress test.
+- The clean-clone `.ci/run` took 28.0 minutes, just under the half hour
+  that CI aims at. Its critical path is the coverage build of `tb_top`
+  (1,331 s), nearly all of it one 33 MB generated file that holds every test
+  task, beside `make mutants` (1,670 s). Every new test task makes that file
+  longer.
 
 ## Documents
 
