@@ -1098,12 +1098,12 @@ way.
 Run time
 ~~~~~~~~
 
-The tests run on the coverage build at ``-O0``. In the release run of
-``.ci/run`` (README, Measured results), the coverage build of ``tb_top``
-took 1,557 s, the longest tests were ``stress_drain_elem`` seed 321
-(1,312 s) and ``stress_mem_chain`` seed 341 (1,184 s), and the whole
-``make -j8 lint elab test formal`` took 2,889 s. The coverage build followed
-by the longest stress test sets the length of CI.
+The tests run on the coverage build, compiled at ``-O1`` except its
+test-task block, which is one generated file of 33 MB and is compiled alone
+at ``-O0``. In the clean-clone ``.ci/run`` of the current tree (README,
+Measured results) the build took 1,331 s, the 136 top-level tests 109 s on
+eight jobs, and the longest test ``stress_drain_elem`` seed 321 110 s. The
+build sets the length of CI.
 
 Soak
 ----
