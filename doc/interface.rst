@@ -588,6 +588,43 @@ The ``.vf`` scalar is NaN-box checked as BF16 (``unbox_scalar_bf16``), so an
 improperly boxed ``frs1`` becomes 0x7FC0. ``FPU_CVT_BF16`` has the latency of
 the other conversions, and ``FMA_WMACC_BF16`` that of every FMA operation.
 
+Bit manipulation and carry-less multiply
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Zvbb and Zvbc instructions are element-wise and run in the integer unit of
+each lane, like every integer instruction. ``a_i`` carries ``vs2`` and
+``b_i`` carries ``vs1``, the scalar or the immediate, as for ``vsub``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Code
+     - Latency
+   * - ``vandn``
+     - ``INT_ANDN`` (``vs2 & ~b``)
+     - ALU
+   * - ``vbrev.v``, ``vbrev8.v``, ``vrev8.v``
+     - ``INT_BREV``, ``INT_BREV8``, ``INT_REV8``
+     - ALU
+   * - ``vclz.v``, ``vctz.v``, ``vcpop.v``
+     - ``INT_CLZ``, ``INT_CTZ``, ``INT_CPOP``
+     - ALU
+   * - ``vrol``, ``vror``
+     - ``INT_ROL``, ``INT_ROR``, amount modulo SEW
+     - ALU
+   * - ``vwsll``
+     - ``INT_WSLL`` with ``wide_dst``, amount modulo 2·SEW
+     - ALU
+   * - ``vclmul``, ``vclmulh``
+     - ``INT_CLMUL``, ``INT_CLMULH``, SEW 64 only
+     - multiplier
+
+``vwsll`` is split into micro-ops exactly as ``vwaddu``. Both sources arrive
+at SEW in the low half of their words, and the unit zero-extends them.
+``vror.vi`` carries its 6-bit immediate in the scalar. No Zvbb or Zvbc
+operation takes a number of cycles that depends on data.
+
 Reductions in the lanes
 ~~~~~~~~~~~~~~~~~~~~~~~
 

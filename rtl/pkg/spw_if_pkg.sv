@@ -190,6 +190,16 @@ package spw_if_pkg;
     INT_MNOR = 7'd41,
     INT_MORN = 7'd42,
     INT_MXNOR = 7'd43,
+    INT_ANDN = 7'd44,
+    INT_BREV = 7'd45,
+    INT_BREV8 = 7'd46,
+    INT_REV8 = 7'd47,
+    INT_CLZ = 7'd48,
+    INT_CTZ = 7'd49,
+    INT_CPOP = 7'd50,
+    INT_ROL = 7'd51,
+    INT_ROR = 7'd52,
+    INT_WSLL = 7'd53,
     INT_MUL = 7'd64,
     INT_MULH = 7'd65,
     INT_MULHU = 7'd66,
@@ -209,6 +219,8 @@ package spw_if_pkg;
     INT_DIV = 7'd81,
     INT_REMU = 7'd82,
     INT_REM = 7'd83,
+    INT_CLMUL = 7'd88,
+    INT_CLMULH = 7'd89,
     INT_SADDU = 7'd96,
     INT_SADD = 7'd97,
     INT_SSUBU = 7'd98,
@@ -308,7 +320,28 @@ package spw_if_pkg;
     XLN_RED_FMIN = 7'd50,
     XLN_RED_FMAX = 7'd51,
     XLN_RED_FWUSUM = 7'd52,
-    XLN_RED_FWOSUM = 7'd53
+    XLN_RED_FWOSUM = 7'd53,
+    XLN_AESEF_VV = 7'd64,
+    XLN_AESEF_VS = 7'd65,
+    XLN_AESEM_VV = 7'd66,
+    XLN_AESEM_VS = 7'd67,
+    XLN_AESDF_VV = 7'd68,
+    XLN_AESDF_VS = 7'd69,
+    XLN_AESDM_VV = 7'd70,
+    XLN_AESDM_VS = 7'd71,
+    XLN_AESZ_VS = 7'd72,
+    XLN_AESKF1 = 7'd73,
+    XLN_AESKF2 = 7'd74,
+    XLN_SHA2MS = 7'd80,
+    XLN_SHA2CH = 7'd81,
+    XLN_SHA2CL = 7'd82,
+    XLN_GHSH = 7'd88,
+    XLN_GMUL = 7'd89,
+    XLN_SM4K = 7'd96,
+    XLN_SM4R_VV = 7'd97,
+    XLN_SM4R_VS = 7'd98,
+    XLN_SM3ME = 7'd104,
+    XLN_SM3C = 7'd105
   } xlane_op_e;
 
   // Fixed unit latencies, from the cycle a micro-op enters a unit to the cycle its result leaves
@@ -351,7 +384,8 @@ package spw_if_pkg;
       endcase
     end
     if (((op >= uop_code_t'(INT_MUL)) && (op <= uop_code_t'(INT_WMACCUS)))
-        || (op == uop_code_t'(INT_SMUL))) begin
+        || (op == uop_code_t'(INT_SMUL)) || (op == uop_code_t'(INT_CLMUL))
+        || (op == uop_code_t'(INT_CLMULH))) begin
       return INT_MUL_LATENCY;
     end
     return INT_ALU_LATENCY;
