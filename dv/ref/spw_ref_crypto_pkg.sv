@@ -507,4 +507,197 @@ package spw_ref_crypto_pkg;
     return result;
   endfunction
 
+  // Instruction decode
+  typedef struct packed {
+    logic valid;
+    xlane_op_e op;
+    logic [4:0] vd;
+    logic [4:0] vs2;
+    logic [4:0] vs1;
+    logic [4:0] uimm;
+    logic scalar;
+    logic vs1_reg;
+  } crypto_dec_t;
+
+  function automatic bit crypto_is_op_ve(input logic [31:0] insn);
+    return insn[6:0] == OPCODE_OP_VE;
+  endfunction
+
+  // Decode an OP-VE word. Every encoding that is not an element-group instruction of the
+  // specification gives valid = 0.
+  function automatic crypto_dec_t crypto_decode(input logic [31:0] insn);
+    crypto_dec_t d;
+    logic [5:0] funct6;
+    funct6 = insn[31:26];
+    d = '0;
+    d.op = XLN_AESEF_VV;
+    d.vd = insn[11:7];
+    d.vs1 = insn[19:15];
+    d.uimm = insn[19:15];
+    d.vs2 = insn[24:20];
+    if (insn[6:0] != OPCODE_OP_VE || insn[14:12] != FUNCT3_OPMVV || !insn[25]) return d;
+
+    d.valid = 1'b1;
+    case (funct6)
+      6'b100000: begin
+        d.op = XLN_SM3ME;
+        d.vs1_reg = 1'b1;
+      end
+      6'b100001: d.op = XLN_SM4K;
+      6'b100010: d.op = XLN_AESKF1;
+      6'b101000, 6'b101001: begin
+        d.scalar = funct6[0];
+        case (insn[19:15])
+          5'b00000: d.op = d.scalar ? XLN_AESDM_VS : XLN_AESDM_VV;
+          5'b00001: d.op = d.scalar ? XLN_AESDF_VS : XLN_AESDF_VV;
+          5'b00010: d.op = d.scalar ? XLN_AESEM_VS : XLN_AESEM_VV;
+          5'b00011: d.op = d.scalar ? XLN_AESEF_VS : XLN_AESEF_VV;
+          5'b00111: begin
+            d.op = XLN_AESZ_VS;
+            d.valid = d.scalar;
+          end
+          5'b10000: d.op = d.scalar ? XLN_SM4R_VS : XLN_SM4R_VV;
+          5'b10001: begin
+            d.op = XLN_GMUL;
+            d.valid = !d.scalar;
+          end
+          default: d.valid = 1'b0;
+        endcase
+      end
+      6'b101010: d.op = XLN_AESKF2;
+      6'b101011: d.op = XLN_SM3C;
+      6'b101100: begin
+        d.op = XLN_GHSH;
+        d.vs1_reg = 1'b1;
+      end
+      6'b101101: begin
+        d.op = XLN_SHA2MS;
+        d.vs1_reg = 1'b1;
+      end
+      6'b101110: begin
+        d.op = XLN_SHA2CH;
+        d.vs1_reg = 1'b1;
+      end
+      6'b101111: begin
+        d.op = XLN_SHA2CL;
+        d.vs1_reg = 1'b1;
+      end
+      default: d.valid = 1'b0;
+    endcase
+    return d;
+  endfunction
+
+  function automatic bit is_sha2(input xlane_op_e op);
+    return op inside {XLN_SHA2MS, XLN_SHA2CH, XLN_SHA2CL};
+  endfunction
+
+  function automatic bit is_sm3(input xlane_op_e op);
+    return op inside {XLN_SM3ME, XLN_SM3C};
+  endfunction
+
+  function automatic int unsigned crypto_egs(input xlane_op_e op);
+    return is_sm3(op) ? 8 : 4;
+  endfunction
+
+  function automatic bit groups_overlap(input int first, input int first_regs, input int second,
+                                        input int second_regs);
+    return first < second + second_regs && second < first + first_regs;
+  endfunction
+
+  // Legality of one element-group instruction against vtype, vl and vstart. The scalar element
+  // group of a .vs form is one register (EMUL 1) for alignment and overlap at any LMUL.
+  function automatic bit crypto_legal(input logic [31:0] insn, input logic [63:0] vtype,
+                                      input int unsigned vl, input int unsigned vstart);
+    crypto_dec_t d;
+    int unsigned sew;
+    int lmul_log2;
+    int unsigned group_bits;
+    int regs;
+    int unsigned egs;
+    d = crypto_decode(insn);
+    if (!d.valid || vtype[63]) return 0;
+
+    // SEW, and LMUL times VLEN against EGW
+    sew = 8 << vtype[5:3];
+    if (is_sha2(d.op) ? !(sew inside {32, 64}) : sew != 32) return 0;
+    egs = crypto_egs(d.op);
+    lmul_log2 = int'($signed(vtype[2:0]));
+    group_bits = (lmul_log2 >= 0) ? CRYPTO_VLEN << lmul_log2 : CRYPTO_VLEN >> -lmul_log2;
+    if (group_bits < egs * sew) return 0;
+
+    // Whole element groups only
+    if (vl % egs != 0 || vstart % egs != 0) return 0;
+
+    // Group alignment
+    regs = (lmul_log2 > 0) ? 1 << lmul_log2 : 1;
+    if (int'(d.vd) % regs != 0) return 0;
+    if (!d.scalar && int'(d.vs2) % regs != 0) return 0;
+    if (d.vs1_reg && int'(d.vs1) % regs != 0) return 0;
+
+    // Forbidden overlaps
+    if (d.scalar && groups_overlap(int'(d.vd), regs, int'(d.vs2), 1)) return 0;
+    if (is_sha2(d.op) && (groups_overlap(int'(d.vd), regs, int'(d.vs1), regs) ||
+                          groups_overlap(int'(d.vd), regs, int'(d.vs2), regs)))
+      return 0;
+    if (is_sm3(d.op) && groups_overlap(int'(d.vd), regs, int'(d.vs2), regs)) return 0;
+    return 1;
+  endfunction
+
+  // Element group access on a register group, in the memory byte order of the registers
+  function automatic crypto_eg_t read_eg(const ref crypto_vrf_t vreg, input int base,
+                                         input int unsigned index, input int unsigned bytes);
+    crypto_eg_t value;
+    int unsigned offset;
+    value  = '0;
+    offset = index * bytes;
+    for (int unsigned k = 0; k < bytes; k++) begin
+      value[8*k+:8] = vreg[(base+int'((offset+k)/64))%32][(offset+k)%64];
+    end
+    return value;
+  endfunction
+
+  function automatic void write_eg(ref crypto_vrf_t vreg, input int base, input int unsigned index,
+                                   input int unsigned bytes, input crypto_eg_t value);
+    int unsigned offset;
+    offset = index * bytes;
+    for (int unsigned k = 0; k < bytes; k++) begin
+      vreg[(base+int'((offset+k)/64))%32][(offset+k)%64] = value[8*k+:8];
+    end
+  endfunction
+
+  // Execute one legal instruction on the register file. Element groups from vstart/EGS to
+  // vl/EGS - 1 are written, and every other byte is left as it was.
+  function automatic void crypto_exec(input logic [31:0] insn, input logic [63:0] vtype,
+                                      input int unsigned vl, input int unsigned vstart,
+                                      ref crypto_vrf_t vreg);
+    crypto_dec_t d;
+    crypto_vrf_t source;
+    int unsigned sew;
+    int unsigned egs;
+    int unsigned bytes;
+    crypto_eg_t vd_eg, vs2_eg, vs1_eg;
+    d = crypto_decode(insn);
+    sew = 8 << vtype[5:3];
+    egs = crypto_egs(d.op);
+    bytes = egs * sew / 8;
+    source = vreg;
+    for (int unsigned group = vstart / egs; group < vl / egs; group++) begin
+      vd_eg  = read_eg(source, int'(d.vd), group, bytes);
+      vs2_eg = read_eg(source, int'(d.vs2), d.scalar ? 0 : group, bytes);
+      vs1_eg = d.vs1_reg ? read_eg(source, int'(d.vs1), group, bytes) : '0;
+      write_eg(vreg, int'(d.vd), group, bytes, crypto_eg(d.op, sew, vd_eg, vs2_eg, vs1_eg, d.uimm));
+    end
+  endfunction
+
+  // Check and execute one instruction as the model's step would. An illegal instruction changes
+  // nothing and returns 0. A legal one leaves vstart at 0.
+  function automatic bit crypto_step(input logic [31:0] insn, input logic [63:0] vtype,
+                                     input int unsigned vl, ref int unsigned vstart,
+                                     ref crypto_vrf_t vreg);
+    if (!crypto_legal(insn, vtype, vl, vstart)) return 0;
+    crypto_exec(insn, vtype, vl, vstart, vreg);
+    vstart = 0;
+    return 1;
+  endfunction
+
 endpackage
