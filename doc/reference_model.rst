@@ -332,6 +332,122 @@ For every FP reduction, ordered or not, an instruction with no active
 element copies ``vs1[0]`` into ``vd[0]`` unchanged and sets no flag, and
 one at ``vl`` = 0 writes nothing.
 
+Crypto instructions
+-------------------
+
+The element-group instructions of the RISC-V vector cryptography
+specification (Zvkned, Zvknha, Zvknhb, Zvkg, Zvksed and Zvksh) are executed
+by a package of their own, ``spw_ref_crypto_pkg``
+(``dv/ref/spw_ref_crypto_pkg.sv``), written from the Sail code of each
+instruction in that specification. ``ref_model`` does not call it yet, so
+``step`` still reports every OP-VE (1110111) instruction as illegal, as the
+block does today. You compile the package after ``rtl/pkg/pkg.f``. It
+imports only ``spw_if_pkg``, whose ``xlane_op_e`` codes name the operations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Use
+   * - ``crypto_eg(op, sew, vd, vs2, vs1, uimm)``
+     - The new destination element group of one instruction for one element
+       group
+   * - ``crypto_decode(insn)``
+     - The ``crypto_dec_t`` of an OP-VE word: ``valid``, ``op``, the
+       register fields, ``uimm``, ``scalar`` for a ``.vs`` form and
+       ``vs1_reg`` when ``vs1`` names a register
+   * - ``crypto_legal(insn, vtype, vl, vstart)``
+     - 1 when the instruction is legal
+   * - ``crypto_exec(insn, vtype, vl, vstart, vreg)``
+     - Executes a legal instruction on a register file of type
+       ``crypto_vrf_t``, which is ``vreg`` of ``ref_model``
+   * - ``crypto_step(insn, vtype, vl, vstart, vreg)``
+     - ``crypto_legal``, then ``crypto_exec`` and ``vstart`` = 0. An
+       illegal instruction returns 0 and changes nothing
+
+An element group is a ``crypto_eg_t`` of 256 bits with element ``i`` at bits
+``i*SEW +: SEW``. A 128-bit group uses bits 127:0 of each operand, and the
+result has bits 255:128 at zero. For a ``.vs`` form you pass the scalar
+element group as ``vs2``. Operands that an instruction does not read are
+ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation codes
+     - Instructions
+     - SEW
+     - EGS
+     - Operands read
+   * - ``XLN_AESEF_VV`` to ``XLN_AESDM_VS``, ``XLN_AESZ_VS``
+     - ``vaesef``, ``vaesem``, ``vaesdf``, ``vaesdm`` (``.vv`` and ``.vs``),
+       ``vaesz.vs``
+     - 32
+     - 4
+     - ``vd``, ``vs2``
+   * - ``XLN_AESKF1``, ``XLN_AESKF2``
+     - ``vaeskf1.vi``, ``vaeskf2.vi``
+     - 32
+     - 4
+     - ``vs2``, ``uimm`` (and ``vd`` for ``vaeskf2``)
+   * - ``XLN_SHA2MS``, ``XLN_SHA2CH``, ``XLN_SHA2CL``
+     - ``vsha2ms.vv``, ``vsha2ch.vv``, ``vsha2cl.vv``
+     - 32 (SHA-256) or 64 (SHA-512)
+     - 4
+     - ``vd``, ``vs2``, ``vs1``
+   * - ``XLN_GHSH``, ``XLN_GMUL``
+     - ``vghsh.vv``, ``vgmul.vv``
+     - 32
+     - 4
+     - ``vd``, ``vs2`` (and ``vs1`` for ``vghsh``)
+   * - ``XLN_SM4K``, ``XLN_SM4R_VV``, ``XLN_SM4R_VS``
+     - ``vsm4k.vi``, ``vsm4r.vv``, ``vsm4r.vs``
+     - 32
+     - 4
+     - ``vs2``, ``uimm`` for ``vsm4k``, ``vd`` and ``vs2`` for ``vsm4r``
+   * - ``XLN_SM3ME``, ``XLN_SM3C``
+     - ``vsm3me.vv``, ``vsm3c.vi``
+     - 32
+     - 8
+     - ``vs2`` and ``vs1``, or ``vd``, ``vs2`` and ``uimm``
+
+Round numbers are never reserved. ``vaeskf1`` reads ``uimm[3:0]`` and maps 0
+and 11 to 15 into range by inverting bit 3, so 0 acts as 8 and 11 as 3.
+``vaeskf2`` maps 0, 1 and 15 the same way, to 8, 9 and 7. ``vsm4k`` reads
+``uimm[2:0]`` and ``vsm3c`` all five bits.
+
+``crypto_legal`` returns 0 for exactly these cases:
+
+* an OP-VE word that is no element-group instruction: ``funct3`` other
+  than OPMVV, ``vm`` = 0, an unused ``funct6``, or a ``vs1`` field of the
+  ``vaes*`` space (``funct6`` 101000 and 101001) outside the specification's
+  table, which includes ``vaesz`` in the ``.vv`` space and ``vgmul`` in the
+  ``.vs`` space
+* ``vill`` set
+* SEW other than 32, or other than 32 and 64 for ``vsha2*``
+* LMUL times VLEN below EGW, which a legal ``vtype`` never gives at VLEN 512
+* ``vl`` or ``vstart`` not a multiple of EGS
+* ``vd``, a vector ``vs2``, or the ``vs1`` of ``vghsh``, ``vsha2*`` and
+  ``vsm3me``, not aligned to LMUL
+* a ``.vs`` form whose ``vd`` group contains ``vs2``, a ``vsha2*`` whose
+  ``vd`` group overlaps ``vs1`` or ``vs2``, and a ``vsm3me`` or ``vsm3c``
+  whose ``vd`` group overlaps ``vs2``
+
+The ``vs2`` of a ``.vs`` form is one register at any LMUL (EMUL 1 in the
+specification), for alignment and overlap alike. ``vaesem.vs v16, v1`` at
+LMUL 4 is therefore legal and reads only ``v1``. ``vd`` may equal any source
+of the other forms.
+
+``crypto_exec`` writes element groups ``vstart/EGS`` to ``vl/EGS - 1`` and
+leaves every other byte as it was. It reads every operand from a copy of the
+register file taken before the instruction. Element group ``i`` of a register
+group covers bytes ``i*EGW/8`` to ``(i+1)*EGW/8 - 1`` of the group in the
+memory layout, so the scalar element group is the low 16 bytes of ``vs2``.
+
+When the block executes these instructions, ``step`` is meant to hand every
+OP-VE word to ``crypto_step`` with its own ``vtype``, ``vl``, ``vstart`` and
+``vreg``, and to report illegal instruction when it returns 0.
+
 Tests
 -----
 
@@ -420,6 +536,82 @@ accesses, so the model was not changed. Each of two deliberate faults in
 the model (a fault-only-first trim only past element 1, and a field offset
 off by one byte past field 2) made the checks fail.
 
+``make test-ref_crypto`` first runs ``dv/tests/cases/crypto/gen_crypto_kat.py``,
+which writes the known answers into ``build/ref_crypto/kat``, and then builds
+and runs ``ref_crypto_tb``. The generator draws keys, messages, counters and
+the GCM nonce from seed 1 and pads the hash messages itself. Every expected
+output comes from Python's ``cryptography`` package (AES in ECB, counter mode
+and GCM, SM4 in ECB) or from ``hashlib`` (SHA-256, SHA-512 and SM3). The SHA-2
+round constants and initial values are computed from the primes as FIPS
+180-4 defines them, and the SM3 initial value is typed in from GB/T
+32905-2016. If the installed OpenSSL lacks an algorithm, the generator names
+it and exits with an error, and the target fails. The testbench counts a
+missing file or field as a failure. It runs three parts and ends with the
+total passed and failed:
+
+* worked examples from FIPS 197 (the AES-128 key expansion of appendix A.1,
+  the cipher of appendix B and its inverse, and two AES-256 expansion steps
+  of appendix A.3), out-of-range round numbers, and GHASH multiplication by
+  the unit element
+* 166 legality cases, which cover each reserved case above, every ``vs1``
+  value of the ``vaes*`` space and every ``vaeskf2`` round number, and 17
+  whole instructions on random register files at LMUL 1/2 to 8, with
+  ``vstart`` and a partial ``vl``, ``vl`` = 0, ``vstart`` past ``vl``,
+  ``vd`` equal to a source, and an illegal instruction that must change
+  nothing. Their expected groups come from ``crypto_eg``, so they check
+  group indexing, undisturbed bytes and ``vstart`` but not the algorithms
+* 53 comparisons from the known-answer programs below
+
+Each program is a list of instruction words, with the ``rs1`` value of each,
+and the memory it starts from. OP-VE words go to ``crypto_step`` and every
+other word to ``ref_model.step`` on a flat memory, so the same lists can be
+issued at the top level. Results are read back from memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Instructions under test
+     - Compared with
+   * - AES-128, AES-192 and AES-256, 16 blocks at LMUL 4
+     - Key expansion by ``vaeskf1`` (AES-128) or ``vaeskf2`` (AES-256), then
+       ``vaesz.vs``, ``vaesem.vs`` and ``vaesef.vs``, or ``vaesz.vs``,
+       ``vaesdm.vs`` and ``vaesdf.vs``
+     - ECB ciphertext, and plaintext after decryption
+   * - The same, four blocks per instruction at LMUL 1
+     - Key expansion in all four element groups, ``vxor.vv`` for round 0,
+       then the ``.vv`` rounds
+     - ECB ciphertext and plaintext
+   * - AES counter mode, 70 blocks, each key size at LMUL 1, 2, 4 and 8
+     - The ``.vs`` rounds, the last instruction of each at a ``vl`` below
+       VLMAX
+     - CTR ciphertext
+   * - SHA-256 and SHA-512, eight messages each, 0 to 1,000 bytes
+     - ``vsha2ms``, ``vsha2cl`` and ``vsha2ch`` at SEW 32 or 64, with
+       ``vmerge.vvm`` forming {W11, W10, W9, W4}
+     - Digest
+   * - SM3, eight messages, 0 to 1,000 bytes
+     - ``vsm3c`` fed by ``vslidedown.vi`` and ``vslideup.vi``, and
+       ``vsm3me``
+     - Digest
+   * - SM4, 16 blocks
+     - ``vsm4k``, then ``vsm4r.vs`` at LMUL 4, and ``vsm4r.vv`` at LMUL 1
+       with the reversed round keys in every element group
+     - ECB ciphertext and plaintext
+   * - AES-128-GCM, 20 bytes of AAD and 160 of text
+     - Counter blocks and H by the ``.vs`` rounds, powers of H by
+       ``vgmul``, GHASH as four streams by ``vghsh`` at LMUL 1 and again
+       block by block by ``vghsh`` with a final ``vxor.vv`` and ``vgmul``
+     - Ciphertext, and the tag from both GHASH forms
+
+The model does not execute Zvbb, so the programs swap bytes with
+``vrgather.vv`` at EEW 8 where production code would use ``vrev8.v``. The
+key expansion instructions implement only the AES-128 and AES-256 schedules,
+and the specification gives no instruction sequence for AES-192, so the
+AES-192 programs load round keys that the testbench expands in scalar code
+(FIPS 197, section 5.2). The data setup also writes the counter blocks, with
+128-bit increments, and the GCM length block.
+
 Not yet covered by tests
 ------------------------
 
@@ -433,6 +625,8 @@ Not yet covered by tests
   element-wise accesses are checked only at the top level. Disagreements
   with the block found by the top-level checker are settled against the
   specification.
+* The crypto programs run on the model only, because the block does not
+  execute the element-group instructions yet.
 
 ``vfrec7`` and ``vfrsqrt7`` are swept against Spike by ``sw_estimate_sweep``
 in ``make test-sw``, which is part of ``make test``. It takes Spike from the

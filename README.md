@@ -164,6 +164,8 @@ The packaged gcc does not accept Zvfbfwma in `-march`, so the BF16 program
 enables the mnemonics with `.option arch`. `make model` needs Debian's `rumur`, `make netlist-reset` needs
 Icarus Verilog, and the synthesis, layout and netlist targets need the
 OpenROAD flow scripts in `$FLOW_HOME`.
+`make test-ref_crypto` needs Python's `cryptography` package, whose OpenSSL
+must provide SM3 and SM4.
 
 ## Measured results
 
@@ -186,6 +188,7 @@ test is in the known-failure list.
 | `test-int`, `test-lane` | 28,324 and 25,689 passed, 0 failed |
 | `test-permute` | 2,842 passed, 0 failed (28 cases reset in mid-instruction, 131 skipped because they need one register in two layouts, doc/permute.rst) |
 | `test-ref_fp`, `test-ref_mem` | 300 and 3,367 passed, 0 failed |
+| `test-ref_crypto` | 248 passed, 0 failed |
 | `test-sw` | 7 passed, 0 failed |
 | `test-top` | 137 passed, 0 failed (136 tests and the BFM self-test) |
 | `make formal` | passed (`abc pdr`, unbounded) |
