@@ -612,6 +612,14 @@ AES-192 programs load round keys that the testbench expands in scalar code
 (FIPS 197, section 5.2). The data setup also writes the counter blocks, with
 128-bit increments, and the GCM length block.
 
+Each of 12 deliberate faults in the package made the test fail: a wrong
+rotation in the SHA-256 Sigma0 function and in the 64-bit rotate, the GHASH
+reduction constant 0x85 for 0x87, an SM4 key constant one place off, the
+odd and even rounds of ``vaeskf2`` swapped, the SM3 W' term taken from the
+wrong word, an SM3 expansion tap one word off, ShiftRows in the wrong
+direction, ``vsha2ch`` taking the low message words, EGS 4 for ``vsm3*``,
+no ``.vs`` overlap check, and the scalar element group read per group.
+
 Not yet covered by tests
 ------------------------
 
