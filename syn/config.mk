@@ -84,3 +84,10 @@ ifneq ($(SPW_BLACKBOX_UNITS),)
 export SPW_BLACKBOX_UNITS
 export SYNTH_CANONICALIZE_TCL = $(SPW_ROOT)/syn/blackbox.tcl
 endif
+
+# Crypto cores, each synthesized alone from its own file list
+crypto_cores = spw_crypto_aes spw_crypto_sha2 spw_crypto_sm3 spw_crypto_sm4 spw_crypto_ghash
+ifneq ($(filter $(DESIGN_NAME),$(crypto_cores)),)
+export VERILOG_FILES = $(shell cd $(SPW_ROOT) && awk -f dv/scripts/flatten_f.awk rtl/pkg/pkg.f rtl/crypto/crypto.f \
+	| sed 's|^|$(SPW_ROOT)/|')
+endif
