@@ -151,18 +151,20 @@ module tb_spw_crypto;
 
   // Expect the reference result of every group in the request
   function automatic pending_t expect_result(input core_e core, input crypto_req_t req);
-    pending_t   entry;
+    pending_t entry;
     crypto_eg_t low;
     crypto_eg_t high;
     crypto_eg_t high_vs2;
-    entry.req   = req;
+    int unsigned sew_bits;
+    sew_bits = 8 << req.sew;
+    entry.req = req;
     entry.cycle = cycle;
     if (core inside {CORE_AES, CORE_SM4}) begin
       high_vs2 = scalar_form(req.op) ? crypto_eg_t'(req.vs2[GroupW-1:0]) :
           crypto_eg_t'(req.vs2[2*GroupW-1:GroupW]);
       low = crypto_eg(
           req.op,
-          req.sew,
+          sew_bits,
           crypto_eg_t'(req.vd[GroupW-1:0]),
           crypto_eg_t'(req.vs2[GroupW-1:0]),
           crypto_eg_t'(req.vs1[GroupW-1:0]),
@@ -170,7 +172,7 @@ module tb_spw_crypto;
       );
       high = crypto_eg(
           req.op,
-          req.sew,
+          sew_bits,
           crypto_eg_t'(req.vd[2*GroupW-1:GroupW]),
           high_vs2,
           crypto_eg_t'(req.vs1[2*GroupW-1:GroupW]),
@@ -179,12 +181,12 @@ module tb_spw_crypto;
       entry.expected = {high[GroupW-1:0], low[GroupW-1:0]};
       entry.compare_mask = '1;
     end else if (core == CORE_SM3 || (core == CORE_SHA2 && req.sew == EW64)) begin
-      entry.expected = crypto_eg(req.op, req.sew, req.vd, req.vs2, req.vs1, req.uimm);
+      entry.expected = crypto_eg(req.op, sew_bits, req.vd, req.vs2, req.vs1, req.uimm);
       entry.compare_mask = '1;
     end else begin
       entry.expected = crypto_eg(
           req.op,
-          req.sew,
+          sew_bits,
           crypto_eg_t'(req.vd[GroupW-1:0]),
           crypto_eg_t'(req.vs2[GroupW-1:0]),
           crypto_eg_t'(req.vs1[GroupW-1:0]),
