@@ -6,4 +6,5 @@ rtl/crypto/spw_crypto_sm4.sv
 rtl/crypto/spw_crypto_sha2_path.sv
 rtl/crypto/spw_crypto_sha2.sv
 rtl/crypto/spw_crypto_sm3.sv
+rtl/crypto/spw_crypto_clmul.sv
 rtl/crypto/spw_crypto_ghash.sv

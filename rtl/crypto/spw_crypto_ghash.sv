@@ -29,7 +29,6 @@ module spw_crypto_ghash
   localparam logic [7:0] Polynomial = 8'h87;
 
   typedef logic [FieldW-1:0] field_t;
-  typedef logic [HalfW-1:0] half_t;
   typedef logic [HalfProductW-1:0] half_product_t;
   typedef logic [ProductW-1:0] product_t;
 
@@ -38,22 +37,6 @@ module spw_crypto_ghash
     field_t result;
     for (int i = 0; i < FieldW; i++) begin
       result[i] = value[(i&~7)+7-(i&7)];
-    end
-    return result;
-  endfunction
-
-  // Carry-less product of two halves, each bit through a balanced XOR tree
-  function automatic half_product_t multiply_half(input half_t a, input half_t b);
-    half_product_t result;
-    for (int k = 0; k < HalfProductW; k++) begin
-      half_t terms;
-      terms = '0;
-      for (int i = 0; i < HalfW; i++) begin
-        if (k >= i && k - i < HalfW) begin
-          terms[i] = a[i] & b[k-i];
-        end
-      end
-      result[k] = ^terms;
     end
     return result;
   endfunction
@@ -95,17 +78,41 @@ module spw_crypto_ghash
   end
 
   // Multiply the halves and their sums (one Karatsuba level)
+  half_product_t low;
+  half_product_t high;
+  half_product_t middle_product;
   half_product_t low_q;
   half_product_t high_q;
   half_product_t middle_q;
 
+  spw_crypto_clmul #(
+      .Width(HalfW)
+  ) u_low (
+      .a_i      (multiplier_q[HalfW-1:0]),
+      .b_i      (multiplicand_q[HalfW-1:0]),
+      .product_o(low)
+  );
+
+  spw_crypto_clmul #(
+      .Width(HalfW)
+  ) u_high (
+      .a_i      (multiplier_q[FieldW-1:HalfW]),
+      .b_i      (multiplicand_q[FieldW-1:HalfW]),
+      .product_o(high)
+  );
+
+  spw_crypto_clmul #(
+      .Width(HalfW)
+  ) u_middle (
+      .a_i      (multiplier_q[HalfW-1:0] ^ multiplier_q[FieldW-1:HalfW]),
+      .b_i      (multiplicand_q[HalfW-1:0] ^ multiplicand_q[FieldW-1:HalfW]),
+      .product_o(middle_product)
+  );
+
   always_ff @(posedge clk_i) begin
-    low_q <= multiply_half(multiplier_q[HalfW-1:0], multiplicand_q[HalfW-1:0]);
-    high_q <= multiply_half(multiplier_q[FieldW-1:HalfW], multiplicand_q[FieldW-1:HalfW]);
-    middle_q <= multiply_half(
-        multiplier_q[HalfW-1:0] ^ multiplier_q[FieldW-1:HalfW],
-        multiplicand_q[HalfW-1:0] ^ multiplicand_q[FieldW-1:HalfW]
-    );
+    low_q <= low;
+    high_q <= high;
+    middle_q <= middle_product;
   end
 
   // Combine, reduce and return to byte order
