@@ -1,4 +1,6 @@
 rtl/crypto/spw_crypto_pkg.sv
+rtl/crypto/spw_crypto_field_pkg.sv
+rtl/crypto/spw_crypto_tower_inverse.sv
 rtl/crypto/spw_crypto_aes_sbox.sv
 rtl/crypto/spw_crypto_sm4_sbox.sv
 rtl/crypto/spw_crypto_aes.sv

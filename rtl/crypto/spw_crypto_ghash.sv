@@ -24,6 +24,7 @@ module spw_crypto_ghash
   localparam int unsigned Stages = CRYPTO_GHASH_LATENCY;
   localparam int unsigned FieldW = 128;
   localparam int unsigned HalfW = FieldW / 2;
+  localparam int unsigned InnerLevels = 2;
   localparam int unsigned HalfProductW = FieldW - 1;
   localparam int unsigned ProductW = 2 * FieldW - 1;
   localparam logic [7:0] Polynomial = 8'h87;
@@ -77,7 +78,7 @@ module spw_crypto_ghash
     multiplicand_q <= multiplicand;
   end
 
-  // Multiply the halves and their sums (one Karatsuba level)
+  // Multiply the halves and their sums (the first Karatsuba level)
   half_product_t low;
   half_product_t high;
   half_product_t middle_product;
@@ -86,7 +87,8 @@ module spw_crypto_ghash
   half_product_t middle_q;
 
   spw_crypto_clmul #(
-      .Width(HalfW)
+      .Width(HalfW),
+      .KaratsubaLevels(InnerLevels)
   ) u_low (
       .a_i      (multiplier_q[HalfW-1:0]),
       .b_i      (multiplicand_q[HalfW-1:0]),
@@ -94,7 +96,8 @@ module spw_crypto_ghash
   );
 
   spw_crypto_clmul #(
-      .Width(HalfW)
+      .Width(HalfW),
+      .KaratsubaLevels(InnerLevels)
   ) u_high (
       .a_i      (multiplier_q[FieldW-1:HalfW]),
       .b_i      (multiplicand_q[FieldW-1:HalfW]),
@@ -102,7 +105,8 @@ module spw_crypto_ghash
   );
 
   spw_crypto_clmul #(
-      .Width(HalfW)
+      .Width(HalfW),
+      .KaratsubaLevels(InnerLevels)
   ) u_middle (
       .a_i      (multiplier_q[HalfW-1:0] ^ multiplier_q[FieldW-1:HalfW]),
       .b_i      (multiplicand_q[HalfW-1:0] ^ multiplicand_q[FieldW-1:HalfW]),

@@ -41,6 +41,16 @@ package spw_crypto_pkg;
     return doubled[63:32];
   endfunction
 
+  // Multiply a byte by a bit matrix whose row i selects the bits of output bit i
+  function automatic logic [7:0] multiply_bit_matrix(input logic [7:0][7:0] matrix,
+                                                     input logic [7:0] value);
+    logic [7:0] result;
+    for (int i = 0; i < 8; i++) begin
+      result[i] = ^(matrix[i] & value);
+    end
+    return result;
+  endfunction
+
   // Swap the bytes of a word
   function automatic logic [31:0] byte_swap32(input logic [31:0] value);
     return {value[7:0], value[15:8], value[23:16], value[31:24]};
