@@ -5,13 +5,23 @@ package spw_crypto_field_pkg;
 
   // Row i of a matrix selects the input bits of output bit i
   localparam logic [3:0] TOWER_LAMBDA = 4'h8;
-  localparam logic [15:0][3:0] NIBBLE_INVERSE = {4'h8, 4'h3, 4'h4, 4'ha, 4'h5, 4'hc, 4'h2, 4'hf, 4'h6, 4'h7, 4'hb, 4'hd, 4'he, 4'h9, 4'h1, 4'h0};
-  localparam logic [7:0][7:0] AES_FORWARD_IN = {8'ha0, 8'hac, 8'hd2, 8'h70, 8'h18, 8'hfc, 8'h04, 8'ha1};
-  localparam logic [7:0][7:0] AES_FORWARD_OUT = {8'h06, 8'hd0, 8'hee, 8'h3b, 8'h25, 8'h69, 8'h3f, 8'h45};
+  localparam logic [15:0][3:0] NIBBLE_INVERSE = {
+    4'h8, 4'h3, 4'h4, 4'ha, 4'h5, 4'hc, 4'h2, 4'hf, 4'h6, 4'h7, 4'hb, 4'hd, 4'he, 4'h9, 4'h1, 4'h0
+  };
+  localparam logic [7:0][7:0] AES_FORWARD_IN = {
+    8'ha0, 8'hac, 8'hd2, 8'h70, 8'h18, 8'hfc, 8'h04, 8'ha1
+  };
+  localparam logic [7:0][7:0] AES_FORWARD_OUT = {
+    8'h06, 8'hd0, 8'hee, 8'h3b, 8'h25, 8'h69, 8'h3f, 8'h45
+  };
   localparam logic [7:0] AES_FORWARD_CONSTANT = 8'h63;
-  localparam logic [7:0][7:0] AES_INVERSE_IN = {8'hc6, 8'h71, 8'h78, 8'hf7, 8'h6f, 8'h12, 8'h92, 8'h62};
+  localparam logic [7:0][7:0] AES_INVERSE_IN = {
+    8'hc6, 8'h71, 8'h78, 8'hf7, 8'h6f, 8'h12, 8'h92, 8'h62
+  };
   localparam logic [7:0] AES_INVERSE_CONSTANT = 8'h47;
-  localparam logic [7:0][7:0] AES_INVERSE_OUT = {8'hd4, 8'h8e, 8'h54, 8'hca, 8'hc2, 8'h02, 8'hb0, 8'h81};
+  localparam logic [7:0][7:0] AES_INVERSE_OUT = {
+    8'hd4, 8'h8e, 8'h54, 8'hca, 8'hc2, 8'h02, 8'hb0, 8'h81
+  };
   localparam logic [7:0][7:0] SM4_IN = {8'h7f, 8'hc4, 8'h40, 8'h93, 8'he3, 8'hbe, 8'h65, 8'hd8};
   localparam logic [7:0] SM4_IN_CONSTANT = 8'hac;
   localparam logic [7:0][7:0] SM4_OUT = {8'h19, 8'h57, 8'hba, 8'h1a, 8'h95, 8'he4, 8'h45, 8'h93};
