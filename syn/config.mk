@@ -90,6 +90,4 @@ crypto_cores = spw_crypto_aes spw_crypto_sha2 spw_crypto_sm3 spw_crypto_sm4 spw_
 ifneq ($(filter $(DESIGN_NAME),$(crypto_cores)),)
 export VERILOG_FILES = $(shell cd $(SPW_ROOT) && awk -f dv/scripts/flatten_f.awk rtl/pkg/pkg.f rtl/crypto/crypto.f \
 	| sed 's|^|$(SPW_ROOT)/|')
-# Map for area, because the speed script left every core with more than 1 ns of setup slack
-export ABC_AREA = 1
 endif
