@@ -185,6 +185,7 @@ test is in the known-failure list.
 | `test-fdiv`, `test-fcvt` | 58,528 and 166,628 passed, 0 failed |
 | `test-int`, `test-lane` | 28,324 and 25,689 passed, 0 failed |
 | `test-permute` | 2,842 passed, 0 failed (28 cases reset in mid-instruction, 131 skipped because they need one register in two layouts, doc/permute.rst) |
+| `test-crypto` | 41,591 passed, 0 failed (the five crypto cores against the crypto reference package, doc/crypto.rst) |
 | `test-ref_fp`, `test-ref_mem` | 300 and 3,367 passed, 0 failed |
 | `test-sw` | 7 passed, 0 failed |
 | `test-top` | 137 passed, 0 failed (136 tests and the BFM self-test) |
@@ -427,6 +428,7 @@ Verification limits:
 | doc/fdiv.rst | The divide and square root unit |
 | doc/lsu.rst | Load-store unit, trap control and the ordering model |
 | doc/permute.rst | Permute, mask and reduction units |
+| doc/crypto.rst | The crypto algorithm cores, tested and synthesized alone |
 | doc/reference_model.rst | The reference model |
 | doc/verification.rst | Top-level testbench and test plan |
 | doc/coverage.rst | The coverage run, its exclusions and figures |
