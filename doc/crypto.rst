@@ -1,0 +1,363 @@
+Crypto cores
+============
+
+The element-group instructions of the vector cryptography extensions (AES,
+SHA-2, SM3, SM4 and GHASH) run in five algorithm cores under ``rtl/crypto/``.
+Each core is a pipeline with valid in and valid out and no stall. It takes the
+operands of one destination element group in a cycle and returns the new
+``vd`` group a fixed number of cycles later, so the unit that feeds it can
+schedule its writes from the issue cycle alone. The latency is the same for
+every instruction of a core and depends on no operand, immediate or element
+width, which is what Zvkt asks of these instructions.
+
+The crypto unit ``spw_crypto_unit``, which will read the operands through the
+permute unit's reader and write the results through the lanes' raw write
+port, is not built yet, and neither are the dispatch and sequencer changes.
+Nothing in the shipped design instantiates the cores, so they are listed in
+``rtl/crypto/crypto.f`` and not in ``rtl/spw_vpu.f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``spw_crypto_aes``
+     - ``vaesef``, ``vaesem``, ``vaesdf`` and ``vaesdm`` (``.vv`` and
+       ``.vs``), ``vaesz.vs``, ``vaeskf1`` and ``vaeskf2`` on two 128-bit
+       groups
+   * - ``spw_crypto_sha2``
+     - ``vsha2ms``, ``vsha2ch`` and ``vsha2cl`` at SEW 32 and 64
+   * - ``spw_crypto_sha2_path``
+     - SHA-2 pipeline of one word width, instantiated for 32 and 64 bits
+   * - ``spw_crypto_sm3``
+     - ``vsm3me`` and ``vsm3c``
+   * - ``spw_crypto_sm4``
+     - ``vsm4k`` and ``vsm4r`` (``.vv`` and ``.vs``) on two 128-bit groups
+   * - ``spw_crypto_ghash``
+     - ``vghsh`` and ``vgmul``
+   * - ``spw_crypto_clmul``
+     - Carry-less multiplier with a chosen number of Karatsuba levels
+   * - ``spw_crypto_aes_sbox``, ``spw_crypto_sm4_sbox``
+     - S-boxes built on a shared GF(2^8) inverter
+   * - ``spw_crypto_tower_inverse``
+     - GF(2^8) inverse in the tower field GF((2^4)^2)
+   * - ``spw_crypto_pkg``
+     - Request type, latencies and helpers
+   * - ``spw_crypto_field_pkg``
+     - Generated basis changes of the S-boxes
+
+Ports
+-----
+
+Every core has the same ports. The request and result types are type
+parameters whose defaults come from ``spw_crypto_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``clk_i``
+     - in
+     - ``logic``
+     - Clock
+   * - ``rst_ni``
+     - in
+     - ``logic``
+     - Asynchronous active-low reset of the valid pipeline
+   * - ``valid_i``
+     - in
+     - ``logic``
+     - The request carries operands this cycle
+   * - ``req_i``
+     - in
+     - ``req_t`` (``crypto_req_t``)
+     - Operation and operands, described below
+   * - ``valid_o``
+     - out
+     - ``logic``
+     - ``result_o`` holds a result this cycle
+   * - ``result_o``
+     - out
+     - ``eg_t`` (``crypto_eg_t``)
+     - New ``vd`` group, in the operand layout
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``crypto_req_t``
+     - Width
+     - Use
+   * - ``op``
+     - 7
+     - ``xlane_op_e`` code, ``XLN_AESEF_VV`` to ``XLN_SM3C``
+   * - ``sew``
+     - 2
+     - ``ew_e``, ``EW32``, or ``EW64`` for SHA-512
+   * - ``uimm``
+     - 5
+     - Round number of ``vaeskf1``, ``vaeskf2``, ``vsm3c`` and ``vsm4k``
+   * - ``vd``, ``vs2``, ``vs1``
+     - 256 each
+     - Operand groups, element ``i`` at bits ``[i*SEW +: SEW]``
+
+A 128-bit group sits in bits ``[127:0]``. The AES and SM4 cores take a second
+128-bit group in bits ``[255:128]`` of every operand, which is the layout of
+one 256-bit register word group at EEW 32. For a ``.vs`` form they apply the
+scalar group in ``vs2[127:0]`` to both groups, so the unit can present the
+held scalar group in the low half alone. A core that returns a single 128-bit
+group (SHA-256 and GHASH) drives bits ``[255:128]`` of ``result_o`` to zero.
+Results are registered, and ``result_o`` is defined only while ``valid_o`` is
+asserted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - ``vd``
+     - ``vs2``
+     - ``vs1``
+     - ``uimm``
+   * - AES rounds
+     - State
+     - Round key, or the scalar key group
+     - Unused
+     - Unused
+   * - ``vaesz.vs``
+     - State
+     - Scalar key group
+     - Unused
+     - Unused
+   * - ``vaeskf1``
+     - Unused
+     - Current round key
+     - Unused
+     - Round number
+   * - ``vaeskf2``
+     - Previous round key
+     - Current round key
+     - Unused
+     - Round number
+   * - ``vsha2ms``
+     - ``W[3:0]``
+     - ``W[11:9]``, ``W[4]``
+     - ``W[15:12]``
+     - Unused
+   * - ``vsha2ch``, ``vsha2cl``
+     - ``c``, ``d``, ``g``, ``h``
+     - ``a``, ``b``, ``e``, ``f``
+     - Message schedule plus constants
+     - Unused
+   * - ``vsm3me``
+     - Unused
+     - ``W[15:8]``
+     - ``W[7:0]``
+     - Unused
+   * - ``vsm3c``
+     - State
+     - Message words
+     - Unused
+     - Round number
+   * - ``vsm4k``
+     - Unused
+     - Current round keys
+     - Unused
+     - Round group number
+   * - ``vsm4r``
+     - State
+     - Round keys, or the scalar key group
+     - Unused
+     - Unused
+   * - ``vghsh``
+     - Partial hash
+     - Hash subkey
+     - Cipher output
+     - Unused
+   * - ``vgmul``
+     - Multiplier
+     - Hash subkey
+     - Unused
+     - Unused
+
+Latency and rate
+----------------
+
+The latency is counted from the cycle in which ``valid_i`` is asserted to the
+cycle in which the matching ``valid_o`` is asserted. Every core accepts a
+request in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Core
+     - Instructions
+     - Latency
+     - Groups per cycle
+   * - ``spw_crypto_aes``
+     - Every AES instruction
+     - 3
+     - Two 128-bit groups
+   * - ``spw_crypto_sha2``
+     - ``vsha2ms``, ``vsha2ch``, ``vsha2cl``, SEW 32 and 64
+     - 5
+     - One 128-bit or one 256-bit group
+   * - ``spw_crypto_sm3``
+     - ``vsm3me``, ``vsm3c``
+     - 5
+     - One 256-bit group
+   * - ``spw_crypto_sm4``
+     - ``vsm4k``, ``vsm4r.vv``, ``vsm4r.vs``
+     - 5
+     - Two 128-bit groups
+   * - ``spw_crypto_ghash``
+     - ``vghsh``, ``vgmul``
+     - 3
+     - One 128-bit group
+
+The latencies are ``CRYPTO_AES_LATENCY`` and its siblings in
+``spw_crypto_pkg``. Each is well inside the eight cycles that the
+architecture allows between the last operand word and the result.
+
+The operand reader delivers one 256-bit register word group per cycle, and a
+form with one vector source (the ``.vs`` rounds, ``vaeskf1`` and ``vsm4k``)
+must write one destination word group per cycle. At EEW 32 that word group
+holds two AES or SM4 element groups, so the AES and SM4 cores process both
+groups of a word group in the same cycle, with two round datapaths side by
+side. The key schedule instructions reuse the round S-boxes of bytes 0 to 3
+of each group instead of S-boxes of their own, which is possible because a
+key schedule request never shares a cycle with a round.
+
+The other cores are sized to the slower forms that feed them. The SHA-2
+instructions have three sources, so a word group arrives at most every third
+cycle, and one group per cycle in either width covers both SHA-256 groups of a
+word group. GHASH takes one 128-bit group per cycle, which matches ``vgmul``
+at one word group per two cycles. The SM3 core takes one 256-bit group per
+cycle, twice the rate that two-source ``vsm3c`` and ``vsm3me`` can deliver,
+because the two rounds are cheap enough to pipeline and this avoids an
+issue interval that the unit would have to track.
+
+Datapaths
+---------
+
+Every pipeline stage holds at most one carry-propagate add. Sums of more than
+two terms are kept in carry-save form and resolved by one add of up to 64
+bits in the next stage.
+
+The AES core substitutes bytes in its second stage and shifts rows, mixes
+columns and adds the round key in its third. Shift rows commutes with the
+byte substitution, so every S-box sees the same byte position in both
+directions. The decrypt rounds set the S-boxes to their inverse.
+
+The AES and SM4 S-boxes invert in GF((2^4)^2) with GF(2^4) modulo
+``y^4 + y + 1``, between two bit-matrix multiplications that change the basis
+and fold in the affine steps. This takes far fewer cells than a table. The
+matrices and the GF(2^4) inverse table are in ``spw_crypto_field_pkg.sv``,
+which ``rtl/crypto/gen_field_maps.py`` writes. Run
+``python3 rtl/crypto/gen_field_maps.py`` to write it again. The script checks
+the AES and SM4 S-boxes it describes against the first row of each
+specification table, and the AES inverse S-box against the forward one.
+
+The SHA-2 core runs SHA-256 and SHA-512 in two instances of one pipeline and
+selects the result by width. Each of the two rounds (or each pair of schedule
+words) takes a compression stage and an add stage.
+
+The SM3 core swaps the bytes of every word on the way in and out. Each round
+takes two stages, one for ``SS1`` and one for ``TT1`` and ``TT2``. The
+rotated round constants are formed from the immediate ahead of the input
+register. ``vsm3me`` is computed in the first stage and carried to the output.
+
+The SM4 core runs one round per stage. ``vsm4k`` uses the same rounds with
+the constants of its round group as round keys and its own linear transform.
+
+The GHASH core reverses the bits of every byte, multiplies in its second
+stage with three Karatsuba levels (27 products of 16 by 16 bits), and reduces
+modulo ``x^128 + x^7 + x^2 + x + 1`` in its third.
+
+Out-of-range round numbers are mapped as the specification states.
+``vaeskf1`` and ``vaeskf2`` ignore ``uimm[4]`` and invert ``uimm[3]`` out of
+range, ``vsm4k`` uses ``uimm[2:0]``, and ``vsm3c`` uses all five bits.
+
+Verification
+------------
+
+Run ``make test-crypto``. It lints each core alone with Verilator ``-Wall``
+and slang (the waivers and their reasons are in ``rtl/crypto/crypto.vlt``),
+builds ``dv/unit/crypto/tb_spw_crypto.sv`` with all five cores and the
+reference package ``dv/ref/spw_ref_crypto_pkg.sv``, and runs it on a fixed
+seed. From a clean build it takes about 64 seconds on an idle machine, of
+which the simulation is about 5.
+
+The testbench runs these phases on every core in parallel:
+
+- every round number 0 to 31 of ``vaeskf1``, ``vaeskf2``, ``vsm3c`` and
+  ``vsm4k``, four requests each, back to back;
+- 4,000 random requests per core with ``valid_i`` in every cycle;
+- 4,000 random requests per core with an idle cycle at 50% before each;
+- a reset in mid-traffic, then 200 requests per core from the first cycle
+  after reset.
+
+Each operand is all zeros or all ones in one draw of ten and random
+otherwise. The expected group comes from ``crypto_eg`` of the reference
+package, called once per 128-bit group for the AES and SM4 cores. Every
+result must match and must arrive exactly at the core's latency, and no
+result may appear without a request or during reset. The last line reads
+``N passed, M failed``. On seed 17 the run gives 41,591 passed, 0 failed.
+
+Synthesis
+---------
+
+Each core is synthesized alone with
+``make flow-finish FLOW_DESIGN=spw_crypto_aes FLOW_STEPS=synth FLOW_STAGE=1_synth``
+(and likewise for the other four), which takes its file list from the crypto
+block of ``syn/config.mk``. Slack is taken at the register data pins and the
+outputs, with the port delays of ``syn/constraint.sdc``. Hold is not timed
+before clock tree synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Core
+     - ASAP7 cells
+     - Area (um2)
+     - WC setup slack (ps)
+     - BC setup slack (ps)
+   * - ``spw_crypto_aes``
+     - 18,918
+     - 2,691
+     - +1,283.0
+     - +1,515.3
+   * - ``spw_crypto_sha2``
+     - 19,714
+     - 3,368
+     - +1,454.0
+     - +1,580.0
+   * - ``spw_crypto_sm3``
+     - 9,417
+     - 1,899
+     - +1,406.0
+     - +1,561.8
+   * - ``spw_crypto_sm4``
+     - 18,919
+     - 2,675
+     - +1,114.2
+     - +1,536.0
+   * - ``spw_crypto_ghash``
+     - 17,885
+     - 2,416
+     - +1,372.0
+     - +1,547.1
+   * - Five cores
+     - 84,853
+     -
+     -
+     -
+
+Every core is below the 40,000 cells up to which the flow takes a block
+whole, and every endpoint has more than the 250 ps of WC setup slack that the
+architecture asks for. The five cores leave 15,147 cells of the crypto
+unit's 100,000 for its control.
+
+Placement and routing of the cores (``make pnr``) has not been run, and the
+synthesized netlists have not been simulated.
