@@ -345,6 +345,14 @@ Missed budgets and targets:
   LSU netlist, Icarus needs about 21 GB to compile it (doc/physical.rst,
   Reset from X).
 
+Features not yet built:
+
+- The element-group instructions of the vector crypto extensions do not
+  execute yet. Their five algorithm cores are tested and synthesized alone
+  (doc/crypto.rst), while `spw_crypto_unit`, which feeds them from the
+  cross-lane stream, and its dispatch and sequencer support are not built.
+  No crypto core has been laid out.
+
 Mutants and coverage:
 
 - Top-level mutant M81 (`spw_scoreboard`, the `v0` read flag kept set after
