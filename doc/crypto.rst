@@ -241,9 +241,9 @@ issue interval that the unit would have to track.
 Datapaths
 ---------
 
-Every pipeline stage holds at most one carry-propagate add. Sums of more than
-two terms are kept in carry-save form and resolved by one add of up to 64
-bits in the next stage.
+No path through a pipeline stage passes more than one carry-propagate add of
+up to 64 bits. Sums of more than two terms are kept in carry-save form and
+resolved by one add in the next stage.
 
 The AES core substitutes bytes in its second stage and shifts rows, mixes
 columns and adds the round key in its third. Shift rows commutes with the
