@@ -187,6 +187,7 @@ test is in the known-failure list.
 | `test-fdiv`, `test-fcvt` | 58,528 and 166,628 passed, 0 failed |
 | `test-int`, `test-lane` | 28,324 and 25,689 passed, 0 failed |
 | `test-permute` | 2,842 passed, 0 failed (28 cases reset in mid-instruction, 131 skipped because they need one register in two layouts, doc/permute.rst) |
+| `test-crypto` | 41,591 passed, 0 failed (the five crypto cores against the crypto reference package, doc/crypto.rst) |
 | `test-ref_fp`, `test-ref_mem` | 300 and 3,367 passed, 0 failed |
 | `test-ref_crypto` | 248 passed, 0 failed |
 | `test-sw` | 7 passed, 0 failed |
@@ -347,6 +348,14 @@ Missed budgets and targets:
   LSU netlist, Icarus needs about 21 GB to compile it (doc/physical.rst,
   Reset from X).
 
+Features not yet built:
+
+- The element-group instructions of the vector crypto extensions do not
+  execute yet. Their five algorithm cores are tested and synthesized alone
+  (doc/crypto.rst), while `spw_crypto_unit`, which feeds them from the
+  cross-lane stream, and its dispatch and sequencer support are not built.
+  No crypto core has been laid out.
+
 Mutants and coverage:
 
 - Top-level mutant M81 (`spw_scoreboard`, the `v0` read flag kept set after
@@ -430,6 +439,7 @@ Verification limits:
 | doc/fdiv.rst | The divide and square root unit |
 | doc/lsu.rst | Load-store unit, trap control and the ordering model |
 | doc/permute.rst | Permute, mask and reduction units |
+| doc/crypto.rst | The crypto algorithm cores, tested and synthesized alone |
 | doc/reference_model.rst | The reference model |
 | doc/verification.rst | Top-level testbench and test plan |
 | doc/coverage.rst | The coverage run, its exclusions and figures |
