@@ -1,4 +1,5 @@
 rtl/fpu/spw_fcvt_unpack.sv
+rtl/fpu/spw_fcvt_pack.sv
 rtl/fpu/spw_fcvt_slot.sv
 rtl/fpu/spw_fcvt_estimate_table.sv
 rtl/fpu/spw_fcvt_estimate.sv

@@ -346,50 +346,29 @@ module spw_fcvt_slot
   fflags_t fp_flags;
 
   if (HasFpDst) begin : g_fp_dst
-    // Round and pack a floating-point result
-    always_comb begin
-      logic [DstP-1:0] kept;
-      logic round;
-      logic sticky;
-      logic inexact;
-      logic [DstP:0] rounded;
-      logic carry;
-      logic [DstManW-1:0] fraction;
-      logic [DstExpW-1:0] field;
-      logic overflow;
-      logic to_infinity;
-      kept = s2_aligned[AlignW-1-:DstP];
-      round = s2_aligned[AlignW-1-DstP];
-      sticky = (|s2_aligned[AlignW-2-DstP:0]) || s2_sticky;
-      inexact = round || sticky;
-      rounded = {1'b0, kept} +
-          (DstP + 1)'(round_up(s2_rm, s2_rod, s2_sign, kept[0], round, sticky));
-      carry = rounded[DstP];
-      fraction = carry ? rounded[DstManW:1] : rounded[DstManW-1:0];
-      fraction[0] = fraction[0] || (s2_rod && inexact);
-      field = (rounded[DstP] || rounded[DstP-1]) ? DstExpW'(s2_biased + calc_t'(carry)) : '0;
-      overflow = s2_exp_over || (s2_exp_top && carry);
-      to_infinity = !s2_rod && ((s2_rm == RM_RNE) || (s2_rm == RM_RMM) ||
-                                (s2_rm == RM_RUP && !s2_sign) || (s2_rm == RM_RDN && s2_sign));
-      fp_flags = '0;
-      if (s2_nan) begin
-        fp_result   = {1'b0, {DstExpW{1'b1}}, 1'b1, {(DstManW - 1) {1'b0}}};
-        fp_flags.nv = s2_snan;
-      end else if (s2_infinite) begin
-        fp_result = {s2_sign, {DstExpW{1'b1}}, {DstManW{1'b0}}};
-      end else if (s2_zero) begin
-        fp_result = {s2_sign, {(DstW - 1) {1'b0}}};
-      end else if (overflow) begin
-        fp_result = to_infinity ? {s2_sign, {DstExpW{1'b1}}, {DstManW{1'b0}}} :
-            {s2_sign, {(DstExpW - 1) {1'b1}}, 1'b0, {DstManW{1'b1}}};
-        fp_flags.of = 1'b1;
-        fp_flags.nx = 1'b1;
-      end else begin
-        fp_result   = {s2_sign, field, fraction};
-        fp_flags.uf = s2_tiny && !s2_fine_carry && inexact;
-        fp_flags.nx = inexact;
-      end
-    end
+    spw_fcvt_pack #(
+        .ExpW  (DstExpW),
+        .ManW  (DstManW),
+        .AlignW(AlignW),
+        .CalcW (CalcW)
+    ) u_pack (
+        .aligned_i   (s2_aligned),
+        .sticky_i    (s2_sticky),
+        .biased_i    (s2_biased),
+        .exp_over_i  (s2_exp_over),
+        .exp_top_i   (s2_exp_top),
+        .fine_carry_i(s2_fine_carry),
+        .sign_i      (s2_sign),
+        .zero_i      (s2_zero),
+        .infinite_i  (s2_infinite),
+        .nan_i       (s2_nan),
+        .snan_i      (s2_snan),
+        .tiny_i      (s2_tiny),
+        .rm_i        (s2_rm),
+        .rod_i       (s2_rod),
+        .result_o    (fp_result),
+        .flags_o     (fp_flags)
+    );
   end else begin : g_int_only
     logic unused_fp;
     assign unused_fp = ^{s2_aligned[AlignW-1:DstW+2], s2_biased, s2_exp_over, s2_exp_top,
@@ -401,49 +380,31 @@ module spw_fcvt_slot
   logic [DstW-1:0] bf16_result;
   fflags_t bf16_flags;
 
+  // Pack a BF16 result in the FP32 exponent range. The narrowing has no round-to-odd form.
   if (HasBf16Dst) begin : g_bf16_dst
-    // Round and pack a BF16 result, whose exponent range is that of FP32
-    always_comb begin
-      logic [Bf16P-1:0] kept;
-      logic round;
-      logic sticky;
-      logic inexact;
-      logic [Bf16P:0] rounded;
-      logic carry;
-      logic [BF16_MAN_W-1:0] fraction;
-      logic [BF16_EXP_W-1:0] field;
-      logic overflow;
-      logic to_infinity;
-      kept = s2_aligned[AlignW-1-:Bf16P];
-      round = s2_aligned[AlignW-1-Bf16P];
-      sticky = (|s2_aligned[AlignW-2-Bf16P:0]) || s2_sticky;
-      inexact = round || sticky;
-      rounded = {1'b0, kept} + (Bf16P + 1)'(round_up(s2_rm, 1'b0, s2_sign, kept[0], round, sticky));
-      carry = rounded[Bf16P];
-      fraction = carry ? rounded[BF16_MAN_W:1] : rounded[BF16_MAN_W-1:0];
-      field = (rounded[Bf16P] || rounded[Bf16P-1]) ? BF16_EXP_W'(s2_biased + calc_t'(carry)) : '0;
-      overflow = s2_exp_over || (s2_exp_top && carry);
-      to_infinity = (s2_rm == RM_RNE) || (s2_rm == RM_RMM) || (s2_rm == RM_RUP && !s2_sign) ||
-          (s2_rm == RM_RDN && s2_sign);
-      bf16_flags = '0;
-      if (s2_nan) begin
-        bf16_result   = BF16_QNAN;
-        bf16_flags.nv = s2_snan;
-      end else if (s2_infinite) begin
-        bf16_result = {s2_sign, {BF16_EXP_W{1'b1}}, {BF16_MAN_W{1'b0}}};
-      end else if (s2_zero) begin
-        bf16_result = {s2_sign, 15'h0};
-      end else if (overflow) begin
-        bf16_result = to_infinity ? {s2_sign, {BF16_EXP_W{1'b1}}, {BF16_MAN_W{1'b0}}} :
-            {s2_sign, {(BF16_EXP_W - 1) {1'b1}}, 1'b0, {BF16_MAN_W{1'b1}}};
-        bf16_flags.of = 1'b1;
-        bf16_flags.nx = 1'b1;
-      end else begin
-        bf16_result   = {s2_sign, field, fraction};
-        bf16_flags.uf = s2_tiny && !s2_fine_carry && inexact;
-        bf16_flags.nx = inexact;
-      end
-    end
+    spw_fcvt_pack #(
+        .ExpW  (BF16_EXP_W),
+        .ManW  (BF16_MAN_W),
+        .AlignW(AlignW),
+        .CalcW (CalcW)
+    ) u_pack (
+        .aligned_i   (s2_aligned),
+        .sticky_i    (s2_sticky),
+        .biased_i    (s2_biased),
+        .exp_over_i  (s2_exp_over),
+        .exp_top_i   (s2_exp_top),
+        .fine_carry_i(s2_fine_carry),
+        .sign_i      (s2_sign),
+        .zero_i      (s2_zero),
+        .infinite_i  (s2_infinite),
+        .nan_i       (s2_nan),
+        .snan_i      (s2_snan),
+        .tiny_i      (s2_tiny),
+        .rm_i        (s2_rm),
+        .rod_i       (1'b0),
+        .result_o    (bf16_result),
+        .flags_o     (bf16_flags)
+    );
   end else begin : g_no_bf16_dst
     assign bf16_result = '0;
     assign bf16_flags  = '0;
