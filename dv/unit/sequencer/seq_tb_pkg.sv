@@ -271,6 +271,7 @@ package seq_tb_pkg;
     int read_jitter;
     int write_jitter;
     int fma_read_delay;
+    int fpu_write_delay;
     int permit_pct;
     int discard_per_mille;
     int lsu_ready_pct;
@@ -485,6 +486,7 @@ package seq_tb_pkg;
             end
             if (item.rd_event) report_pending[l].read_done[p] = 1'b1;
             item.due = cyc + port_latency(lane_port_e'(p)) + rand_range(0, knobs.write_jitter);
+            if (p == int'(PORT_FPU)) item.due += knobs.fpu_write_delay;
             if (item.due <= last_due[l][p]) item.due = last_due[l][p] + 1;
             last_due[l][p] = item.due;
             if (item.wr_event) write_queue[l][p].push_back(item);

@@ -589,6 +589,7 @@ module tb_spw_sequencer;
     k.read_jitter = 3;
     k.write_jitter = 3;
     k.fma_read_delay = 0;
+    k.fpu_write_delay = 0;
     k.permit_pct = 60;
     k.discard_per_mille = 0;
     k.lsu_ready_pct = 70;
@@ -830,6 +831,43 @@ module tb_spw_sequencer;
       ok = 1'b0;
     end
     report("mask_order", ok, "");
+  endtask
+
+  // Unmasked lane write of v0 behind a masked FP64 divide
+  task automatic test_v0_war_lane_writer();
+    bit ok;
+    vinsn_t v;
+    int last_read_report;
+    int gap;
+    model.knobs = quiet_knobs();
+
+    // Hold each FPU write for the 20-cycle FP64 divide latency
+    model.knobs.fpu_write_delay = 18;
+    model.prog.delete();
+    v = lane_op(UNIT_FPU, 3, 3, 8, 16, 24, 64);
+    v.op = uop_code_t'(FPU_DIV);
+    v.vm = 1'b0;
+    add(v, "vfdiv.vv v8,v24,v16,v0.t e64 m8");
+    add(lane_op(UNIT_INT, 0, 0, 0, 1, 2, 64), "vadd.vv v0,v2,v1 e8 m1");
+    $display("RUN  v0_war_lane_writer");
+    run_program("v0_war_lane_writer", ok);
+
+    // Count from the report of the divide's last bank read, which clears its v0 read
+    last_read_report = model.read_cycle[0] + ReportDelay;
+    gap = model.prog[1].first_issue_cycle - last_read_report;
+    $display(
+        "  divide read last at %0d and wrote last at %0d, v0 writer issued at %0d, %0d cycles after the read report",
+        model.read_cycle[0], model.prog[0].last_write_cycle, model.prog[1].first_issue_cycle, gap);
+    if (!(model.prog[1].first_issue_cycle > model.read_cycle[0])) begin
+      model.fail("v0 writer issued before the masked divide's last read");
+      ok = 1'b0;
+    end
+    if (gap > 2) begin
+      model.fail($sformatf(
+                 "v0 writer issued %0d cycles after the last read report, at most 2 allowed", gap));
+      ok = 1'b0;
+    end
+    report("v0_war_lane_writer", ok, $sformatf("(%0d cycles after the last read report)", gap));
   endtask
 
   // vstart against the effective length
@@ -1129,6 +1167,7 @@ module tb_spw_sequencer;
     if (selected("dr04_mask_once")) test_dr04();
     if (selected("dr08_vstart_evl")) test_dr08();
     if (selected("mask_order")) test_mask_order();
+    if (selected("v0_war_lane_writer")) test_v0_war_lane_writer();
     if (selected("mixed_lmul")) test_mixed_lmul();
     if (selected("segment_order")) test_segment_order();
     if (selected("reduction_fold")) test_reduction_fold();
