@@ -197,15 +197,20 @@ bits for the 16-bit slots and 16 bits for the 8-bit slots.
        then select the result word
      - Select the result word
 
+Stage 3 rounds and packs an FP result in ``spw_fcvt_pack``, one module
+whose exponent and fraction widths are parameters. Every FP slot has one
+instance for its own format.
+
 BF16 has the exponent range of FP32, so the BF16 conversions reuse the FP32
 decode and bias. The widening source select places a BF16 source in the
 upper half of an FP32 operand, and the 32-bit slot decodes it as a native
 FP32 on the right-shift path with a shift of zero. A subnormal therefore
 stays subnormal and the result is exact. For narrowing, each 16-bit slot
 decodes its FP32 source as it does for FP16, with the BF16 bias and
-exponent limits chosen in the existing muxes, and rounds in a second pack
-block of 8-bit precision beside the FP16 one. For a BF16 micro-op the
-result select in stage 3 takes that block's output. Neither conversion adds a logic level in
+exponent limits chosen in the existing muxes, and rounds in a second
+``spw_fcvt_pack`` instance of 8-bit precision beside the FP16 one, with
+round to odd tied off because no BF16 narrowing uses it. For a BF16 micro-op
+the result select in stage 3 takes that instance's output. Neither conversion adds a logic level in
 front of the existing selects.
 
 The third stage holds one carry-propagate add of at most 64 bits. A negative

@@ -634,6 +634,12 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
      - A younger compare that reads the destination of an older compare,
        whose own stream is held up, waits for the older one to finish
        instead of taking the mask accumulator first.
+   * - ``v0_war_lane_writer``
+     - A masked ``vfdiv.vv`` at e64 and LMUL=8, whose FPU writes the lane
+       model holds for the 20 cycles of an FP64 divide, then an unmasked
+       ``vadd.vv v0`` at e8. The writer must issue after the divide's last
+       bank read and no more than 2 cycles after its report, which clears
+       the divide's v0 bit, without waiting for the divide's writes.
    * - ``dr08_vstart_evl``
      - ``vstart`` at ``vl``, ``vl`` = 0, a whole-register load resumed at
        element 300 with ``vl`` = 4 (7 grants), and a store with ``vstart``
@@ -688,8 +694,8 @@ into the scoreboard in the unit and top-level testbenches, where the done
 words are taken from the spans' own moves. Whether the streams keep their
 promise is checked by the register file versions of the unit testbench.
 
-The last run passed all 19 tests, and so did eight runs with
-``+seed_offset`` 1 to 8. The chaining latency was 2 cycles and both SGEMM
+The last run passed all 20 tests, and the 19 tests before
+``v0_war_lane_writer`` also passed eight runs with ``+seed_offset`` 1 to 8. The chaining latency was 2 cycles and both SGEMM
 loops kept the FMA port busy in 100% of the cycles. These figures come from
 the unit testbench with ideal lanes and LSU, and the top-level targets are
 measured separately.
