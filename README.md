@@ -179,7 +179,7 @@ test is in the known-failure list.
 |---|---|
 | `make lint`, `make elab` | passed |
 | `make test`: `test-dispatch` | 467,867 passed, 0 failed |
-| `test-sequencer` | 19 passed, 0 failed |
+| `test-sequencer` | 20 passed, 0 failed |
 | `test-lsu` | 62 passed, 0 failed |
 | `test-fp_add`, `test-fma` | 141,027 and 156,699 passed, 0 failed |
 | `test-fdiv`, `test-fcvt` | 58,528 and 166,628 passed, 0 failed |
@@ -190,7 +190,7 @@ test is in the known-failure list.
 | `test-top` | 137 passed, 0 failed (136 tests and the BFM self-test) |
 | `make formal` | passed (`abc pdr`, unbounded) |
 | `make coverage` | 99.7% of lines, 98.1% of branches, 110 of 110 cover points (doc/coverage.rst) |
-| `make mutants` | `58 killed, 7 proved, 2 waived, 0 open, 0 failed, 13 outside this run` (the 13 are the top-level rows of `make mutants-top`) |
+| `make mutants` | `58 killed, 7 proved, 2 waived, 0 open, 0 failed, 13 outside this run` (the 13 are the top-level rows of `make mutants-top`), before M81 moved to `test-sequencer` and M35 and M100 left the table. The whole target was not run again. Of the rows that changed since, M81, M103 and M104 are killed (dv/mutants/README.rst) |
 
 | Step of `.ci/run` | Time |
 |---|---|
@@ -346,13 +346,6 @@ Missed budgets and targets:
 
 Mutants and coverage:
 
-- Top-level mutant M81 (`spw_scoreboard`, the `v0` read flag kept set after
-  an entry's last read) survives the whole top-level list. It only delays a
-  younger instruction that writes `v0`, and no figure of the requirements
-  measures that. The cycle-count tests `v0_war_turnaround` and
-  `v0_war_masked_load`, whose bounds come from the architecture's hazard
-  rules, do not reach the mutated clear either, so M81 survives them too
-  (dv/mutants/README.rst, Top-level results).
 - Mutants M11 and M37 take the two waivers the mutant rule allows. M11
   (`spw_lsu_load`, the bad mark of an unsent read slot) is equivalent by the
   argument in `dv/mutants/README.rst`, which the assertion
