@@ -1,6 +1,6 @@
 INT_BUILD := $(BUILD)/int
 INT_SOURCES := -f rtl/pkg/pkg.f rtl/lane/spw_int_pkg.sv rtl/lane/spw_int_seg_adder.sv rtl/lane/spw_int_csa_level.sv \
-	rtl/lane/spw_int_mul.sv rtl/lane/spw_int_div.sv rtl/lane/spw_int_fixp.sv \
+	rtl/lane/spw_int_mul.sv rtl/lane/spw_int_clmul.sv rtl/lane/spw_int_div.sv rtl/lane/spw_int_fixp.sv \
 	rtl/lane/spw_int_unit.sv dv/unit/int/tb_spw_int_unit.sv
 
 # Files are compiled without optimization, which builds the wide datapath loops fast

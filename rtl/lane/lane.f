@@ -8,6 +8,7 @@ rtl/lane/spw_int_pkg.sv
 rtl/lane/spw_int_seg_adder.sv
 rtl/lane/spw_int_csa_level.sv
 rtl/lane/spw_int_mul.sv
+rtl/lane/spw_int_clmul.sv
 rtl/lane/spw_int_div.sv
 rtl/lane/spw_int_fixp.sv
 rtl/lane/spw_int_unit.sv

@@ -41,8 +41,12 @@ module spw_int_unit
   localparam int unsigned AdderLevels = $clog2(AdderW);
   localparam logic [1:0] LaneBits = LaneId[1:0];
 
+  localparam int unsigned ByteCountW = 4;
+  localparam int unsigned CountW = 7;
+
   typedef logic [AmountW-1:0] amount_t;
   typedef logic [Slots-1:0] slot_mask_t;
+  typedef logic [ByteCountW-1:0] byte_count_t;
 
   // Element widths are 8 << code
   function automatic lane_word_t extend(input lane_word_t source, input ew_e source_ew,
@@ -64,6 +68,63 @@ module spw_int_unit
     return result;
   endfunction
 
+  // Low log2(width) bits of every element as a shift amount, per slot
+  function automatic amount_t [Slots-1:0] element_amounts(input lane_word_t source, input ew_e ew);
+    amount_t [Slots-1:0] result;
+    for (int unsigned k = 0; k < Slots; k++) begin
+      unique case (ew)
+        EW8: result[k] = amount_t'(source[8*k+:3]);
+        EW16: result[k] = amount_t'(source[16*(k%4)+:4]);
+        EW32: result[k] = amount_t'(source[32*(k%2)+:5]);
+        default: result[k] = amount_t'(source[5:0]);
+      endcase
+    end
+    return result;
+  endfunction
+
+  // Reverse the order of the bits (chunk_shift 0) or bytes (chunk_shift 3) of each element
+  function automatic lane_word_t reverse_chunks(input lane_word_t source, input ew_e ew,
+                                                input int unsigned chunk_shift);
+    lane_word_t result;
+    result = '0;
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (ew == ew_e'(w)) begin
+        for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
+          int unsigned width;
+          int unsigned offset;
+          int unsigned chunk;
+          logic [5:0] position;
+          width = 8 << w;
+          offset = p & (width - 1);
+          chunk = (width >> chunk_shift) - 1 - (offset >> chunk_shift);
+          position = 6'((p - offset) + (chunk << chunk_shift) + (offset & ((1 << chunk_shift) - 1)));
+          result[p] = source[position];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic byte_count_t byte_ones(input logic [7:0] value);
+    byte_count_t result;
+    result = '0;
+    for (int unsigned i = 0; i < 8; i++) begin
+      result = result + byte_count_t'(value[i]);
+    end
+    return result;
+  endfunction
+
+  function automatic byte_count_t byte_trailing_zeros(input logic [7:0] value);
+    byte_count_t result;
+    result = byte_count_t'(8);
+    for (int i = 7; i >= 0; i--) begin
+      if (value[i]) begin
+        result = byte_count_t'(i);
+      end
+    end
+    return result;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Pipeline select
   // ---------------------------------------------------------------------------
@@ -72,17 +133,20 @@ module spw_int_unit
   logic mul_valid;
   logic div_valid;
   logic fixp_valid;
+  logic clmul_valid;
 
   // Only a divide waits for ready_o, the other pipelines take a micro-op in every cycle
   always_comb begin
-    alu_valid  = 1'b0;
-    mul_valid  = 1'b0;
-    div_valid  = 1'b0;
-    fixp_valid = 1'b0;
+    alu_valid   = 1'b0;
+    mul_valid   = 1'b0;
+    div_valid   = 1'b0;
+    fixp_valid  = 1'b0;
+    clmul_valid = 1'b0;
     unique case (op_i) inside
       [INT_MUL : INT_WMACCUS], INT_SMUL: mul_valid = valid_i;
       [INT_DIVU : INT_REM]: div_valid = valid_i && ready_o;
       [INT_SADDU : INT_ASUB], [INT_SSRL : INT_NCLIP]: fixp_valid = valid_i;
+      [INT_CLMUL : INT_CLMULH]: clmul_valid = valid_i;
       default: alu_valid = valid_i;
     endcase
   end
@@ -104,8 +168,15 @@ module spw_int_unit
   logic [AdderW-1:0] prep_split_a;
   logic [AdderW-1:0] prep_split_b;
   amount_t [Slots-1:0] scalar_amount;
+  amount_t [Slots-1:0] wide_amount;
+  amount_t [Slots-1:0] rotate_amount;
   amount_t [Slots-1:0] prep_amount_lo;
   amount_t [Slots-1:0] prep_amount_hi;
+  lane_word_t prep_a_hi;
+  lane_word_t reversed;
+  lane_word_t count_source;
+  byte_count_t [Bytes-1:0] prep_count;
+  int_bytes_t prep_zero;
 
   logic s1_valid_q;
   int_op_e s1_op_q;
@@ -121,6 +192,8 @@ module spw_int_unit
   logic [AdderW-1:0] s1_split_b_q;
   amount_t [Slots-1:0] s1_amount_lo_q;
   amount_t [Slots-1:0] s1_amount_hi_q;
+  byte_count_t [Bytes-1:0] s1_count_q;
+  int_bytes_t s1_zero_q;
 
   always_comb begin
     compute_ew = (wide_dst_i || narrow_i) ? ew_e'(sew_i + 2'd1) : sew_i;
@@ -174,13 +247,10 @@ module spw_int_unit
     end
 
     // Shift amounts, narrowing takes slot k of the upper source word from slot k + 32/SEW
+    scalar_amount = element_amounts(b_i, sew_i);
+    wide_amount   = element_amounts(prep_b, compute_ew);
     for (int unsigned k = 0; k < Slots; k++) begin
-      unique case (sew_i)
-        EW8: scalar_amount[k] = amount_t'(b_i[8*k+:3]);
-        EW16: scalar_amount[k] = amount_t'(b_i[16*(k%4)+:4]);
-        EW32: scalar_amount[k] = amount_t'(b_i[32*(k%2)+:5]);
-        default: scalar_amount[k] = amount_t'(b_i[5:0]);
-      endcase
+      rotate_amount[k] = amount_t'(-scalar_amount[k]) & amount_t'((8 << sew_i) - 1);
     end
     if (narrow_i) begin
       for (int unsigned k = 0; k < Slots; k++) begin
@@ -199,12 +269,25 @@ module spw_int_unit
           end
         endcase
       end
+    end else if (op_i == INT_WSLL) begin
+      prep_amount_lo = wide_amount;
+      prep_amount_hi = wide_amount;
+    end else if (op_i == INT_ROR) begin
+      prep_amount_lo = rotate_amount;
+      prep_amount_hi = scalar_amount;
+    end else if (op_i == INT_ROL) begin
+      prep_amount_lo = scalar_amount;
+      prep_amount_hi = rotate_amount;
     end else begin
       prep_amount_lo = scalar_amount;
       prep_amount_hi = scalar_amount;
     end
 
-    // Extension and element index go straight to the result
+    // Rotates shift vs2 both ways, the right shifter takes it on the upper word
+    prep_a_hi = (op_i inside {INT_ROL, INT_ROR}) ? a_i : a_hi_i;
+
+    // Extension, element index and reversals go straight to the result
+    reversed  = reverse_chunks(a_i, sew_i, 0);
     if (op_i == INT_VID) begin
       for (int unsigned j = 0; j < Bytes; j++) begin
         logic [ 2:0] slot;
@@ -220,6 +303,20 @@ module spw_int_unit
         sew_i,
         op_i == INT_SEXT
       );
+    end
+    unique case (op_i)
+      INT_BREV:  prep_pass = reversed;
+      INT_BREV8: prep_pass = reverse_chunks(a_i, EW8, 0);
+      INT_REV8:  prep_pass = reverse_chunks(a_i, sew_i, 3);
+      default:   ;
+    endcase
+
+    // Count per byte, leading zeros as trailing zeros of the reversed element
+    count_source = (op_i == INT_CLZ) ? reversed : a_i;
+    for (int unsigned j = 0; j < Bytes; j++) begin
+      prep_count[j] = (op_i == INT_CPOP) ? byte_ones(count_source[8*j+:8]) :
+          byte_trailing_zeros(count_source[8*j+:8]);
+      prep_zero[j] = count_source[8*j+:8] == 8'd0;
     end
   end
 
@@ -239,13 +336,15 @@ module spw_int_unit
       s1_masked_q <= masked_i;
       s1_v0_q <= v0_i;
       s1_a_q <= prep_a;
-      s1_a_hi_q <= a_hi_i;
+      s1_a_hi_q <= prep_a_hi;
       s1_b_q <= prep_b;
       s1_pass_q <= prep_pass;
       s1_split_a_q <= prep_split_a;
       s1_split_b_q <= prep_split_b;
       s1_amount_lo_q <= prep_amount_lo;
       s1_amount_hi_q <= prep_amount_hi;
+      s1_count_q <= prep_count;
+      s1_zero_q <= prep_zero;
     end
   end
 
@@ -268,7 +367,9 @@ module spw_int_unit
   lane_word_t [3:0] shift_right_lo;
   lane_word_t [3:0] shift_right_hi;
   lane_word_t shifted;
+  lane_word_t rotated;
   lane_word_t narrowed;
+  lane_word_t counted;
   lane_word_t result;
   logic arithmetic_shift;
 
@@ -377,7 +478,8 @@ module spw_int_unit
 
   // Pick the shift width and pack narrowing results
   always_comb begin
-    shifted = (s1_op_q == INT_SLL) ? shift_left[s1_ew_q] : shift_right_lo[s1_ew_q];
+    shifted = (s1_op_q inside {INT_SLL, INT_WSLL}) ? shift_left[s1_ew_q] : shift_right_lo[s1_ew_q];
+    rotated = shift_left[s1_ew_q] | shift_right_hi[s1_ew_q];
     for (int unsigned p = 0; p < LANE_WORD_W; p++) begin
       int unsigned slot;
       int unsigned offset;
@@ -396,6 +498,51 @@ module spw_int_unit
     end
   end
 
+  // Element counts from byte counts, a trailing count takes in the upper half only past an
+  // all-zero lower half
+  always_comb begin
+    logic count_all;
+    logic [ByteCountW:0] count_16[4];
+    logic [ByteCountW+1:0] count_32[2];
+    logic [CountW-1:0] count_64;
+    logic [3:0] zero_16;
+    logic zero_32;
+    count_all = s1_op_q == INT_CPOP;
+    for (int unsigned k = 0; k < 4; k++) begin
+      count_16[k] = (ByteCountW + 1)'(s1_count_q[2*k]);
+      if (count_all || s1_zero_q[2*k]) begin
+        count_16[k] = count_16[k] + (ByteCountW + 1)'(s1_count_q[2*k+1]);
+      end
+      zero_16[k] = s1_zero_q[2*k] && s1_zero_q[2*k+1];
+    end
+    for (int unsigned k = 0; k < 2; k++) begin
+      count_32[k] = (ByteCountW + 2)'(count_16[2*k]);
+      if (count_all || zero_16[2*k]) begin
+        count_32[k] = count_32[k] + (ByteCountW + 2)'(count_16[2*k+1]);
+      end
+    end
+    zero_32  = zero_16[0] && zero_16[1];
+    count_64 = CountW'(count_32[0]);
+    if (count_all || zero_32) begin
+      count_64 = count_64 + CountW'(count_32[1]);
+    end
+
+    // Place each count at the bottom of its element
+    counted = '0;
+    unique case (s1_ew_q)
+      EW8: begin
+        for (int unsigned k = 0; k < 8; k++) counted[8*k+:8] = 8'(s1_count_q[k]);
+      end
+      EW16: begin
+        for (int unsigned k = 0; k < 4; k++) counted[16*k+:16] = 16'(count_16[k]);
+      end
+      EW32: begin
+        for (int unsigned k = 0; k < 2; k++) counted[32*k+:32] = 32'(count_32[k]);
+      end
+      default: counted = LANE_WORD_W'(count_64);
+    endcase
+  end
+
   // Result select
   always_comb begin
     unique case (s1_op_q)
@@ -405,16 +552,18 @@ module spw_int_unit
       INT_OR, INT_MOR: result = s1_a_q | s1_b_q;
       INT_XOR, INT_MXOR: result = s1_a_q ^ s1_b_q;
       INT_MNAND: result = ~(s1_a_q & s1_b_q);
-      INT_MANDN: result = s1_a_q & ~s1_b_q;
+      INT_MANDN, INT_ANDN: result = s1_a_q & ~s1_b_q;
       INT_MNOR: result = ~(s1_a_q | s1_b_q);
       INT_MORN: result = s1_a_q | ~s1_b_q;
       INT_MXNOR: result = ~(s1_a_q ^ s1_b_q);
-      INT_SLL, INT_SRL, INT_SRA: result = shifted;
+      INT_SLL, INT_SRL, INT_SRA, INT_WSLL: result = shifted;
+      INT_ROL, INT_ROR: result = rotated;
+      INT_CLZ, INT_CTZ, INT_CPOP: result = counted;
       INT_NSRL, INT_NSRA: result = narrowed;
       INT_MINU, INT_MIN, INT_MAXU, INT_MAX: result = min_max;
       INT_MERGE: result = merge;
       INT_MV: result = s1_b_q;
-      INT_ZEXT, INT_SEXT, INT_VID: result = s1_pass_q;
+      INT_ZEXT, INT_SEXT, INT_VID, INT_BREV, INT_BREV8, INT_REV8: result = s1_pass_q;
       default: result = '0;
     endcase
   end
@@ -446,6 +595,8 @@ module spw_int_unit
   logic fixp_valid_q;
   lane_word_t fixp_result_q;
   slot_mask_t fixp_sat_q;
+  logic clmul_valid_q;
+  lane_word_t clmul_result_q;
 
   spw_int_mul u_mul (
       .clk_i     (clk_i),
@@ -492,18 +643,30 @@ module spw_int_unit
       .sat_o   (fixp_sat_q)
   );
 
+  spw_int_clmul u_clmul (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (clmul_valid),
+      .op_i    (op_i),
+      .a_i     (a_i),
+      .b_i     (b_i),
+      .valid_o (clmul_valid_q),
+      .result_o(clmul_result_q)
+  );
+
   // Merge the pipelines, the port never lets two results leave in one cycle
-  assign valid_o = alu_valid_q || mul_valid_q || div_valid_q || fixp_valid_q;
+  assign valid_o = alu_valid_q || mul_valid_q || div_valid_q || fixp_valid_q || clmul_valid_q;
   assign result_o = ({LANE_WORD_W{alu_valid_q}} & alu_result_q)
       | ({LANE_WORD_W{mul_valid_q}} & mul_result_q)
       | ({LANE_WORD_W{div_valid_q}} & div_result_q)
-      | ({LANE_WORD_W{fixp_valid_q}} & fixp_result_q);
+      | ({LANE_WORD_W{fixp_valid_q}} & fixp_result_q)
+      | ({LANE_WORD_W{clmul_valid_q}} & clmul_result_q);
   assign sat_o = ({Slots{mul_valid_q}} & mul_sat_q) | ({Slots{fixp_valid_q}} & fixp_sat_q);
 
 `ifndef SYNTHESIS
   one_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {alu_valid_q, mul_valid_q, div_valid_q, fixp_valid_q}
+      {alu_valid_q, mul_valid_q, div_valid_q, fixp_valid_q, clmul_valid_q}
   ));
 
   divide_when_ready :
@@ -512,7 +675,7 @@ module spw_int_unit
 
   known_operation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_i |-> (op_i <= INT_MXNOR) || mul_valid || div_valid || fixp_valid);
+    valid_i |-> (op_i <= INT_WSLL) || mul_valid || div_valid || fixp_valid || clmul_valid);
 `endif
 
 endmodule

@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 # Integer unit vectors from Python integers
 #
-# Each output line is "op sew wide narrow vxrm a a_hi b c result sat" in hex,
-# one lane word per line, with the operands placed as the lane port places
-# them. The op codes are those of int_op_e.
+# Each output line is "op sew wide narrow vxrm masked v0 a a_hi b c result sat"
+# in hex, one lane word per line, with the operands placed as the lane port
+# places them. The op codes are those of int_op_e.
 
 import argparse
 import random
@@ -18,12 +18,17 @@ OP_CODES = {
     "SADDU": 96, "SADD": 97, "SSUBU": 98, "SSUB": 99,
     "AADDU": 100, "AADD": 101, "ASUBU": 102, "ASUB": 103,
     "SMUL": 104, "SSRL": 105, "SSRA": 106, "NCLIPU": 107, "NCLIP": 108,
+    "ANDN": 44, "BREV": 45, "BREV8": 46, "REV8": 47, "CLZ": 48, "CTZ": 49, "CPOP": 50,
+    "ROL": 51, "ROR": 52, "WSLL": 53, "CLMUL": 88, "CLMULH": 89,
 }
 
-WIDENING = {"WADD", "WMUL", "WMULU", "WMULSU", "WMACC", "WMACCU", "WMACCSU", "WMACCUS"}
+WIDENING = {"WADD", "WMUL", "WMULU", "WMULSU", "WMACC", "WMACCU", "WMACCSU", "WMACCUS", "WSLL"}
 NARROWING = {"NCLIPU", "NCLIP"}
 ROUNDING = {"AADDU", "AADD", "ASUBU", "ASUB", "SMUL", "SSRL", "SSRA", "NCLIPU", "NCLIP"}
 DIVIDES = {"DIVU", "DIV", "REMU", "REM"}
+BIT_MANIPULATION = {"ANDN", "BREV", "BREV8", "REV8", "CLZ", "CTZ", "CPOP", "ROL", "ROR", "WSLL"}
+CARRY_LESS = {"CLMUL", "CLMULH"}
+AMOUNTS = {"ROL", "ROR", "WSLL"}
 
 
 def to_signed(value, bits):
@@ -56,6 +61,117 @@ def saturate(value, low, high):
     if value < low:
         return low, 1
     return value, 0
+
+
+def reverse_bits(value, bits):
+    return int(format(value, f"0{bits}b")[::-1], 2)
+
+
+def carry_less_product(x, y):
+    product = 0
+    for i in range(x.bit_length()):
+        if (x >> i) & 1:
+            product ^= y << i
+    return product
+
+
+def bit_element(op, a, b, n):
+    """Zvbb and Zvbc results from the instruction descriptions, sources at SEW."""
+    mask = (1 << n) - 1
+    if op == "ANDN":
+        return a & ~b & mask
+    if op == "BREV":
+        return reverse_bits(a, n)
+    if op == "BREV8":
+        return sum(reverse_bits((a >> (8 * i)) & 0xFF, 8) << (8 * i) for i in range(n // 8))
+    if op == "REV8":
+        return int.from_bytes(a.to_bytes(n // 8, "little"), "big")
+    if op == "CLZ":
+        return n - a.bit_length()
+    if op == "CTZ":
+        return n if a == 0 else (a & -a).bit_length() - 1
+    if op == "CPOP":
+        return bin(a).count("1")
+    if op == "ROL":
+        amount = b % n
+        return ((a << amount) | (a >> (n - amount))) & mask
+    if op == "ROR":
+        amount = b % n
+        return ((a >> amount) | (a << (n - amount))) & mask
+    if op == "WSLL":
+        return (a << (b % (2 * n))) & ((1 << (2 * n)) - 1)
+    if op == "CLMUL":
+        return carry_less_product(a, b) & mask
+    if op == "CLMULH":
+        return carry_less_product(a, b) >> 64
+    raise ValueError(op)
+
+
+def pick_bits(rng, bits):
+    """An element biased towards zero, all ones, single bits and runs of zeros at either end."""
+    mask = (1 << bits) - 1
+    shift = rng.randrange(bits)
+    choice = rng.randrange(10)
+    if choice == 0:
+        return 0
+    if choice == 1:
+        return mask
+    if choice == 2:
+        return 1 << shift
+    if choice == 3:
+        return (mask << shift) & mask
+    if choice == 4:
+        return mask >> shift
+    if choice == 5:
+        return rng.getrandbits(bits) & (mask << shift) & mask
+    if choice == 6:
+        return rng.getrandbits(bits) >> shift
+    return rng.getrandbits(bits)
+
+
+def pick_amount(rng, bits, n):
+    """A shift or rotate amount at, below and past the element width n."""
+    choice = rng.randrange(8)
+    if choice == 0:
+        return n
+    if choice == 1:
+        return n - 1
+    if choice == 2:
+        return (n + rng.randrange(n)) & ((1 << bits) - 1)
+    if choice == 3:
+        return (1 << bits) - 1
+    if choice == 4:
+        return 0
+    return rng.getrandbits(bits)
+
+
+def bit_vector(rng, op, sew):
+    """One word of a Zvbb or Zvbc operation, in the .vv, .vx or .vi form."""
+    n = 8 << sew
+    wide = op == "WSLL"
+    dest_bits = 2 * n if wide else n
+    slots = 64 // dest_bits
+    amount_width = 2 * n if wide else n
+    form = rng.randrange(3)
+    a_elements = [pick_bits(rng, n) for _ in range(slots)]
+    if op in AMOUNTS:
+        b_elements = [pick_amount(rng, n, amount_width) for _ in range(slots)]
+    else:
+        b_elements = [pick_bits(rng, n) for _ in range(slots)]
+    if form == 1:
+        # A scalar replicated at SEW, from a 64-bit register
+        scalar = pick_amount(rng, 64, amount_width) if op in AMOUNTS else rng.getrandbits(64)
+        b_elements = [scalar & ((1 << n) - 1)] * slots
+    elif form == 2 and op in AMOUNTS:
+        # A 6-bit immediate for vror.vi, 5 bits for vwsll.vi
+        immediate = rng.getrandbits(5 if wide else 6)
+        b_elements = [immediate & ((1 << n) - 1)] * slots
+    results = [bit_element(op, a_elements[k], b_elements[k], n) for k in range(slots)]
+    a = pack(a_elements, n)
+    b = pack(b_elements, n)
+    masked = rng.randrange(2)
+    v0 = rng.getrandbits(8) if masked else 0
+    return a, b, pack(results, dest_bits), masked, v0
 
 
 def element(op, a, b, o, n, vxrm):
@@ -243,14 +359,23 @@ def main():
     lines = []
     for op, code in OP_CODES.items():
         sews = range(3) if (op in WIDENING or op in NARROWING) else range(4)
+        if op in CARRY_LESS:
+            sews = [3]
         modes = range(4) if op in ROUNDING else [None]
         for sew in sews:
             for mode in modes:
                 for _ in range(args.count):
                     vxrm = rng.randrange(4) if mode is None else mode
-                    a, a_hi, b, c, result, sat = vector(rng, op, sew, vxrm)
+                    masked = v0 = 0
+                    if op in BIT_MANIPULATION or op in CARRY_LESS:
+                        # The lane masks with byte enables, so v0 must never reach these results
+                        a, b, result, masked, v0 = bit_vector(rng, op, sew)
+                        a_hi, c, sat = rng.getrandbits(64), rng.getrandbits(64), 0
+                    else:
+                        a, a_hi, b, c, result, sat = vector(rng, op, sew, vxrm)
                     lines.append(f"{code:x} {sew:x} {int(op in WIDENING):x} {int(op in NARROWING):x} "
-                                 f"{vxrm:x} {a:x} {a_hi:x} {b:x} {c:x} {result:x} {sat:x}\n")
+                                 f"{vxrm:x} {masked:x} {v0:x} {a:x} {a_hi:x} {b:x} {c:x} "
+                                 f"{result:x} {sat:x}\n")
     with open(args.out, "w") as handle:
         handle.writelines(lines)
     print(f"gen_int_vectors: wrote {len(lines)} vectors to {args.out}")

@@ -15,6 +15,8 @@ module tb_spw_int_unit;
     logic wide;
     logic narrow;
     logic [1:0] vxrm;
+    logic masked;
+    logic [7:0] v0;
     lane_word_t a;
     lane_word_t a_hi;
     lane_word_t b;
@@ -37,6 +39,8 @@ module tb_spw_int_unit;
   logic wide_dst_i = 1'b0;
   logic narrow_i = 1'b0;
   logic [1:0] vxrm_i = '0;
+  logic masked_i = 1'b0;
+  logic [7:0] v0_i = '0;
   lane_word_t a_i = '0;
   lane_word_t a_hi_i = '0;
   lane_word_t b_i = '0;
@@ -63,8 +67,8 @@ module tb_spw_int_unit;
       .ext_ratio_i(2'd0),
       .src_part_i (3'd0),
       .eg_i       ('0),
-      .masked_i   (1'b0),
-      .v0_i       (8'd0),
+      .masked_i   (masked_i),
+      .v0_i       (v0_i),
       .a_i        (a_i),
       .a_hi_i     (a_hi_i),
       .b_i        (b_i),
@@ -109,6 +113,8 @@ module tb_spw_int_unit;
     int unsigned wide;
     int unsigned narrow;
     int unsigned vxrm;
+    int unsigned masked;
+    int unsigned v0;
     vector_t vector;
     file = $fopen(path, "r");
     if (file == 0) begin
@@ -119,12 +125,14 @@ module tb_spw_int_unit;
     )) begin
       count = $fscanf(
           file,
-          "%h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           op,
           sew,
           wide,
           narrow,
           vxrm,
+          masked,
+          v0,
           vector.a,
           vector.a_hi,
           vector.b,
@@ -132,7 +140,7 @@ module tb_spw_int_unit;
           vector.result,
           vector.sat
       );
-      if (count != 11) begin
+      if (count != 13) begin
         $fatal(1, "unparsed line %0d in %s", vectors.size() + 1, path);
       end
       vector.op = int_op_e'(op);
@@ -140,6 +148,8 @@ module tb_spw_int_unit;
       vector.wide = wide[0];
       vector.narrow = narrow[0];
       vector.vxrm = vxrm[1:0];
+      vector.masked = masked[0];
+      vector.v0 = v0[7:0];
       vectors.push_back(vector);
     end
     $fclose(file);
@@ -166,10 +176,12 @@ module tb_spw_int_unit;
         entry = expected.pop_front();
         if (result_o !== entry.vector.result || sat_o !== entry.vector.sat) begin
           fail($sformatf(
-               "%s sew %0d vxrm %0d a %h a_hi %h b %h c %h: result %h sat %h, expected %h sat %h",
+               "%s sew %0d vxrm %0d v0 %0d/%h a %h a_hi %h b %h c %h: result %h sat %h, expected %h sat %h",
                entry.vector.op.name(),
                8 << entry.vector.sew,
                entry.vector.vxrm,
+               entry.vector.masked,
+               entry.vector.v0,
                entry.vector.a,
                entry.vector.a_hi,
                entry.vector.b,
@@ -200,6 +212,8 @@ module tb_spw_int_unit;
     wide_dst_i <= vector.wide;
     narrow_i <= vector.narrow;
     vxrm_i <= vector.vxrm;
+    masked_i <= vector.masked;
+    v0_i <= vector.v0;
     a_i <= vector.a;
     a_hi_i <= vector.a_hi;
     b_i <= vector.b;

@@ -50,6 +50,10 @@ package spw_lane_tb_pkg;
         && (uop.op <= uop_code_t'(FPU_CVT_RTZ_X_F));
   endfunction
 
+  function automatic bit is_unary_bit_op(input int_op_e op);
+    return (op >= INT_BREV) && (op <= INT_CPOP);
+  endfunction
+
   function automatic bit uses_v0_data(input int_op_e op);
     return (op == INT_ADC) || (op == INT_SBC) || (op == INT_MADC) || (op == INT_MSBC)
         || (op == INT_MERGE);
@@ -102,6 +106,60 @@ package spw_lane_tb_pkg;
       default: r = '0;
     endcase
     return word_t'(r) & width_mask(width);
+  endfunction
+
+  // Zvbb element operations at SEW, a is vs2 and b is vs1, the scalar or the immediate
+  function automatic word_t bit_manip(input int_op_e op, input int unsigned width, input word_t a,
+                                      input word_t b);
+    /* verilator no_inline_task */
+    word_t ua;
+    word_t r;
+    int unsigned amount;
+    bit found;
+    ua = a & width_mask(width);
+    amount = int'(b & (word_t'(width) - 64'd1));
+    r = '0;
+    found = 1'b0;
+    unique case (op)
+      INT_ANDN:  r = ua & ~b;
+      INT_BREV:  for (int unsigned i = 0; i < width; i++) r[i] = ua[width-1-i];
+      INT_BREV8: for (int unsigned i = 0; i < width; i++) r[i] = ua[(i&~32'd7)+7-(i&7)];
+      INT_REV8:  for (int unsigned i = 0; i < width; i++) r[i] = ua[(width-8-(i&~32'd7))+(i&7)];
+      INT_CLZ: begin
+        r = word_t'(width);
+        for (int unsigned i = 0; i < width; i++) begin
+          if (!found && ua[width-1-i]) begin
+            r = word_t'(i);
+            found = 1'b1;
+          end
+        end
+      end
+      INT_CTZ: begin
+        r = word_t'(width);
+        for (int unsigned i = 0; i < width; i++) begin
+          if (!found && ua[i]) begin
+            r = word_t'(i);
+            found = 1'b1;
+          end
+        end
+      end
+      INT_CPOP:  for (int unsigned i = 0; i < width; i++) r += word_t'(ua[i]);
+      INT_ROL:   for (int unsigned i = 0; i < width; i++) r[(i+amount)%width] = ua[i];
+      INT_ROR:   for (int unsigned i = 0; i < width; i++) r[i] = ua[(i+amount)%width];
+      default:   r = '0;
+    endcase
+    return r & width_mask(width);
+  endfunction
+
+  // Carry-less product of two 64-bit elements, low or high half
+  function automatic word_t carry_less(input int_op_e op, input word_t a, input word_t b);
+    /* verilator no_inline_task */
+    wide_t product;
+    product = '0;
+    for (int unsigned i = 0; i < 64; i++) begin
+      if (a[i]) product = product ^ (wide_t'(b) << i);
+    end
+    return (op == INT_CLMULH) ? product[127:64] : product[63:0];
   endfunction
 
   // Multiply, multiply-add and divide at SEW, a is vs2, b is vs1 or the scalar, c is the old vd
@@ -369,6 +427,10 @@ package spw_lane_tb_pkg;
           r = word_t'((op == INT_WADDU || op == INT_WADD) ? wa + wb : wa - wb) &
               width_mask(2 * sew);
         end
+        INT_WSLL: r = word_t'(wide_t'(a) << (b & word_t'(2 * sew - 1))) & width_mask(2 * sew);
+        INT_ANDN, INT_BREV, INT_BREV8, INT_REV8, INT_CLZ, INT_CTZ, INT_CPOP, INT_ROL, INT_ROR:
+        r = bit_manip(op, sew, a, b);
+        INT_CLMUL, INT_CLMULH: r = carry_less(op, a, b);
         INT_ZEXT: r = a;
         INT_SEXT: r = word_t'(sign_ext(a, sew >> uop.ext_ratio)) & width_mask(sew);
         INT_NSRL, INT_NSRA: begin

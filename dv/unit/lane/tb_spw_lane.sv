@@ -318,7 +318,18 @@ module tb_spw_lane;
       INT_MADC,
       INT_MSBC
   };
-  int_op_e widen_ops[] = '{INT_WADDU, INT_WADD, INT_WSUBU, INT_WSUB};
+  int_op_e bit_ops[] = '{
+      INT_ANDN,
+      INT_BREV,
+      INT_BREV8,
+      INT_REV8,
+      INT_CLZ,
+      INT_CTZ,
+      INT_CPOP,
+      INT_ROL,
+      INT_ROR
+  };
+  int_op_e widen_ops[] = '{INT_WADDU, INT_WADD, INT_WSUBU, INT_WSUB, INT_WSLL};
   int_op_e logic_ops[] = '{
       INT_MAND,
       INT_MNAND,
@@ -452,6 +463,7 @@ module tb_spw_lane;
       INT_WMACCUS
   };
   int_op_e divide_int_ops[] = '{INT_DIVU, INT_DIV, INT_REMU, INT_REM};
+  int_op_e carry_less_ops[] = '{INT_CLMUL, INT_CLMULH};
   int_op_e fixed_ops[] = '{
       INT_SADDU,
       INT_SADD,
@@ -576,6 +588,12 @@ module tb_spw_lane;
     if (kind < 35) begin
       op  = multiply_ops[$urandom_range(multiply_ops.size()-1)];
       sew = $urandom_range(3);
+      if ($urandom_range(99) < 20) begin
+        // Carry-less multiply, .vv and .vx at SEW 64 only
+        op   = carry_less_ops[$urandom_range(carry_less_ops.size()-1)];
+        sew  = 3;
+        form = (form != 0) ? 1 : 0;
+      end
     end else if (kind < 55) begin
       op = widen_multiply_ops[$urandom_range(widen_multiply_ops.size()-1)];
       sew = $urandom_range(2);
@@ -729,8 +747,12 @@ module tb_spw_lane;
     masked = ($urandom_range(99) < 35);
 
     if (kind < 40) begin
-      // Same-width arithmetic, logic, shifts, min/max, merge and move
-      op   = plain_ops[$urandom_range(plain_ops.size()-1)];
+      // Same-width arithmetic, logic, shifts, min/max, merge, move and Zvbb
+      op = plain_ops[$urandom_range(plain_ops.size()-1)];
+      if ($urandom_range(99) < 30) begin
+        op = bit_ops[$urandom_range(bit_ops.size()-1)];
+        if ((op == INT_ANDN || op == INT_ROL) && form == 2) form = 1;
+      end
       sew  = $urandom_range(3);
       lmul = rand_lmul(8);
       if (op == INT_ADC || op == INT_SBC) masked = 1'b1;
@@ -764,7 +786,7 @@ module tb_spw_lane;
       sew = $urandom_range(2);
       lmul = rand_lmul(4);
       base.wide_dst = 1'b1;
-      base.wide_vs2 = ($urandom_range(1) != 0);
+      base.wide_vs2 = ($urandom_range(1) != 0) && op != INT_WSLL;
       do begin
         vd  = rand_group(2 * lmul);
         vs1 = rand_group(lmul);
@@ -833,9 +855,13 @@ module tb_spw_lane;
     base.vl = rand_vl(vlmax);
     base.vstart = rand_vstart(base.vl);
     base.scalar_op = (form != 0) && !is_mask_logic(op) && op != INT_VID && op != INT_ZEXT &&
-        op != INT_SEXT;
+        op != INT_SEXT && !is_unary_bit_op(op);
     base.scalar = rand_scalar(form == 2);
-    base.rd_vs1 = op != INT_VID && op != INT_ZEXT && op != INT_SEXT;
+
+    // The immediates of vror.vi and vwsll.vi are unsigned, six and five bits wide
+    if (op == INT_ROR && form == 2) base.scalar = xlen_t'($urandom_range(63));
+    if (op == INT_WSLL && form == 2) base.scalar = xlen_t'($urandom_range(31));
+    base.rd_vs1 = op != INT_VID && op != INT_ZEXT && op != INT_SEXT && !is_unary_bit_op(op);
     base.rd_vs2 = op != INT_VID && op != INT_MV && !(op == INT_MERGE && !masked);
 
     op_hits[op]++;
@@ -1620,6 +1646,7 @@ module tb_spw_lane;
     foreach (plain_ops[i]) check_generated(plain_ops[i]);
     foreach (compare_ops[i]) check_generated(compare_ops[i]);
     foreach (widen_ops[i]) check_generated(widen_ops[i]);
+    foreach (bit_ops[i]) check_generated(bit_ops[i]);
     foreach (logic_ops[i]) check_generated(logic_ops[i]);
     foreach (other_ops[i]) check_generated(other_ops[i]);
     foreach (fpu_ops[i]) begin
@@ -1631,6 +1658,7 @@ module tb_spw_lane;
     foreach (multiply_ops[i]) check_generated(multiply_ops[i]);
     foreach (widen_multiply_ops[i]) check_generated(widen_multiply_ops[i]);
     foreach (divide_int_ops[i]) check_generated(divide_int_ops[i]);
+    foreach (carry_less_ops[i]) check_generated(carry_less_ops[i]);
     foreach (fixed_ops[i]) check_generated(fixed_ops[i]);
     if (!int_only) begin
       foreach (divide_ops[i]) begin
