@@ -2,11 +2,12 @@ Integer and fixed-point unit
 ============================
 
 ``spw_int_unit`` is the integer unit of a lane. It takes one 64-bit lane word
-per source and cycle and holds four pipelines side by side: the ALU
-(``spw_int_unit`` itself), the multiplier (``spw_int_mul``), the divider
-(``spw_int_div``) and the fixed-point datapath (``spw_int_fixp``). The op code
-selects the pipeline. Every pipeline registers its own result, and the unit
-ORs the four result registers onto ``result_o`` and ``sat_o``. The pipelines
+per source and cycle and holds five pipelines side by side: the ALU
+(``spw_int_unit`` itself), the multiplier (``spw_int_mul``), the carry-less
+multiplier (``spw_int_clmul``), the divider (``spw_int_div``) and the
+fixed-point datapath (``spw_int_fixp``). The op code selects the pipeline.
+Every pipeline registers its own result, and the unit ORs the five result
+registers onto ``result_o`` and ``sat_o``. The pipelines
 take their element masks from the helpers of ``spw_int_pkg`` (element starts,
 slot byte and bit masks, element signs and carries), so every pipeline places
 elements in the lane word the same way. The lane port
@@ -17,7 +18,9 @@ Each pipeline has a fixed latency, from the cycle in which the unit takes the
 micro-op to the cycle in which ``valid_o`` is high. A divide is taken when
 ``valid_i`` and ``ready_o`` are both high, and every other micro-op when
 ``valid_i`` is high. ``int_latency()`` in ``spw_if_pkg`` returns the same
-figures.
+figures. No latency depends on a data value, and only the divider's depends
+on SEW, so every Zvbb and Zvbc operation takes the same number of cycles
+whatever its operands are, as Zvkt requires.
 
 .. list-table::
    :header-rows: 1
@@ -26,10 +29,13 @@ figures.
      - Op codes
      - Latency (cycles)
    * - ALU
-     - ``INT_ADD`` to ``INT_MXNOR``
+     - ``INT_ADD`` to ``INT_WSLL``
      - 2 (``INT_ALU_LATENCY``)
    * - Multiplier
      - ``INT_MUL`` to ``INT_WMACCUS``, ``INT_SMUL``
+     - 3 (``INT_MUL_LATENCY``)
+   * - Carry-less multiplier
+     - ``INT_CLMUL``, ``INT_CLMULH``
      - 3 (``INT_MUL_LATENCY``)
    * - Divider
      - ``INT_DIVU`` to ``INT_REM``
@@ -111,7 +117,50 @@ Ports
 
 For a widening micro-op the lane places the selected narrow half of vs2 and
 vs1 in the low 32 bits of ``a_i`` and ``b_i``. The multiplier extends them to
-``2 * SEW`` itself, with the signedness of the operation.
+``2 * SEW`` itself, with the signedness of the operation, and the ALU
+zero-extends both sources of ``vwsll``.
+
+Bit manipulation
+----------------
+
+The Zvbb operations run in the ALU at its rate and latency. ``a_i`` is vs2
+and ``b_i`` is vs1, the replicated scalar or the replicated immediate.
+``masked_i`` and ``v0_i`` do not affect them, because the lane leaves
+inactive elements undisturbed through its byte enables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Result per element
+   * - ``INT_ANDN``
+     - ``a & ~b``
+   * - ``INT_BREV``, ``INT_BREV8``, ``INT_REV8``
+     - ``a`` with the order of its bits, of the bits in each byte, or of its bytes reversed
+   * - ``INT_CLZ``, ``INT_CTZ``
+     - Leading or trailing zero bits of ``a``, SEW for a zero element
+   * - ``INT_CPOP``
+     - Number of one bits of ``a``
+   * - ``INT_ROL``, ``INT_ROR``
+     - ``a`` rotated left or right by the low ``log2(SEW)`` bits of ``b``
+   * - ``INT_WSLL``
+     - ``a`` zero-extended to ``2 * SEW`` and shifted left by the low ``log2(2 * SEW)`` bits of ``b``
+
+The reversals are wiring, selected in stage 1 and passed to the result like
+``vzext``. A rotate uses both existing shifters of one element width. Stage 1
+sends vs2 to the left shifter and, in place of the upper narrowing word, to
+the right shifter. It gives one of them the amount and the other ``SEW``
+minus the amount, taken modulo SEW, and stage 2 ORs the two shifted words.
+``vwsll`` goes through the left shifter at ``2 * SEW`` like ``vsll`` with
+the extended sources.
+
+The counts are split across the two stages. Stage 1 reverses the element
+for ``vclz``, so that every count is either a population count or a
+trailing-zero count, and registers a 4-bit count and a zero flag for each
+byte. Stage 2 adds the byte counts pairwise into 16, 32 and 64-bit counts.
+A trailing-zero count adds its upper half only when the lower half is all
+zero, and since a zero half already counts its full width, a zero element
+gives SEW. Each level is one adder of at most seven bits.
 
 Multiplier
 ----------
@@ -172,6 +221,74 @@ remaining ``SEW - 1`` low bits are all zero, which is exactly the tie case.
 For ``rod`` it sets the lsb when any of those bits is one. Only the most
 negative value squared overflows, and it gives the largest positive value
 with its ``sat_o`` bit set.
+
+Carry-less multiplier
+---------------------
+
+``spw_int_clmul`` gives the low (``vclmul``) or high (``vclmulh``) 64 bits
+of the carry-less product of ``a_i`` and ``b_i``. The integer multiplier
+cannot serve it, because its partial products carry into one another. Zvbc
+is reserved unless SEW is 64, so the unit always treats the word as one
+64-bit element and ignores ``sew_i``.
+
+Only the low half of a product is built. The high half of ``a x b`` equals
+the low half of ``reverse(a) x reverse(b)`` with its bits reversed and moved
+down by one place, and bit 63 of the high half is always zero. For
+``vclmulh`` the operands are therefore reversed on the way in and the
+product on the way out, so one triangle of 2,080 AND terms serves both
+operations. Each product bit is the XOR of up to 64 terms, a tree six gates
+deep.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Operand reversal for ``vclmulh``
+   * - 2
+     - AND terms and XOR trees of the 64 low product bits
+   * - 3
+     - Output reversal and shift for ``vclmulh``
+
+The pipeline takes one micro-op in every cycle and has the multiplier's
+latency of 3 cycles, which ``int_latency()`` already gives for both op
+codes.
+
+The carry-less multiplier was synthesized alone and inside the unit at the
+slow (WC) and fast (BC) corners with the project's SDC, which gives every
+input 750 ps of the 2.5 ns period::
+
+   make flow-finish FLOW_DESIGN=spw_int_clmul FLOW_STEPS=synth FLOW_STAGE=1_synth JOBS=2
+   make flow-finish FLOW_DESIGN=spw_int_unit FLOW_STEPS=synth FLOW_STAGE=1_synth JOBS=3
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um2)
+     - WC setup slack (ps)
+     - BC setup slack (ps)
+   * - ``spw_int_clmul``
+     - 5,920
+     - 765
+     - +1,408.3
+     - +1,563.3
+   * - ``spw_int_unit``
+     - 70,991
+     - 8,196
+     - +222.8
+     - +994.3
+
+Inside the unit, the worst endpoint of the carry-less multiplier has
+a slack of +1,152.1 ps (``b_i`` to the stage 1 operand register), that of
+the byte counts +775.7 ps and that of the shift amounts, which now also
+serve the rotates and ``vwsll``, +741.7 ps. The 14 endpoints of the unit
+that miss the margin of +250 ps are all in stage 1 of the integer
+multiplier, from ``op_i`` to ``u_mul.s1_rows_q``. That path did not change,
+and it also misses the margin in the tree before Zvbb and Zvbc, where the
+same command gave +150.6 ps for 62,749 cells.
 
 Divider
 -------
@@ -265,6 +382,14 @@ operands are biased towards 0, 1, -1, the most negative and most positive
 values and small numbers, so saturation, signed overflow and division by zero
 occur at every SEW.
 
+Every Zvbb operation is covered at every legal SEW and both carry-less
+multiplies at SEW 64, in the ``.vv``, ``.vx`` and ``.vi`` forms that the
+instruction has. Their sources are biased towards zero, all ones, single
+bits and runs of zeros at either end, and their amounts towards 0,
+``SEW - 1``, SEW, values past SEW and all ones (``2 * SEW`` for
+``vwsll``). Half of these vectors set ``masked_i`` with a random ``v0_i``,
+which must not change the result.
+
 The testbench issues the vectors in random order, first back to back and
 then with random gaps. It issues a micro-op only when its result, due after
 ``int_latency()`` cycles, leaves after the previous one, and a divide only
@@ -275,4 +400,4 @@ expected word and ``sat_o``. A reset is applied in the middle of a divide,
 before and after the traffic, followed by a micro-op in the first cycle
 after reset. The divider asserts its own latency. The run ends with
 ``N passed, M failed`` and accepts ``STOP_ON_FAIL=1``. With the seeds in
-``dv/mk/int.mk`` it checks 28,324 results, and all of them pass.
+``dv/mk/int.mk`` it checks 33,244 results, and all of them pass.
