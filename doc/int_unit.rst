@@ -288,7 +288,15 @@ serve the rotates and ``vwsll``, +741.7 ps. The 14 endpoints of the unit
 that miss the margin of +250 ps are all in stage 1 of the integer
 multiplier, from ``op_i`` to ``u_mul.s1_rows_q``. That path did not change,
 and it also misses the margin in the tree before Zvbb and Zvbc, where the
-same command gave +150.6 ps for 62,749 cells.
+same command gave +150.6 ps for 62,749 cells. About 640 ps of the path are
+the decode of ``op_i`` and the buffer tree of the operand select, and moving
+the second carry-save level into stage 2 gained only 8.6 ps with the same
+command. Inside the lane, ``op_i`` comes straight from the port's issue
+register and has no input delay.
+
+``make netlist-test-int`` runs the unit testbench on this netlist with four
+vectors per case, and all 2,220 results pass, those of every Zvbb and Zvbc
+operation included.
 
 Divider
 -------
