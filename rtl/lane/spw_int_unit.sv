@@ -68,7 +68,7 @@ module spw_int_unit
     return result;
   endfunction
 
-  // Low log2(width) bits of every element as a shift amount, per slot
+  // Take the low log2(width) bits of every element as its shift amount
   function automatic amount_t [Slots-1:0] element_amounts(input lane_word_t source, input ew_e ew);
     amount_t [Slots-1:0] result;
     for (int unsigned k = 0; k < Slots; k++) begin
@@ -283,7 +283,7 @@ module spw_int_unit
       prep_amount_hi = scalar_amount;
     end
 
-    // Rotates shift vs2 both ways, the right shifter takes it on the upper word
+    // Send vs2 to both shifters for a rotate, the right one through the upper word
     prep_a_hi = (op_i inside {INT_ROL, INT_ROR}) ? a_i : a_hi_i;
 
     // Extension, element index and reversals go straight to the result
@@ -498,8 +498,8 @@ module spw_int_unit
     end
   end
 
-  // Element counts from byte counts, a trailing count takes in the upper half only past an
-  // all-zero lower half
+  // Add byte counts into element counts. A trailing-zero count takes in the upper half only
+  // past an all-zero lower half.
   always_comb begin
     logic count_all;
     logic [ByteCountW:0] count_16[4];
