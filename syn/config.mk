@@ -91,3 +91,7 @@ ifneq ($(filter $(DESIGN_NAME),$(crypto_cores)),)
 export VERILOG_FILES = $(shell cd $(SPW_ROOT) && awk -f dv/scripts/flatten_f.awk rtl/pkg/pkg.f rtl/crypto/crypto.f \
 	| sed 's|^|$(SPW_ROOT)/|')
 endif
+ifeq ($(DESIGN_NAME),spw_crypto_unit)
+export VERILOG_FILES = $(shell cd $(SPW_ROOT) && awk -f dv/scripts/flatten_f.awk rtl/pkg/pkg.f rtl/common/common.f \
+	rtl/crypto/crypto_unit.f | sed 's|^|$(SPW_ROOT)/|')
+endif

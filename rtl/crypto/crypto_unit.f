@@ -1,0 +1,2 @@
+-f rtl/crypto/crypto.f
+rtl/crypto/spw_crypto_unit.sv
