@@ -2,6 +2,7 @@
 
 CRYPTO_UNIT_BUILD := $(BUILD)/crypto_unit
 CRYPTO_UNIT_RTL := -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/crypto/crypto_unit.f
+CRYPTO_UNIT_REF := dv/ref/spw_ref_crypto_pkg.sv
 CRYPTO_UNIT_COUNT ?= 600
 CRYPTO_UNIT_SEED ?= 23
 
@@ -13,12 +14,12 @@ test-crypto_unit:
 	@$(VERILATOR) --lint-only --quiet -Wall --top-module spw_crypto_unit $(VLT_WAIVERS) rtl/crypto/crypto.vlt \
 	  $(CRYPTO_UNIT_RTL)
 	@$(SLANG) -q --top spw_crypto_unit $(CRYPTO_UNIT_RTL)
-	@test -f $(CRYPTO_REF) || { echo "test-crypto_unit: the reference package $(CRYPTO_REF) is missing"; \
+	@test -f $(CRYPTO_UNIT_REF) || { echo "test-crypto_unit: the reference package $(CRYPTO_UNIT_REF) is missing"; \
 	  echo "0 passed, 1 failed"; exit 1; }
 	@echo "test-crypto_unit: building the testbench, log in $(CRYPTO_UNIT_BUILD)/build.log"
 	@$(VERILATOR) --binary -j 3 --assert --timing --timescale 1ns/1ps --top-module tb_spw_crypto_unit \
 	  -Mdir $(CRYPTO_UNIT_BUILD)/obj -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	  $(VLT_WAIVERS) rtl/crypto/crypto.vlt $(CRYPTO_UNIT_RTL) $(CRYPTO_REF) \
+	  $(VLT_WAIVERS) rtl/crypto/crypto.vlt $(CRYPTO_UNIT_RTL) $(CRYPTO_UNIT_REF) \
 	  dv/unit/crypto_unit/tb_spw_crypto_unit.sv > $(CRYPTO_UNIT_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(CRYPTO_UNIT_BUILD)/build.log; exit 1; }
 	@echo "test-crypto_unit: running $(CRYPTO_UNIT_COUNT) random instructions on seed $(CRYPTO_UNIT_SEED)"

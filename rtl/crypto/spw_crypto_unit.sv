@@ -94,7 +94,7 @@ module spw_crypto_unit
     return core;
   endfunction
 
-  // A core of one 128-bit group per cycle takes each EG in two halves
+  // Split the EG in halves for cores of one 128-bit group per cycle
   function automatic logic halves_of(input xlane_op_e op, input ew_e sew);
     return (op inside {XLN_GHSH, XLN_GMUL})
         || ((op inside {XLN_SHA2MS, XLN_SHA2CH, XLN_SHA2CL}) && (sew == EW32));
@@ -324,7 +324,7 @@ module spw_crypto_unit
 
   assign core_valid_in = (issue_q || issue_high_q) ? core_q : '0;
 
-  // Algorithm cores
+  // Instantiate the algorithm cores
   core_mask_t core_valid_out;
   eg_t [NumCores-1:0] core_result;
 

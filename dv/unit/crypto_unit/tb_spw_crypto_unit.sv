@@ -657,7 +657,6 @@ module tb_spw_crypto_unit;
     issue(c);
     repeat ($urandom_range(30, 1)) @(negedge clk);
     reset_unit($urandom_range(3, 1));
-    @(negedge clk);
     note(!rd_valid && !wr_valid && !done && !data_pop,
          "unit active in the first cycle after reset");
     random_case(4);
