@@ -1,5 +1,5 @@
-Crypto cores
-============
+Crypto unit and cores
+=====================
 
 The element-group instructions of the vector cryptography extensions (AES,
 SHA-2, SM3, SM4 and GHASH) run in five algorithm cores under ``rtl/crypto/``.
@@ -10,17 +10,22 @@ schedule its writes from the issue cycle alone. The latency is the same for
 every instruction of a core and depends on no operand, immediate or element
 width, which is what Zvkt asks of these instructions.
 
-The crypto unit ``spw_crypto_unit``, which will read the operands through the
-permute unit's reader and write the results through the lanes' raw write
-port, is not built yet, and neither are the dispatch and sequencer changes.
-Nothing in the shipped design instantiates the cores, so they are listed in
-``rtl/crypto/crypto.f`` and not in ``rtl/spw_vpu.f``.
+The crypto unit ``spw_crypto_unit`` feeds the cores. It reads the operands
+through the permute unit's reader and writes the results through the lanes'
+raw write port, and it is built and tested alone. The dispatch and sequencer
+changes are not built, and ``spw_permute_unit`` does not instantiate the unit
+yet, so nothing in the shipped design uses the unit or the cores. The cores
+are listed in ``rtl/crypto/crypto.f``, and ``rtl/crypto/crypto_unit.f`` adds
+the unit to them. Neither list is part of ``rtl/spw_vpu.f``.
 
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Contents
+   * - ``spw_crypto_unit``
+     - Operand reads, core requests, result FIFO and lane writes of one
+       instruction
    * - ``spw_crypto_aes``
      - ``vaesef``, ``vaesem``, ``vaesdf`` and ``vaesdm`` (``.vv`` and
        ``.vs``), ``vaesz.vs``, ``vaeskf1`` and ``vaeskf2`` on two 128-bit
@@ -279,6 +284,222 @@ Out-of-range round numbers are mapped as the specification states.
 ``vaeskf1`` and ``vaeskf2`` ignore ``uimm[4]`` and invert ``uimm[3]`` out of
 range, ``vsm4k`` uses ``uimm[2:0]``, and ``vsm3c`` uses all five bits.
 
+Crypto unit
+-----------
+
+``spw_crypto_unit`` feeds the five cores from the cross-lane stream. It runs
+one element-group instruction at a time, reads its operand words through the
+permute unit's reader, starts each destination EG on the instruction's core
+and writes the results through the lanes' raw write port. Its ports are those
+of ``spw_perm_engine`` and ``spw_reduce_unit``, so ``spw_permute_unit`` can
+hand it the shared read data queues, write credits and output registers like
+any other sub-unit.
+
+Operation
+~~~~~~~~~
+
+The unit works on the destination EGs from the one that holds element
+``vstart`` to the one that holds element ``vl`` - 1. For each of them it
+requests the EG of ``vd`` when ``vd`` is a source, then the EG of ``vs2``,
+then that of ``vs1``, and pops the returned words in the same order. A
+``.vs`` form first requests word 0 of ``vs2`` and keeps the low 128 bits of
+it in element order, which is element group 0 of the key register, for the
+whole instruction. Every word is converted from lane order with
+``spw_stripe`` in the layout of SEW, which dispatch guarantees for every
+source.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Words read per EG
+     - Core
+     - EGs per cycle
+   * - ``vaesef.vs``, ``vaesem.vs``, ``vaesdf.vs``, ``vaesdm.vs``,
+       ``vaesz.vs``, ``vsm4r.vs``
+     - ``vd``, after the key group
+     - AES or SM4
+     - 1
+   * - ``vaeskf1``, ``vsm4k``
+     - ``vs2``
+     - AES or SM4
+     - 1
+   * - ``vaesef.vv``, ``vaesem.vv``, ``vaesdf.vv``, ``vaesdm.vv``,
+       ``vaeskf2``, ``vsm4r.vv``
+     - ``vd``, ``vs2``
+     - AES or SM4
+     - 1/2
+   * - ``vgmul``
+     - ``vd``, ``vs2``
+     - GHASH
+     - 1/2
+   * - ``vsm3c``
+     - ``vd``, ``vs2``
+     - SM3
+     - 1/2
+   * - ``vsm3me``
+     - ``vs2``, ``vs1``
+     - SM3
+     - 1/2
+   * - ``vsha2ms``, ``vsha2ch``, ``vsha2cl``
+     - ``vd``, ``vs2``, ``vs1``
+     - SHA-2
+     - 1/3
+   * - ``vghsh``
+     - ``vd``, ``vs2``, ``vs1``
+     - GHASH
+     - 1/3
+
+Each popped word is held in a register of its source. In the cycle after the
+last word of an EG is popped, the operands go to the core, with the held key
+group in place of ``vs2`` for a ``.vs`` form and the round number taken from
+bits 4:0 of the instruction's ``scalar`` field. The SHA-2 core at SEW 32 and
+the GHASH core take one 128-bit group per cycle, so the unit sends the lower
+group of the EG and then the upper one in the next cycle, and joins the two
+results. The upper half of ``vd`` is copied aside as the lower group is
+sent, because the ``vd`` word of the next EG can be popped in that cycle.
+
+Results are converted back to lane order with ``spw_unstripe`` and queued in
+a result FIFO of eight EGs. The cores cannot stall, so the last operand word
+of an EG is popped only while the FIFO has an entry that no EG in flight has
+reserved. An entry is reserved from that pop until the EG is written. Eight
+entries cover the SM4 latency of five cycles and the two cycles into and out
+of the FIFO, so the reservation holds back no instruction while write credits
+are free.
+
+Writes leave in ascending EG order, one per cycle when a credit is free. At
+SEW 32 an EG holds two element groups of four elements, the lower one in bits
+31:0 of every lane word and the upper one in bits 63:32. The byte enables of
+a group are set when its first element is at or above ``vstart`` and below
+``vl``. At SEW 64, and for ``vsm3c`` and ``vsm3me``, an EG holds exactly one
+element group. Because dispatch only passes ``vl`` and ``vstart`` that are
+multiples of EGS, the element groups below ``vstart`` and at or past ``vl``
+stay undisturbed. An instruction whose ``vstart`` is at or past ``vl`` reads
+and writes nothing.
+
+``done_o`` is asserted for one cycle after the last write, or in the cycle
+after ``start_i`` when nothing is written. ``spw_permute_unit`` counts the
+writes for ``done_words``. The words read, the cycle of every core request
+and the order of the writes depend only on the operation, SEW, ``vl``,
+``vstart`` and the credits, never on an operand value, as Zvkt requires.
+
+Ports
+~~~~~
+
+Every output is qualified in the same cycle by the matching ready input, as
+in the other sub-units of ``spw_permute_unit``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``clk_i``
+     - in
+     - ``logic``
+     - Clock
+   * - ``rst_ni``
+     - in
+     - ``logic``
+     - Asynchronous active-low reset of all control state
+   * - ``start_i``
+     - in
+     - ``logic``
+     - Take ``insn_i``, only while the unit is idle
+   * - ``insn_i``
+     - in
+     - ``vinsn_t``
+     - The instruction. The unit uses ``iid``, ``op``, ``sew``, ``vl``,
+       ``vstart``, the ``base`` of ``vd``, ``vs2`` and ``vs1``, and
+       ``scalar[4:0]`` as the round number
+   * - ``rd_valid_o``
+     - out
+     - ``logic``
+     - A word read is sent this cycle
+   * - ``rd_word_o``
+     - out
+     - ``word_idx_t``
+     - Register word to read
+   * - ``rd_ready_i``
+     - in
+     - ``logic``
+     - The read window has room
+   * - ``data_valid_i``
+     - in
+     - ``logic``
+     - Every lane's read data queue holds a word
+   * - ``data_i``
+     - in
+     - ``lane_word_t [4]``
+     - Head words of the read data queues
+   * - ``data_pop_o``
+     - out
+     - ``logic``
+     - Pop the head words
+   * - ``wr_valid_o``
+     - out
+     - ``logic``
+     - An EG write is sent this cycle
+   * - ``wr_o``
+     - out
+     - ``raw_wr_t [4]``
+     - One word per lane with its byte enables
+   * - ``wr_ready_i``
+     - in
+     - ``logic``
+     - Every lane has a write credit
+   * - ``done_o``
+     - out
+     - ``logic``
+     - The instruction has finished
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Use
+   * - ``req_t``
+     - ``crypto_req_t``
+     - Core request type
+   * - ``eg_t``
+     - ``crypto_eg_t``
+     - Core result type
+   * - ``ResultDepth``
+     - 8
+     - Entries of the result FIFO
+
+Latency and reset
+~~~~~~~~~~~~~~~~~
+
+With a free write credit, an EG is written the core latency plus two cycles
+after its last operand word is popped, and one cycle more on the SHA-2 core
+at SEW 32 and the GHASH core, which take the EG in two halves. The longest
+case is SHA-256 at eight cycles. ``spw_permute_unit`` adds its output
+register.
+
+An asynchronous reset clears every control register, the valid pipelines of
+the cores and the result FIFO, so the unit is idle in the first cycle after
+reset and can take an instruction then. The operand and result registers are
+not reset. The read data queues and credits of ``spw_permute_unit`` are reset
+together with the unit, so no word of an interrupted instruction is popped
+later.
+
+Connecting the unit
+~~~~~~~~~~~~~~~~~~~
+
+``spw_permute_unit`` does not instantiate the unit yet. To add it, you give
+it a fourth sub-unit slot and route every code from ``XLN_AESEF_VV`` up to
+it, tested ahead of the reduction route, which takes every code from
+``XLN_RED_SUM`` up. Its ports connect like those of ``spw_reduce_unit``,
+with ``rd_ready_i``, ``data_valid_i`` and ``wr_ready_i`` gated by its owner
+bit, no scalar result and zero flags. The crypto codes must also join the
+``only_known_ops`` assertion. The sequencer hands the instruction over whole
+once its sources are written, with ``vs2`` of a ``.vs`` form as one register
+and the round number in ``scalar[4:0]``.
+
 Verification
 ------------
 
@@ -304,6 +525,71 @@ package, called once per 128-bit group for the AES and SM4 cores. Every
 result must match and must arrive exactly at the core's latency, and no
 result may appear without a request or during reset. The last line reads
 ``N passed, M failed``. On seed 17 the run gives 41,591 passed, 0 failed.
+
+Run ``make test-crypto_unit`` for the unit. It lints ``spw_crypto_unit``
+with Verilator ``-Wall`` and slang, builds
+``dv/unit/crypto_unit/tb_spw_crypto_unit.sv`` with the reference package and
+runs it on seed 23. It takes about a minute from a clean build, nearly all
+of it the build. The testbench keeps the read data queues, the read window
+and the write credits exactly as ``spw_permute_unit`` does. Behind them, four
+lane models hold the register file in the layout of SEW, return each read
+two to five cycles after the request, in order per lane, and report each
+write one to 25 cycles after it, which runs the credits out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Cases
+     - Check
+   * - Rate
+     - ``vaesem.vs`` at LMUL 8, ``vl`` = 128, reads after two cycles, no
+       write backpressure
+     - At least 90% of the cycles from the first to the last EG write carry
+       a write (binding)
+   * - Zvkt
+     - Every operation at LMUL 8, twice with other data, fixed lane timing
+     - The cycle of every write and of ``done_o`` is the same in both runs
+   * - Sweep
+     - Every operation at every legal SEW and LMUL from 1/2 to 8, three
+       times each
+     - Register file against the reference model
+   * - Random
+     - 600 instructions, a third of them with heavy write backpressure
+     - Register file against the reference model
+   * - Reset
+     - 20 resets 1 to 30 cycles into an LMUL 8 ``vsha2ch``, each followed
+       by a random instruction that starts in the first cycle after the
+       release cycle
+     - No request, pop, write or completion as reset ends, and the next
+       instruction passes
+
+Each case draws ``vl`` and ``vstart`` as multiples of EGS, including
+``vl`` = 0, ``vl`` = VLMAX and ``vstart`` at or past ``vl``, and chooses
+registers until ``crypto_legal`` of the reference package accepts them.
+Without a scalar key, ``vd`` equals ``vs2`` or ``vs1`` in one case of four
+where that is legal, and a
+``.vs`` key may sit in any register outside the ``vd`` group, aligned or
+not. One register in ten is all zeros or all ones. The expected register file
+comes from ``crypto_exec`` on a copy, and all 2,048 bytes must match, so every
+byte outside the written groups must be unchanged. The number of writes must
+equal the number of EGs and exactly one completion must arrive. A monitor
+also checks that writes rise in word order and carry the instruction's iid,
+that nothing is requested or written outside an instruction, that the read
+data queues never overflow and, whenever no credit ran out, that every EG is
+written at most eight cycles after its last operand word is popped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result on seed 23
+     - Value
+   * - Cases
+     - 1,059 passed, 0 failed
+   * - ``vaesem.vs`` at LMUL 8
+     - 16 EGs in 16 cycles from the first to the last write (100%)
+   * - Longest EG without credit stalls
+     - 8 cycles from the last operand pop to the write
 
 Synthesis
 ---------
@@ -353,11 +639,24 @@ before clock tree synthesis.
      -
      -
      -
+   * - ``spw_crypto_unit`` with the five cores
+     - 94,301
+     - 14,033
+     - +797.7
+     - +875.3
 
 Every core is below the 40,000 cells up to which the flow takes a block
 whole, and every endpoint has more than the 250 ps of WC setup slack that the
 architecture asks for. The five cores leave 15,147 cells of the crypto
 unit's 100,000 for its control.
 
-Placement and routing of the cores (``make pnr``) has not been run, and the
-synthesized netlists have not been simulated.
+The unit is synthesized the same way with
+``FLOW_DESIGN=spw_crypto_unit``, flat with its cores. It takes 94,301 cells,
+within its budget of 100,000, so its control and result FIFO take about 9,400.
+Its worst WC endpoint is the output ``wr_valid_o``, which is ``wr_ready_i``
+gated with the FIFO state, at +797.7 ps, and the worst register endpoint has
++1,022.5 ps. The unit has to be laid out core by core, because as one block
+it is past the 40,000 cells up to which the flow takes a block whole.
+
+Placement and routing of the cores and of the unit (``make pnr``) has not
+been run, and the synthesized netlists have not been simulated.

@@ -188,6 +188,7 @@ test is in the known-failure list.
 | `test-int`, `test-lane` | 28,324 and 25,689 passed, 0 failed |
 | `test-permute` | 2,842 passed, 0 failed (28 cases reset in mid-instruction, 131 skipped because they need one register in two layouts, doc/permute.rst) |
 | `test-crypto` | 41,591 passed, 0 failed (the five crypto cores against the crypto reference package, doc/crypto.rst) |
+| `test-crypto_unit` | 1,059 passed, 0 failed (the crypto unit against the crypto reference package, doc/crypto.rst) |
 | `test-ref_fp`, `test-ref_mem` | 300 and 3,367 passed, 0 failed |
 | `test-ref_crypto` | 248 passed, 0 failed |
 | `test-sw` | 7 passed, 0 failed |
@@ -351,10 +352,11 @@ Missed budgets and targets:
 Features not yet built:
 
 - The element-group instructions of the vector crypto extensions do not
-  execute yet. Their five algorithm cores are tested and synthesized alone
-  (doc/crypto.rst), while `spw_crypto_unit`, which feeds them from the
-  cross-lane stream, and its dispatch and sequencer support are not built.
-  No crypto core has been laid out.
+  execute yet. Their five algorithm cores and `spw_crypto_unit`, which feeds
+  them from the cross-lane stream, are tested and synthesized alone
+  (doc/crypto.rst). The unit is not yet connected inside `spw_permute_unit`,
+  and its dispatch and sequencer support are not built. Neither the unit nor
+  any crypto core has been laid out.
 
 Mutants and coverage:
 
@@ -439,7 +441,7 @@ Verification limits:
 | doc/fdiv.rst | The divide and square root unit |
 | doc/lsu.rst | Load-store unit, trap control and the ordering model |
 | doc/permute.rst | Permute, mask and reduction units |
-| doc/crypto.rst | The crypto algorithm cores, tested and synthesized alone |
+| doc/crypto.rst | The crypto unit and its algorithm cores, tested and synthesized alone |
 | doc/reference_model.rst | The reference model |
 | doc/verification.rst | Top-level testbench and test plan |
 | doc/coverage.rst | The coverage run, its exclusions and figures |
