@@ -548,7 +548,8 @@ write one to 25 cycles after it, which runs the credits out.
      - At least 90% of the cycles from the first to the last EG write carry
        a write (binding)
    * - Zvkt
-     - Every operation at LMUL 8, twice with other data, fixed lane timing
+     - Every operation at LMUL 8, twice with other data, reads after three
+       cycles and no write backpressure
      - The cycle of every write and of ``done_o`` is the same in both runs
    * - Sweep
      - Every operation at every legal SEW and LMUL from 1/2 to 8, three
@@ -588,6 +589,9 @@ written at most eight cycles after its last operand word is popped.
      - 1,059 passed, 0 failed
    * - ``vaesem.vs`` at LMUL 8
      - 16 EGs in 16 cycles from the first to the last write (100%)
+   * - Every operation at LMUL 8, Zvkt phase
+     - 16 EGs in 16 cycles with one vector source, 31 with two and 46 with
+       three, from the first to the last write (SHA-2 at SEW 64)
    * - Longest EG without credit stalls
      - 8 cycles from the last operand pop to the write
 

@@ -639,6 +639,8 @@ module tb_spw_crypto_unit;
       c.vl = vlmax_of(c);
       c.vstart = 0;
       run_case(c, first);
+      $display("timing: %s e%0d LMUL 8 wrote %0d EGs in %0d cycles from first to last write",
+               c.op.name(), c.sew, first.size() - 1, first[first.size()-2] - first[0] + 1);
       run_case(c, second);
       note(first == second, {"timing changed with the data: ", describe(c)});
     end
