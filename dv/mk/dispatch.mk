@@ -9,7 +9,7 @@ TESTS += test-dispatch
 test-dispatch:
 	@mkdir -p $(DISPATCH_BUILD)
 	@echo "test-dispatch: building the dispatch testbench"
-	$(VERILATOR) --binary -j 0 --assert --timescale 1ns/1ps --top-module tb_spw_dispatch \
+	$(VERILATOR) --binary -j 3 --assert --timescale 1ns/1ps --top-module tb_spw_dispatch \
 		-Mdir $(DISPATCH_BUILD)/obj -Idv/unit/dispatch $(VLT_WAIVERS) dv/unit/dispatch/tb_dispatch.vlt \
 		$(DISPATCH_SOURCES)
 	@echo "test-dispatch: running directed tests and the encoding sweep"

@@ -78,6 +78,7 @@ module spw_decode
       F6_VMIN:  if (!is_vi) shape = elementwise(UNIT_INT, INT_MIN, 1'b1, is_vv, src);
       F6_VMAXU: if (!is_vi) shape = elementwise(UNIT_INT, INT_MAXU, 1'b1, is_vv, src);
       F6_VMAX:  if (!is_vi) shape = elementwise(UNIT_INT, INT_MAX, 1'b1, is_vv, src);
+      F6_VANDN: if (!is_vi) shape = elementwise(UNIT_INT, INT_ANDN, 1'b1, is_vv, src);
       F6_VAND:  shape = elementwise(UNIT_INT, INT_AND, 1'b1, is_vv, src);
       F6_VOR:   shape = elementwise(UNIT_INT, INT_OR, 1'b1, is_vv, src);
       F6_VXOR:  shape = elementwise(UNIT_INT, INT_XOR, 1'b1, is_vv, src);
@@ -111,6 +112,14 @@ module spw_decode
               elementwise(UNIT_INT, (funct6 == F6_VMADC) ? INT_MADC : INT_MSBC, 1'b1, is_vv, src);
           shape.vd_shape = SHAPE_MASK;
           shape.v0_exempt = 1'b1;
+        end
+      end
+      // Bit 0 of funct6 is bit 5 of the vror.vi immediate, so both rotate codes decode it
+      F6_VROR, F6_VROL: begin
+        if (is_vi) begin
+          shape = elementwise(UNIT_INT, INT_ROR, 1'b1, 1'b0, SCALAR_UIMM6);
+        end else begin
+          shape = elementwise(UNIT_INT, funct6[0] ? INT_ROL : INT_ROR, 1'b1, is_vv, src);
         end
       end
       F6_VMERGE: begin
@@ -178,6 +187,10 @@ module spw_decode
           shape.vstart_zero = 1'b1;
         end
       end
+      F6_VWSLL: begin
+        shape = elementwise(UNIT_INT, INT_WSLL, 1'b1, is_vv, int_scalar(funct3, 1'b1));
+        shape.vd_shape = SHAPE_WIDE;
+      end
       default:  shape = '0;
     endcase
     return shape;
@@ -202,6 +215,10 @@ module spw_decode
       6'b0010??: begin
         shape = elementwise(UNIT_INT, uop_code_t'(INT_AADDU) + uop_code_t'(funct6[1:0]), 1'b1,
                             is_vv, SCALAR_X);
+      end
+      F6_VCLMUL, F6_VCLMULH: begin
+        shape = elementwise(UNIT_INT, funct6[0] ? INT_CLMULH : INT_CLMUL, 1'b1, is_vv, SCALAR_X);
+        shape.sew_ok = 4'b1000;
       end
       F6_VSLIDE1UP, F6_VSLIDE1DOWN: begin
         if (is_vx) begin
@@ -239,6 +256,16 @@ module spw_decode
               elementwise(UNIT_INT, vs1_field[0] ? INT_SEXT : INT_ZEXT, 1'b1, 1'b0, SCALAR_NONE);
           shape.vs2_shape = SHAPE_EXT;
           shape.ext_log = 2'd0 - vs1_field[2:1];
+        end else if (is_vv) begin
+          unique case (vs1_field)
+            VS1_VBREV8: shape = elementwise(UNIT_INT, INT_BREV8, 1'b1, 1'b0, SCALAR_NONE);
+            VS1_VREV8: shape = elementwise(UNIT_INT, INT_REV8, 1'b1, 1'b0, SCALAR_NONE);
+            VS1_VBREV: shape = elementwise(UNIT_INT, INT_BREV, 1'b1, 1'b0, SCALAR_NONE);
+            VS1_VCLZ: shape = elementwise(UNIT_INT, INT_CLZ, 1'b1, 1'b0, SCALAR_NONE);
+            VS1_VCTZ: shape = elementwise(UNIT_INT, INT_CTZ, 1'b1, 1'b0, SCALAR_NONE);
+            VS1_VCPOP_V: shape = elementwise(UNIT_INT, INT_CPOP, 1'b1, 1'b0, SCALAR_NONE);
+            default: shape = '0;
+          endcase
         end
       end
       F6_VMUNARY0: begin

@@ -124,6 +124,7 @@ module spw_decode_stage
           unbox_scalar(issue_i.frs1, scalar_fmt);
       SCALAR_SIMM: scalar = xlen_t'($signed(insn[19:15]));
       SCALAR_UIMM: scalar = xlen_t'(insn[19:15]);
+      SCALAR_UIMM6: scalar = xlen_t'({insn[26], insn[19:15]});
       default: scalar = '0;
     endcase
   end

@@ -42,7 +42,8 @@ package spw_dispatch_pkg;
     SCALAR_X = 3'd1,
     SCALAR_F = 3'd2,
     SCALAR_SIMM = 3'd3,
-    SCALAR_UIMM = 3'd4
+    SCALAR_UIMM = 3'd4,
+    SCALAR_UIMM6 = 3'd5
   } scalar_src_e;
 
   // Encoding-level description of one instruction

@@ -243,6 +243,15 @@ module spw_legality
       legal_bf16_sew : assert (sew == 2'(EW16));
     end
   end
+
+  // Check that a carry-less multiply passes only at SEW 64
+  always_comb begin
+    if (legal_o && (shape_i.unit == UNIT_INT)
+        && ((shape_i.op == uop_code_t'(INT_CLMUL)) || (shape_i.op == uop_code_t'(INT_CLMULH))))
+    begin
+      legal_clmul_sew : assert (sew == 2'(EW64));
+    end
+  end
 `endif
 
 endmodule

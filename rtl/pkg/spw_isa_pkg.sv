@@ -26,6 +26,7 @@ package spw_isa_pkg;
 
   // OPI funct6
   localparam logic [5:0] F6_VADD = 6'b000000;
+  localparam logic [5:0] F6_VANDN = 6'b000001;
   localparam logic [5:0] F6_VSUB = 6'b000010;
   localparam logic [5:0] F6_VRSUB = 6'b000011;
   localparam logic [5:0] F6_VMINU = 6'b000100;
@@ -43,6 +44,8 @@ package spw_isa_pkg;
   localparam logic [5:0] F6_VMADC = 6'b010001;
   localparam logic [5:0] F6_VSBC = 6'b010010;
   localparam logic [5:0] F6_VMSBC = 6'b010011;
+  localparam logic [5:0] F6_VROR = 6'b010100;
+  localparam logic [5:0] F6_VROL = 6'b010101;
   localparam logic [5:0] F6_VMERGE = 6'b010111;
   localparam logic [5:0] F6_VMSEQ = 6'b011000;
   localparam logic [5:0] F6_VMSNE = 6'b011001;
@@ -69,12 +72,15 @@ package spw_isa_pkg;
   localparam logic [5:0] F6_VNCLIP = 6'b101111;
   localparam logic [5:0] F6_VWREDSUMU = 6'b110000;
   localparam logic [5:0] F6_VWREDSUM = 6'b110001;
+  localparam logic [5:0] F6_VWSLL = 6'b110101;
 
   // OPM funct6
   localparam logic [5:0] F6_VREDSUM = 6'b000000;
   localparam logic [5:0] F6_VREDMAX = 6'b000111;
   localparam logic [5:0] F6_VAADDU = 6'b001000;
   localparam logic [5:0] F6_VASUB = 6'b001011;
+  localparam logic [5:0] F6_VCLMUL = 6'b001100;
+  localparam logic [5:0] F6_VCLMULH = 6'b001101;
   localparam logic [5:0] F6_VSLIDE1UP = 6'b001110;
   localparam logic [5:0] F6_VSLIDE1DOWN = 6'b001111;
   localparam logic [5:0] F6_VWXUNARY0 = 6'b010000;
@@ -172,6 +178,12 @@ package spw_isa_pkg;
   localparam logic [4:0] VS1_VSEXT_VF4 = 5'b00101;
   localparam logic [4:0] VS1_VZEXT_VF2 = 5'b00110;
   localparam logic [4:0] VS1_VSEXT_VF2 = 5'b00111;
+  localparam logic [4:0] VS1_VBREV8 = 5'b01000;
+  localparam logic [4:0] VS1_VREV8 = 5'b01001;
+  localparam logic [4:0] VS1_VBREV = 5'b01010;
+  localparam logic [4:0] VS1_VCLZ = 5'b01100;
+  localparam logic [4:0] VS1_VCTZ = 5'b01101;
+  localparam logic [4:0] VS1_VCPOP_V = 5'b01110;
 
   // VMUNARY0 (vs1 field)
   localparam logic [4:0] VS1_VMSBF = 5'b00001;

@@ -173,7 +173,7 @@
     setvl(16, 32, 0, vl);
 
     // Reserved encodings
-    expect_verdict(opv(6'b000001, 1'b1, 5'd1, 5'd2, IVV, 5'd3), 0, "OPIVV funct6 000001");
+    expect_verdict(opv(6'b010110, 1'b1, 5'd1, 5'd2, IVV, 5'd3), 0, "OPIVV funct6 010110");
     expect_verdict(opv(6'b000001, 1'b1, 5'd1, 5'd2, FVF, 5'd3), 0, "vfredusum.vf");
     expect_verdict(opv(6'b010000, 1'b1, 5'd1, 5'd2, IVV, 5'd3), 0, "vadc with vm=1");
     expect_verdict(opv(6'b010111, 1'b1, 5'd1, 5'd2, IVV, 5'd3), 0, "vmv.v.v with vs2 != 0");
@@ -399,7 +399,7 @@
     // A flush in the handshake cycle leaves the old stream dropped
     flush_same_cycle = 1'b1;
     clear_reports();
-    issue(opv(6'b000001, 1'b1, 5'd1, 5'd2, IVV, 5'd3));
+    issue(opv(6'b010110, 1'b1, 5'd1, 5'd2, IVV, 5'd3));
     wait_reports(1, "illegal with a flush beside");
     flush_same_cycle = 1'b0;
     wait_cycles(3);
@@ -420,7 +420,7 @@
     // A CSR write behind a trap never takes effect
     csr_write(CSR_VXRM, 1);
     clear_reports();
-    issue(opv(6'b000001, 1'b1, 5'd1, 5'd2, IVV, 5'd3));
+    issue(opv(6'b010110, 1'b1, 5'd1, 5'd2, IVV, 5'd3));
     issue(csr(3'b101, CSR_VXRM, 5'd3, 5'd0));
     wait_reports(1, "illegal then csrwi vxrm");
     wait_cycles(20);
