@@ -617,6 +617,7 @@ module tb_spw_dispatch;
   `include "tb_spw_dispatch_directed.svh"
   `include "tb_spw_dispatch_sweep.svh"
   `include "tb_spw_dispatch_bf16.svh"
+  `include "tb_spw_dispatch_zvb.svh"
 
   initial begin
     passed = 0;
@@ -656,6 +657,7 @@ module tb_spw_dispatch;
     test_fof_hold();
     test_reduction_split();
     run_bf16();
+    run_zvb();
     check(stray_vstart_count == 0, $sformatf(
           "%0d reports without a memory trap carried a nonzero vstart", stray_vstart_count));
     $display("%0d passed, %0d failed", passed, failed);
