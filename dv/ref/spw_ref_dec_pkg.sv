@@ -253,7 +253,20 @@ package spw_ref_dec_pkg;
     // BF16
     OP_FWCVTBF16_F_F,
     OP_FNCVTBF16_F_F,
-    OP_FWMACCBF16
+    OP_FWMACCBF16,
+    // Zvbb and Zvbc
+    OP_ANDN,
+    OP_BREV,
+    OP_BREV8,
+    OP_REV8,
+    OP_CLZ,
+    OP_CTZ,
+    OP_CPOP_V,
+    OP_ROL,
+    OP_ROR,
+    OP_WSLL,
+    OP_CLMUL,
+    OP_CLMULH
   } op_e;
 
   typedef enum logic [2:0] {
@@ -467,6 +480,7 @@ package spw_ref_dec_pkg;
       if (f3 inside {OPIVV, OPIVX, OPIVI}) begin
         case (f6)
           6'b000000: op = OP_ADD;
+          6'b000001: if (!vi) op = OP_ANDN;
           6'b000010: if (!vi) op = OP_SUB;
           6'b000011: if (!vv) op = OP_RSUB;
           6'b000100: if (!vi) op = OP_MINU;
@@ -483,6 +497,8 @@ package spw_ref_dec_pkg;
           6'b010001: op = OP_MADC;
           6'b010010: if (!vi) op = OP_SBC;
           6'b010011: if (!vi) op = OP_MSBC;
+          6'b010100: op = OP_ROR;
+          6'b010101: op = vi ? OP_ROR : OP_ROL;
           6'b010111: op = insn[25] ? OP_MV : OP_MERGE;
           6'b011000: op = OP_MSEQ;
           6'b011001: op = OP_MSNE;
@@ -508,6 +524,7 @@ package spw_ref_dec_pkg;
           6'b101111: op = OP_NCLIP;
           6'b110000: if (vv) op = OP_WREDSUMU;
           6'b110001: if (vv) op = OP_WREDSUM;
+          6'b110101: op = OP_WSLL;
           default:   op = OP_NONE;
         endcase
       end
@@ -528,6 +545,8 @@ package spw_ref_dec_pkg;
           6'b001001: op = OP_AADD;
           6'b001010: op = OP_ASUBU;
           6'b001011: op = OP_ASUB;
+          6'b001100: op = OP_CLMUL;
+          6'b001101: op = OP_CLMULH;
           6'b001110: if (!vv) op = OP_SLIDE1UP;
           6'b001111: if (!vv) op = OP_SLIDE1DOWN;
           6'b010000: begin
@@ -551,6 +570,12 @@ package spw_ref_dec_pkg;
                 5'b00101: op = OP_SEXT;
                 5'b00110: op = OP_ZEXT;
                 5'b00111: op = OP_SEXT;
+                5'b01000: op = OP_BREV8;
+                5'b01001: op = OP_REV8;
+                5'b01010: op = OP_BREV;
+                5'b01100: op = OP_CLZ;
+                5'b01101: op = OP_CTZ;
+                5'b01110: op = OP_CPOP_V;
                 default:  op = OP_NONE;
               endcase
             end
@@ -717,6 +742,23 @@ package spw_ref_dec_pkg;
         shape(d, OPND_SEW, OPND_SEW, src1);
 
         OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB: shape(d, OPND_SEW, OPND_SEW, src1);
+
+        OP_ANDN, OP_ROL, OP_ROR: shape(d, OPND_SEW, OPND_SEW, src1);
+
+        OP_BREV, OP_BREV8, OP_REV8, OP_CLZ, OP_CTZ, OP_CPOP_V:
+        shape(d, OPND_SEW, OPND_SEW, OPND_NONE);
+
+        // vwsll takes every widening rule of vwaddu
+        OP_WSLL: begin
+          shape(d, OPND_WIDE, OPND_SEW, src1);
+          d.max_sew = 32;
+        end
+
+        // Zvbc is defined only at SEW 64
+        OP_CLMUL, OP_CLMULH: begin
+          shape(d, OPND_SEW, OPND_SEW, src1);
+          d.min_sew = 64;
+        end
 
         OP_ADC, OP_SBC: begin
           shape(d, OPND_SEW, OPND_SEW, src1);

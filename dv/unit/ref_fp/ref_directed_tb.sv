@@ -897,6 +897,99 @@ module ref_directed_tb;
     check("group vectors", count > 0 && mismatches == 0);
   endtask
 
+  // Zvbb and Zvbc legality
+  task automatic run_zvb_legality();
+    logic [63:0] e8m1;
+    logic [63:0] e16m1;
+    logic [63:0] e32m1;
+    logic [63:0] e64m1;
+    logic [63:0] e64m8;
+    logic [63:0] vill;
+    e8m1  = mk_vtype(8, M1);
+    e16m1 = mk_vtype(16, M1);
+    e32m1 = mk_vtype(32, M1);
+    e64m1 = mk_vtype(64, M1);
+    e64m8 = mk_vtype(64, M8);
+    vill  = 64'h8000_0000_0000_0000;
+    $display("ref_directed: Zvbb and Zvbc legality");
+
+    // Encodings at every SEW
+    for (int sew = 8; sew <= 64; sew *= 2) begin
+      logic [63:0] vt;
+      string tag;
+      vt  = mk_vtype(sew, M1);
+      tag = $sformatf(" e%0d", sew);
+      check_legal({"vandn.vv", tag}, opv(6'b000001, 1, 2, 3, OPIVV, 4), vt, 0, 0, 1);
+      check_legal({"vandn.vx", tag}, opv(6'b000001, 1, 2, 3, OPIVX, 4), vt, 0, 0, 1);
+      check_legal({"vandn.vi", tag}, opv(6'b000001, 1, 2, 3, OPIVI, 4), vt, 0, 0, 0);
+      check_legal({"vbrev8.v", tag}, opv(6'b010010, 1, 2, 8, OPMVV, 4), vt, 0, 0, 1);
+      check_legal({"vrev8.v", tag}, opv(6'b010010, 1, 2, 9, OPMVV, 4), vt, 0, 0, 1);
+      check_legal({"vbrev.v", tag}, opv(6'b010010, 1, 2, 10, OPMVV, 4), vt, 0, 0, 1);
+      check_legal({"vunary0 11", tag}, opv(6'b010010, 1, 2, 11, OPMVV, 4), vt, 0, 0, 0);
+      check_legal({"vclz.v", tag}, opv(6'b010010, 1, 2, 12, OPMVV, 4), vt, 0, 0, 1);
+      check_legal({"vctz.v", tag}, opv(6'b010010, 1, 2, 13, OPMVV, 4), vt, 0, 0, 1);
+      check_legal({"vcpop.v", tag}, opv(6'b010010, 1, 2, 14, OPMVV, 4), vt, 0, 0, 1);
+      check_legal({"vunary0 15", tag}, opv(6'b010010, 1, 2, 15, OPMVV, 4), vt, 0, 0, 0);
+      check_legal({"vunary0 .vx", tag}, opv(6'b010010, 1, 2, 12, OPMVX, 4), vt, 0, 0, 0);
+      check_legal({"vrol.vv", tag}, opv(6'b010101, 1, 2, 3, OPIVV, 4), vt, 0, 0, 1);
+      check_legal({"vrol.vx", tag}, opv(6'b010101, 1, 2, 3, OPIVX, 4), vt, 0, 0, 1);
+      check_legal({"vror.vv", tag}, opv(6'b010100, 1, 2, 3, OPIVV, 4), vt, 0, 0, 1);
+      check_legal({"vror.vx", tag}, opv(6'b010100, 1, 2, 3, OPIVX, 4), vt, 0, 0, 1);
+      check_legal({"vror.vi", tag}, opv(6'b010100, 1, 2, 31, OPIVI, 4), vt, 0, 0, 1);
+      check_legal({"vror.vi i5", tag}, opv(6'b010101, 1, 2, 31, OPIVI, 4), vt, 0, 0, 1);
+      check_legal({"vwsll.vv", tag}, opv(6'b110101, 1, 2, 3, OPIVV, 4), vt, 0, 0, sew <= 32);
+      check_legal({"vwsll.vx", tag}, opv(6'b110101, 1, 2, 3, OPIVX, 4), vt, 0, 0, sew <= 32);
+      check_legal({"vwsll.vi", tag}, opv(6'b110101, 1, 2, 3, OPIVI, 4), vt, 0, 0, sew <= 32);
+      check_legal({"vclmul.vv", tag}, opv(6'b001100, 1, 2, 3, OPMVV, 4), vt, 0, 0, sew == 64);
+      check_legal({"vclmul.vx", tag}, opv(6'b001100, 1, 2, 3, OPMVX, 4), vt, 0, 0, sew == 64);
+      check_legal({"vclmulh.vv", tag}, opv(6'b001101, 1, 2, 3, OPMVV, 4), vt, 0, 0, sew == 64);
+      check_legal({"vclmulh.vx", tag}, opv(6'b001101, 1, 2, 3, OPMVX, 4), vt, 0, 0, sew == 64);
+    end
+
+    // Neighbours that stay reserved
+    check_legal("vwadd.wv beside vwsll", opv(6'b110101, 1, 2, 3, OPMVV, 4), e8m1, 0, 0, 1);
+    check_legal("OPIVV 010110", opv(6'b010110, 1, 2, 3, OPIVV, 4), e8m1, 0, 0, 0);
+    check_legal("OPIVI 110100", opv(6'b110100, 1, 2, 3, OPIVI, 4), e8m1, 0, 0, 0);
+    check_legal("vrgather.vi beside vclmul", opv(6'b001100, 1, 2, 3, OPIVI, 4), e64m1, 0, 0, 1);
+
+    // vill, masking, vstart and group alignment as for every integer instruction
+    check_legal("vandn.vv vill", opv(6'b000001, 1, 2, 3, OPIVV, 4), vill, 0, 0, 0);
+    check_legal("vclmul.vv vill", opv(6'b001100, 1, 2, 3, OPMVV, 4), vill, 0, 0, 0);
+    check_legal("vrev8.v v0.t vd=v0", opv(6'b010010, 0, 2, 9, OPMVV, 0), e32m1, 0, 0, 0);
+    check_legal("vrev8.v v0.t vd=v1", opv(6'b010010, 0, 2, 9, OPMVV, 1), e32m1, 0, 0, 1);
+    check_legal("vror.vi v0.t vd=v0", opv(6'b010101, 0, 2, 1, OPIVI, 0), e32m1, 0, 0, 0);
+    check_legal("vclz.v vstart5", opv(6'b010010, 1, 2, 12, OPMVV, 4), e32m1, 5, 0, 1);
+    check_legal("vclmul m8 aligned", opv(6'b001100, 1, 16, 24, OPMVV, 8), e64m8, 0, 0, 1);
+    check_legal("vclmul m8 odd vs1", opv(6'b001100, 1, 16, 20, OPMVV, 8), e64m8, 0, 0, 0);
+    check_legal("vrol m4 odd vd", opv(6'b010101, 1, 8, 12, OPIVV, 2), mk_vtype(16, M4), 0, 0, 0);
+    check_legal("vcpop.v mf8", opv(6'b010010, 1, 3, 14, OPMVV, 5), mk_vtype(8, MF8), 0, 0, 1);
+    check_legal("vbrev.v vd=vs2", opv(6'b010010, 1, 4, 10, OPMVV, 4), e16m1, 0, 0, 1);
+
+    // vwsll takes the widening rules of vwaddu
+    check_legal("vwsll.vv m4", opv(6'b110101, 1, 4, 12, OPIVV, 16), mk_vtype(8, M4), 0, 0, 1);
+    check_legal("vwsll.vv m8", opv(6'b110101, 1, 8, 16, OPIVV, 0), mk_vtype(8, M8), 0, 0, 0);
+    check_legal("vwsll.vi m8", opv(6'b110101, 1, 8, 1, OPIVI, 16), mk_vtype(16, M8), 0, 0, 0);
+    check_legal("vwsll.vv mf8", opv(6'b110101, 1, 2, 3, OPIVV, 4), mk_vtype(8, MF8), 0, 0, 1);
+    check_legal("vwsll.vv odd vd", opv(6'b110101, 1, 2, 3, OPIVV, 5), e16m1, 0, 0, 0);
+    check_legal("vwsll.vv m2 vd v6", opv(6'b110101, 1, 0, 2, OPIVV, 6), mk_vtype(16, M2), 0, 0,
+                0);
+    check_legal("vwsll.vv vs2 high", opv(6'b110101, 1, 5, 8, OPIVV, 4), e16m1, 0, 0, 1);
+    check_legal("vwsll.vv vs2 low", opv(6'b110101, 1, 4, 8, OPIVV, 4), e16m1, 0, 0, 0);
+    check_legal("vwsll.vv vs1 high", opv(6'b110101, 1, 8, 5, OPIVV, 4), e16m1, 0, 0, 1);
+    check_legal("vwsll.vv vs1 low", opv(6'b110101, 1, 8, 4, OPIVV, 4), e16m1, 0, 0, 0);
+    check_legal("vwsll.vx vs2 high m4", opv(6'b110101, 1, 28, 1, OPIVX, 24), mk_vtype(8, M4), 0,
+                0, 1);
+    check_legal("vwsll.vv vs1 high m4", opv(6'b110101, 1, 8, 28, OPIVV, 24), mk_vtype(8, M4), 0,
+                0, 1);
+    check_legal("vwsll.vi vs2 low m4", opv(6'b110101, 1, 24, 1, OPIVI, 24), mk_vtype(8, M4), 0,
+                0, 0);
+    check_legal("vwsll.vv mf2 overlap", opv(6'b110101, 1, 4, 8, OPIVV, 4), mk_vtype(16, MF2), 0,
+                0, 0);
+    check_legal("vwsll.vv v0.t vd=v0", opv(6'b110101, 0, 4, 8, OPIVV, 0), e16m1, 0, 0, 0);
+    check_legal("vwsll.vv v0.t vd=v2", opv(6'b110101, 0, 4, 8, OPIVV, 2), e16m1, 0, 0, 1);
+    check_legal("vwsll.vi vstart3", opv(6'b110101, 1, 4, 8, OPIVI, 2), e16m1, 3, 0, 1);
+  endtask
+
   // BF16 legality and worked cases through step()
   task automatic run_bf16();
     test_mem mem;
@@ -1003,6 +1096,7 @@ module ref_directed_tb;
     run_smoke();
     run_examples();
     run_bf16();
+    run_zvb_legality();
     run_int_vectors();
     run_red_vectors();
     run_int_groups();
