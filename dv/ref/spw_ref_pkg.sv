@@ -448,8 +448,11 @@ package spw_ref_pkg;
       case (d.src)
         SRC_VI:
         if (d.op inside {OP_SLL, OP_SRL, OP_SRA, OP_NSRL, OP_NSRA, OP_SSRL, OP_SSRA, OP_NCLIPU,
-                         OP_NCLIP}) begin
+                         OP_NCLIP, OP_WSLL}) begin
           scalar = {59'd0, insn[19:15]};
+        end else if (d.op == OP_ROR) begin
+          // vror.vi keeps immediate bit 5 in funct6 bit 0
+          scalar = {58'd0, insn[26], insn[19:15]};
         end else begin
           scalar = sext({59'd0, insn[19:15]}, 5);
         end
@@ -1030,8 +1033,47 @@ package spw_ref_pkg;
           return saturate(swide, limit_hi, limit_lo, sat);
         end
 
+        // Zvbb bit manipulation
+        OP_ANDN: return a & ~b;
+        OP_ROL: return (shift == 0) ? ua : zext((ua << shift) | (ua >> (bits - shift)), bits);
+        OP_ROR: return (shift == 0) ? ua : zext((ua >> shift) | (ua << (bits - shift)), bits);
+        OP_WSLL: return ua << (b & 64'(wide_bits - 1));
+        OP_BREV, OP_BREV8, OP_REV8, OP_CLZ, OP_CTZ, OP_CPOP_V: return bit_op(op, ua, bits);
+
+        // Zvbc carry-less products of 64-bit elements
+        OP_CLMUL, OP_CLMULH: begin
+          wide = '0;
+          for (int k = 0; k < 64; k++) begin
+            if (ub[k]) wide = wide ^ (128'(ua) << k);
+          end
+          return (op == OP_CLMUL) ? wide[63:0] : wide[127:64];
+        end
+
         default: return old;
       endcase
+    endfunction
+
+    // Bit and byte reversals and counts of one element
+    protected function logic [63:0] bit_op(input op_e op, input logic [63:0] value, input int bits);
+      logic [63:0] result;
+      int count;
+      result = '0;
+      count = 0;
+      case (op)
+        OP_BREV: for (int k = 0; k < bits; k++) result[bits-1-k] = value[k];
+        OP_BREV8: for (int k = 0; k < bits; k++) result[8*(k/8)+7-k%8] = value[k];
+        OP_REV8: for (int k = 0; k < bits / 8; k++) result[8*(bits/8-1-k)+:8] = value[8*k+:8];
+        OP_CLZ: begin
+          while (count < bits && !value[bits-1-count]) count++;
+          result = 64'(count);
+        end
+        OP_CTZ: begin
+          while (count < bits && !value[count]) count++;
+          result = 64'(count);
+        end
+        default: for (int k = 0; k < bits; k++) result = result + 64'(value[k]);
+      endcase
+      return result;
     endfunction
 
     protected function logic [63:0] saturate(input logic signed [127:0] value,

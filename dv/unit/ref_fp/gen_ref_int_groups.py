@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Multiply, divide and fixed-point vectors over whole register groups
+# Multiply, divide, fixed-point and bit-manipulation vectors over whole register groups
 #
 # Each case is a header line "insn sew vlmul vl vstart vxrm rs1 vxsat" in
 # hex, then the initial contents of v0, v8 to v15, v16 to v23 and v24 to v31
@@ -15,13 +15,19 @@ import random
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from gen_ref_int_vectors import OPIVV, OPMVV, OPMVX, operand, ops, unsigned  # noqa: E402
+from gen_ref_int_vectors import (OPIVI, OPIVV, OPIVX, OPMVV, OPMVX, UNARY_CODES, operand,  # noqa: E402
+                                 ops, unsigned)
 
 CLASSES = {
     "vsaddu", "vsadd", "vssubu", "vssub", "vsmul", "vssrl", "vssra", "vnclipu", "vnclip",
     "vaaddu", "vaadd", "vasubu", "vasub", "vdivu", "vdiv", "vremu", "vrem", "vmulhu", "vmul",
     "vmulhsu", "vmulh", "vmadd", "vnmsub", "vmacc", "vnmsac", "vwmulu", "vwmulsu", "vwmul",
     "vwmaccu", "vwmacc", "vwmaccus", "vwmaccsu",
+}
+BIT_CLASSES = {
+    "vandn.vv", "vandn.vx", "vbrev8", "vrev8", "vbrev", "vclz", "vctz", "vcpop.v", "vrol.vv",
+    "vrol.vx", "vror.vv", "vror.vx", "vror.vi", "vwsll.vv", "vwsll.vx", "vwsll.vi", "vclmul.vv",
+    "vclmul.vx", "vclmulh.vv", "vclmulh.vx",
 }
 VLEN_BYTES = 64
 
@@ -43,7 +49,7 @@ def edge_or_random(rng, bits):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Generate multiply, divide and fixed-point group vectors")
+    parser = argparse.ArgumentParser(description="Generate multiply, divide, fixed-point and bit-manipulation group vectors")
     parser.add_argument("--count", type=int, required=True, help="cases per operation and SEW")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--out", required=True)
@@ -53,10 +59,12 @@ def main():
     lines = []
     cases = 0
     for name, (funct3, funct6, _, shape, function) in ops().items():
-        if name not in CLASSES:
+        if name not in CLASSES and name not in BIT_CLASSES:
             continue
         for sew in (8, 16, 32, 64):
             if shape in ("w", "n") and sew == 64:
+                continue
+            if name.startswith("vclmul") and sew != 64:
                 continue
             for _ in range(args.count):
                 # Shape of the instruction
@@ -83,6 +91,20 @@ def main():
                 rs1 = edge_or_random(rng, sew) if funct3 == OPMVX else 0
                 if funct3 == OPMVX and rng.randrange(2):
                     rs1 = rs1 - (1 << sew) if rs1 >> (sew - 1) else rs1
+                field6 = funct6
+                vs1_field = 24 if funct3 in (OPIVV, OPMVV) else 5
+
+                # Scalar and immediate operands of the bit-manipulation forms
+                if name in BIT_CLASSES:
+                    if funct3 in (OPIVX, OPMVX):
+                        rs1 = rng.getrandbits(64)
+                    if funct3 == OPIVI:
+                        rs1 = rng.randrange(64 if name == "vror.vi" else 32)
+                        vs1_field = rs1 & 31
+                        field6 = funct6 | (rs1 >> 5)
+                    if name in UNARY_CODES:
+                        vs1_field = UNARY_CODES[name]
+                scalar = funct3 in (OPIVX, OPMVX, OPIVI)
                 initial = {r: bytearray(value) for r, value in regs.items()}
 
                 # Active body elements only
@@ -91,15 +113,14 @@ def main():
                     if masked and not (regs[0][i // 8] >> (i % 8)) & 1:
                         continue
                     a = read_element(initial, 16, i, vs2_size)
-                    b = unsigned(rs1, sew) if funct3 == OPMVX else read_element(initial, 24, i, sew // 8)
+                    b = unsigned(rs1, sew) if scalar else read_element(initial, 24, i, sew // 8)
                     old = read_element(initial, 8, i, vd_size)
                     result, saturated = function(a, b, old, 0, sew, vxrm)
                     write_element(regs, 8, i, vd_size, result)
                     vxsat |= saturated
 
                 vm = 0 if masked else 1
-                vs1_field = 24 if funct3 in (OPIVV, OPMVV) else 5
-                insn = (funct6 << 26) | (vm << 25) | (16 << 20) | (vs1_field << 15) | (funct3 << 12) | (8 << 7) | 0x57
+                insn = (field6 << 26) | (vm << 25) | (16 << 20) | (vs1_field << 15) | (funct3 << 12) | (8 << 7) | 0x57
                 lines.append(f"{insn:08x} {sew:x} {lmul_log2 & 7:x} {vl:x} {vstart:x} {vxrm:x} "
                              f"{unsigned(rs1, 64):x} {vxsat:x}\n")
                 for r in [0] + list(range(8, 32)):

@@ -6,13 +6,14 @@
 # is element 0 at vl=1 with vd=v8, vs2=v16, vs1=v24 and the carry in v0.
 # Widening and narrowing operands take 2*SEW bits where the V specification
 # says so. Expected values follow the formulas of the V specification,
-# chapters 11 and 12, on unbounded Python integers.
+# chapters 11 and 12, and of the vector cryptography specification (Zvbb
+# and Zvbc), on unbounded Python integers.
 
 import argparse
 import random
 import sys
 
-OPIVV, OPMVV, OPIVX, OPMVX = 0, 2, 4, 6
+OPIVV, OPMVV, OPIVI, OPIVX, OPMVX = 0, 2, 3, 4, 6
 
 
 def unsigned(value, bits):
@@ -127,7 +128,65 @@ def ops():
     add("vwmacc", OPMVV, 0b111101, "w", lambda a, b, o, c, n, x: (o + signed(a, n) * signed(b, n), 0))
     add("vwmaccus", OPMVX, 0b111110, "w", lambda a, b, o, c, n, x: (o + b * signed(a, n), 0))
     add("vwmaccsu", OPMVV, 0b111111, "w", lambda a, b, o, c, n, x: (o + signed(b, n) * a, 0))
+
+    # Zvbb and Zvbc, appended so that the draws of the operations above stay the same
+    add("vandn.vv", OPIVV, 0b000001, "s", lambda a, b, o, c, n, x: (a & ~b, 0))
+    add("vandn.vx", OPIVX, 0b000001, "s", lambda a, b, o, c, n, x: (a & ~b, 0))
+    add("vbrev8", OPMVV, 0b010010, "s", lambda a, b, o, c, n, x: (brev8(a, n), 0))
+    add("vrev8", OPMVV, 0b010010, "s", lambda a, b, o, c, n, x: (rev8(a, n), 0))
+    add("vbrev", OPMVV, 0b010010, "s", lambda a, b, o, c, n, x: (brev(a, n), 0))
+    add("vclz", OPMVV, 0b010010, "s", lambda a, b, o, c, n, x: (n - a.bit_length(), 0))
+    add("vctz", OPMVV, 0b010010, "s", lambda a, b, o, c, n, x: (ctz(a, n), 0))
+    add("vcpop.v", OPMVV, 0b010010, "s", lambda a, b, o, c, n, x: (bin(a).count("1"), 0))
+    add("vrol.vv", OPIVV, 0b010101, "s", lambda a, b, o, c, n, x: (rotate(a, b % n, n), 0))
+    add("vrol.vx", OPIVX, 0b010101, "s", lambda a, b, o, c, n, x: (rotate(a, b % n, n), 0))
+    add("vror.vv", OPIVV, 0b010100, "s", lambda a, b, o, c, n, x: (rotate(a, -(b % n), n), 0))
+    add("vror.vx", OPIVX, 0b010100, "s", lambda a, b, o, c, n, x: (rotate(a, -(b % n), n), 0))
+    add("vror.vi", OPIVI, 0b010100, "s", lambda a, b, o, c, n, x: (rotate(a, -(b % n), n), 0))
+    add("vwsll.vv", OPIVV, 0b110101, "w", lambda a, b, o, c, n, x: (a << (b % (2 * n)), 0))
+    add("vwsll.vx", OPIVX, 0b110101, "w", lambda a, b, o, c, n, x: (a << (b % (2 * n)), 0))
+    add("vwsll.vi", OPIVI, 0b110101, "w", lambda a, b, o, c, n, x: (a << (b % (2 * n)), 0))
+    add("vclmul.vv", OPMVV, 0b001100, "s", lambda a, b, o, c, n, x: (clmul(a, b), 0))
+    add("vclmul.vx", OPMVX, 0b001100, "s", lambda a, b, o, c, n, x: (clmul(a, b), 0))
+    add("vclmulh.vv", OPMVV, 0b001101, "s", lambda a, b, o, c, n, x: (clmul(a, b) >> n, 0))
+    add("vclmulh.vx", OPMVX, 0b001101, "s", lambda a, b, o, c, n, x: (clmul(a, b) >> n, 0))
     return table
+
+
+# vs1 field of the VXUNARY0 forms
+UNARY_CODES = {"vbrev8": 0b01000, "vrev8": 0b01001, "vbrev": 0b01010, "vclz": 0b01100,
+               "vctz": 0b01101, "vcpop.v": 0b01110}
+
+
+def brev(value, bits):
+    return int(format(value, f"0{bits}b")[::-1], 2)
+
+
+def brev8(value, bits):
+    return int.from_bytes(bytes(int(format(byte, "08b")[::-1], 2)
+                                for byte in value.to_bytes(bits // 8, "little")), "little")
+
+
+def rev8(value, bits):
+    return int.from_bytes(value.to_bytes(bits // 8, "little"), "big")
+
+
+def ctz(value, bits):
+    return bits if value == 0 else (value & -value).bit_length() - 1
+
+
+def rotate(value, left, bits):
+    left %= bits
+    return ((value << left) | (value >> (bits - left))) & ((1 << bits) - 1)
+
+
+def clmul(a, b):
+    product = 0
+    while b:
+        low = b & -b
+        product ^= a * low
+        b ^= low
+    return product
 
 
 def divide(a, b, bits):
@@ -169,6 +228,8 @@ def main():
         for sew in (8, 16, 32, 64):
             if shape in ("w", "ww", "n") and sew == 64:
                 continue
+            if name.startswith("vclmul") and sew != 64:
+                continue
             wide = 2 * sew
             vd_bits = wide if shape in ("w", "ww") else sew
             for _ in range(args.count):
@@ -179,10 +240,25 @@ def main():
                 if shape == "n" and rng.randrange(2):
                     b = rng.randrange(wide)
                 old = operand(rng, vd_bits)
-                result, vxsat = function(a, b, old, carry, sew, vxrm)
-                result = unsigned(result, 1 if shape == "m" else vd_bits)
                 vs1 = 24 if funct3 in (OPIVV, OPMVV) else 5
-                insn = (funct6 << 26) | (vm << 25) | (16 << 20) | (vs1 << 15) | (funct3 << 12) | (8 << 7) | 0x57
+                field6 = funct6
+
+                # Give the new scalar forms all 64 bits of rs1, and the immediates their range
+                if funct3 in (OPIVX, OPMVX) and funct6 in (0b000001, 0b010100, 0b010101, 0b110101,
+                                                           0b001100, 0b001101):
+                    b = rng.getrandbits(64)
+                if funct3 == OPIVI:
+                    b = rng.randrange(64 if name == "vror.vi" else 32)
+                    vs1 = b & 31
+                    field6 = funct6 | (b >> 5)
+                if name in UNARY_CODES:
+                    vs1 = UNARY_CODES[name]
+                operand_b = b
+                if name.startswith("vandn.vx"):
+                    operand_b = unsigned(b, sew)
+                result, vxsat = function(a, operand_b, old, carry, sew, vxrm)
+                result = unsigned(result, 1 if shape == "m" else vd_bits)
+                insn = (field6 << 26) | (vm << 25) | (16 << 20) | (vs1 << 15) | (funct3 << 12) | (8 << 7) | 0x57
                 bits = 1 if shape == "m" else vd_bits
                 lines.append(f"{insn:08x} {sew:x} {vxrm:x} {carry:x} {a:x} {b:x} {old:x} {bits:x} {result:x} {vxsat:x}\n")
 

@@ -837,7 +837,7 @@ module ref_directed_tb;
     int regs[25];
     bit bad;
 
-    $display("ref_directed: multiply, divide and fixed-point group vectors");
+    $display("ref_directed: multiply, divide, fixed-point and bit-manipulation group vectors");
     if (!$value$plusargs("int_groups=%s", path)) begin
       $display("FAIL ref_directed: +int_groups=FILE is required");
       failed++;
