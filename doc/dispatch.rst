@@ -2,8 +2,8 @@ Dispatch and CSRs
 =================
 
 ``spw_dispatch`` takes the core's instruction stream, checks every instruction
-against the legality rules of the RISC-V Vector specification 1.0 and Zvfh,
-executes ``vsetvl*`` and the forwarded CSR instructions itself, and sends the
+against the legality rules of the RISC-V Vector specification 1.0, Zvfh and the
+Zvbb and Zvbc extensions, executes ``vsetvl*`` and the forwarded CSR instructions itself, and sends the
 legal vector instructions to the sequencer and the LSU. It gives every
 instruction an instruction identifier (iid), reports every instruction to the
 core in program order, grants write permission and discards the instructions
@@ -375,8 +375,9 @@ for execution.
   sign injection, merges, moves and ``vfrsqrt7`` do not check ``frm``.
 
 Immediates are sign-extended, except for shifts, ``vnsrl``, ``vnsra``,
-``vnclip[u]``, ``vssrl``, ``vssra``, ``vrgather.vi`` and the slides, which
-take the zero-extended immediate.
+``vnclip[u]``, ``vssrl``, ``vssra``, ``vrgather.vi``, the slides and
+``vwsll.vi``, which take the zero-extended immediate, and ``vror.vi``, which
+takes a 6-bit unsigned immediate (see below).
 
 BF16 instructions
 -----------------
@@ -422,6 +423,98 @@ of ``frs1`` when bits 63:16 are all ones, and the BF16 canonical NaN 0x7FC0
 otherwise. Decode picks this check by the ``funct6`` of the instruction, not
 by SEW, because the FP16 substitute 0x7E00 would read as the BF16 number
 +2^125.
+
+Bit manipulation and carry-less multiply
+----------------------------------------
+
+Dispatch decodes every instruction of the Zvbb and Zvbc chapters of the RISC-V
+vector cryptography specification. They are ordinary element-wise integer
+instructions, so masking, ``vstart``, ``vl`` = 0, ``vill``, group alignment,
+the ``v0`` rule and the tail follow the integer rules above, and their
+sources and destinations take part in layout tags, reshuffles and scratch
+copies exactly as those of ``vadd`` and ``vwaddu`` do. Each one is sent to the
+integer unit with the operation code in the table. ``vs2`` is the data
+operand, and ``vs1``, the scalar or the immediate is the second operand, as
+for ``vsub``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Encoding
+     - Operation
+     - SEW
+   * - ``vandn.vv``, ``vandn.vx``
+     - OPIVV and OPIVX, ``funct6`` 000001
+     - ``INT_ANDN``
+     - 8 to 64
+   * - ``vbrev8.v``
+     - OPMVV, ``funct6`` 010010 (VXUNARY0), ``vs1`` 01000
+     - ``INT_BREV8``
+     - 8 to 64
+   * - ``vrev8.v``
+     - OPMVV, ``funct6`` 010010, ``vs1`` 01001
+     - ``INT_REV8``
+     - 8 to 64
+   * - ``vbrev.v``
+     - OPMVV, ``funct6`` 010010, ``vs1`` 01010
+     - ``INT_BREV``
+     - 8 to 64
+   * - ``vclz.v``
+     - OPMVV, ``funct6`` 010010, ``vs1`` 01100
+     - ``INT_CLZ``
+     - 8 to 64
+   * - ``vctz.v``
+     - OPMVV, ``funct6`` 010010, ``vs1`` 01101
+     - ``INT_CTZ``
+     - 8 to 64
+   * - ``vcpop.v``
+     - OPMVV, ``funct6`` 010010, ``vs1`` 01110
+     - ``INT_CPOP``
+     - 8 to 64
+   * - ``vrol.vv``, ``vrol.vx``
+     - OPIVV and OPIVX, ``funct6`` 010101
+     - ``INT_ROL``
+     - 8 to 64
+   * - ``vror.vv``, ``vror.vx``
+     - OPIVV and OPIVX, ``funct6`` 010100
+     - ``INT_ROR``
+     - 8 to 64
+   * - ``vror.vi``
+     - OPIVI, ``funct6`` 01010 followed by immediate bit 5
+     - ``INT_ROR``
+     - 8 to 64
+   * - ``vwsll.vv``, ``vwsll.vx``, ``vwsll.vi``
+     - OPIVV, OPIVX and OPIVI, ``funct6`` 110101
+     - ``INT_WSLL`` with ``wide_dst``
+     - 8 to 32
+   * - ``vclmul.vv``, ``vclmul.vx``
+     - OPMVV and OPMVX, ``funct6`` 001100
+     - ``INT_CLMUL``
+     - 64
+   * - ``vclmulh.vv``, ``vclmulh.vx``
+     - OPMVV and OPMVX, ``funct6`` 001101
+     - ``INT_CLMULH``
+     - 64
+
+The unary forms share VXUNARY0 with ``vzext`` and ``vsext``. Only the six
+``vs1`` values in the table are added, and every other unused ``vs1`` value,
+the OPMVX form of ``funct6`` 010010 and OPIVI with ``funct6`` 000001 stay
+illegal. ``funct6`` 010101 is ``vrol`` in OPIVV and OPIVX but ``vror.vi`` in
+OPIVI, because the immediate form keeps bit 5 of its 6-bit rotate amount in
+bit 0 of ``funct6``. Dispatch sends that amount, 0 to 63, in ``scalar``, and
+the integer unit uses its low log2(SEW) bits. A ``.vx`` form sends ``rs1``
+whole.
+
+``vwsll`` follows every rule of ``vwaddu``. Its destination has EEW 2*SEW and
+EMUL 2*LMUL, so it is illegal at SEW 64 and at LMUL 8, its destination must
+be aligned to 2*LMUL, and a source may overlap the destination only in the
+highest-numbered half of the destination group and only when the source EMUL
+is at least 1. For example, at e16 and m1 ``vwsll.vv v8, v9, v2`` is legal and
+``vwsll.vv v8, v8, v2`` is illegal. Both sources are read at SEW, and the
+sequencer splits the instruction into widening micro-ops as for ``vwaddu``.
+``vclmul`` and ``vclmulh`` are reserved at every SEW other than 64, whatever
+LMUL is.
 
 Sequencer and LSU fields
 ------------------------
@@ -657,7 +750,8 @@ and nonzero and occasional reserved ``frm``. Before each one it executes a
 compares the report verdict with ``spw_ref_pkg::legal`` and the decode
 stage's own verdict with the model for every encoding. The sweep would count
 a legal encoding of a class that dispatch does not execute as skipped, and
-there are none.
+there are none. Among the 100,000 encodings, 2,002 are Zvbb or Zvbc encodings
+and 585 of those are legal.
 
 .. list-table:: Results of ``make test-dispatch`` (seed 7)
    :header-rows: 1
@@ -695,5 +789,40 @@ specification defines these instructions.
    * - BF16 sweep, report and decode-stage verdicts
      - 20,000 compared (4,342 legal), no mismatch
 
-The simulation runs in about 16 seconds. Add ``+trace`` to the simulation
+The Zvbb and Zvbc part issues each of the 20 forms at every SEW, unmasked
+and masked, and checks the unit, the operation code, ``wide_dst`` and the
+other flags, the operand widths and groups, ``vm``, ``vl`` and the scalar that
+the sequencer receives. The scalar is ``rs1`` whole for a ``.vx`` form, the
+6-bit amount for ``vror.vi`` (13, 32, 45 and 63 are issued) and the
+zero-extended immediate for ``vwsll.vi`` (16, 29 and 31). The part then
+checks every form at every LMUL, ``vclmul`` and ``vclmulh`` at SEW 8, 16 and
+32, ``vwsll`` at SEW 64 and LMUL 8, its misaligned destinations and every
+legal and illegal overlap at m1, m2, m4 and mf2 (``v31`` included), masked
+writes to ``v0``, unused VXUNARY0 ``vs1`` values and neighbouring reserved
+categories, ``vill``, ``vl`` = 0 and ``vstart`` inside and past ``vl``. The
+layout test checks that ``vbrev.v`` at e16 after ``vle32.v`` reshuffles its
+source and its partly written destination, that ``vwsll.vv`` writes the e32
+layout, that ``vclmul.vv`` at e64 reshuffles the e32 pair it reads, that a
+masked ``vror.vx`` brings ``v0`` to the mask layout, and that ``vwsll.vv v8,
+v9, v2`` at ``vl`` below VLMAX copies ``v9`` into a scratch slot. Expected
+values are written from the two chapters in the testbench's own tables. A
+sweep then runs 20,000 random encodings, half of them new forms and half any
+category of the new ``funct6`` values, under random ``vtype`` (a quarter of
+them at e64) and ``vstart``, and compares the report and decode-stage verdicts
+with ``spw_ref_pkg::legal``.
+
+.. list-table:: Results of the Zvbb and Zvbc part (seed 7)
+   :header-rows: 1
+
+   * - Part
+     - Outcome
+   * - Directed Zvbb and Zvbc tests
+     - every check passed
+   * - Zvbb and Zvbc sweep, report and decode-stage verdicts
+     - 20,000 compared (4,231 legal, 3,739 of them Zvbb or Zvbc), no mismatch
+
+With every part, ``make test-dispatch`` counts 527,051 passed checks and no
+failure.
+
+The simulation runs in about 17 seconds. Add ``+trace`` to the simulation
 command to print every send, allocation, completion, discard and report.

@@ -139,6 +139,22 @@ package spw_dispatch_tb_pkg;
     endcase
   endfunction
 
+  // Recognize the Zvbb and Zvbc encodings
+  function automatic bit is_zvb(input logic [31:0] insn);
+    logic [5:0] f6;
+    logic [2:0] f3;
+    f6 = insn[31:26];
+    f3 = insn[14:12];
+    if (insn[6:0] != OP_V) return 0;
+    if (f6 == 6'b000001) return f3 == IVV || f3 == IVX;
+    if (f6 == 6'b010100 || f6 == 6'b010101 || f6 == 6'b110101) begin
+      return f3 == IVV || f3 == IVX || f3 == IVI;
+    end
+    if (f6 == 6'b001100 || f6 == 6'b001101) return f3 == MVV || f3 == MVX;
+    return f6 == 6'b010010 && f3 == MVV
+           && (insn[19:15] inside {5'b01000, 5'b01001, 5'b01010, 5'b01100, 5'b01101, 5'b01110});
+  endfunction
+
   // Recognize vfwcvtbf16.f.f.v, vfncvtbf16.f.f.w and vfwmaccbf16.vv and .vf
   function automatic bit is_bf16(input logic [31:0] insn);
     if (insn[6:0] != OP_V) return 0;

@@ -96,6 +96,8 @@
     int compared;
     int skipped;
     int probed;
+    int zvb_count;
+    int zvb_legal;
 
     vset_mismatch = 0;
     verdict_mismatch = 0;
@@ -103,6 +105,8 @@
     compared = 0;
     skipped = 0;
     probed = 0;
+    zvb_count = 0;
+    zvb_legal = 0;
     frm_value = 3'd0;
     csr_write(CSR_FRM, 0);
     run1(vsetvl(5'd1, 5'd2, 5'd3), result, 64'd0, 64'h8000_0000_0000_0000);
@@ -148,6 +152,10 @@
            {$urandom(), $urandom()});
       ref_legal = expected_legal(word, ref_vtype, ref_vl, vstart_value, frm_value);
       probed++;
+      if (is_zvb(word)) begin
+        zvb_count++;
+        zvb_legal += int'(ref_legal);
+      end
       if (probe_insn != word || probe_legal != ref_legal) begin
         probe_mismatch++;
         if (probe_mismatch <= 20) begin
@@ -181,6 +189,8 @@
     $display("sweep: %0d report verdicts compared, %0d skipped as not yet executed", compared,
              skipped);
     $display("sweep: %0d check verdicts probed, %0d vsetvl results compared", probed, SweepCount);
+    $display("sweep: %0d Zvbb and Zvbc encodings among them, %0d legal by the reference",
+             zvb_count, zvb_legal);
     check(vset_mismatch == 0, $sformatf("sweep: %0d vsetvl mismatches", vset_mismatch));
     check(verdict_mismatch == 0, $sformatf("sweep: %0d report verdict mismatches",
                                            verdict_mismatch));
