@@ -23,9 +23,6 @@
   // Encodings of the Zvbb and Zvbc chapters and the operation each one is sent with
   function automatic zvb_form_t zvb_form(input int index);
     zvb_form_t form;
-    form.unary_code = '0;
-    form.wide = 1'b0;
-    form.sew64_only = 1'b0;
     case (index)
       0: form = '{"vandn.vv", 6'b000001, IVV, 5'd0, ZvbVector, INT_ANDN, 0, 0};
       1: form = '{"vandn.vx", 6'b000001, IVX, 5'd0, ZvbScalar, INT_ANDN, 0, 0};
