@@ -688,13 +688,15 @@ Known weaknesses
   sequencer's window four cycles after its issue handshake at the earliest.
   Issue throughput is not affected, and the report queue keeps the cycle out
   of the window's turnaround by reusing an entry in the cycle it is freed.
-* The unit has not been placed or routed with the issue FIFO and the
-  register stage. ``make synth-unit-spw_dispatch`` gives 51,391 ASAP7 cells
-  and +505.1 ps of WC setup slack (+778.8 ps BC) after synthesis. The worst
-  path runs from the decode register through decode into the tag-stage
-  register, 42 cells deep. ``insn_o`` and ``mem_o`` leave the register
-  stage with +1,367.6 ps against their 750 ps output budget, and the
-  tightest output is ``stores_in_dispatch_o`` (+590.5 ps from
+* The unit has not been placed or routed with the issue FIFO, the register
+  stage and the Zvbb and Zvbc decode. With that decode, ``make
+  synth-unit-spw_dispatch`` gives 51,568 ASAP7 cells and +398.3 ps of WC
+  setup slack (+760.8 ps BC) after synthesis. The worst path runs from the
+  decode register through decode into the tag-stage register, 43 cells deep.
+  The same run without the Zvbb and Zvbc decode gave 52,339 cells and
+  +563.4 ps, with +566.3 ps on that path, so the new decode costs about
+  170 ps there and leaves about 150 ps above the 250 ps that the design aims
+  for. The tightest output at BC is ``stores_in_dispatch_o`` (+760.8 ps from
   ``issue_valid_i``).
 
 Verification
