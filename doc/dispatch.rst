@@ -2,9 +2,9 @@ Dispatch and CSRs
 =================
 
 ``spw_dispatch`` takes the core's instruction stream, checks every instruction
-against the legality rules of the RISC-V Vector specification 1.0, Zvfh and the
-Zvbb and Zvbc extensions, executes ``vsetvl*`` and the forwarded CSR instructions itself, and sends the
-legal vector instructions to the sequencer and the LSU. It gives every
+against the legality rules of the RISC-V Vector specification 1.0, Zvfh, Zvbb
+and Zvbc, executes ``vsetvl*`` and the forwarded CSR instructions itself, and
+sends the legal vector instructions to the sequencer and the LSU. It gives every
 instruction an instruction identifier (iid), reports every instruction to the
 core in program order, grants write permission and discards the instructions
 behind a trap. It also keeps the layout tag of every vector register and
