@@ -98,7 +98,7 @@ package spw_dispatch_tb_pkg;
         6'b010111, 6'b011000, 6'b011001, 6'b011010, 6'b011011, 6'b011100, 6'b011101,
         6'b011110, 6'b011111, 6'b100101, 6'b101000, 6'b101001, 6'b101100, 6'b101101,
         6'b100000, 6'b100001, 6'b100010, 6'b100011, 6'b100111, 6'b101010, 6'b101011,
-        6'b101110, 6'b101111:
+        6'b101110, 6'b101111, 6'b000001, 6'b010100, 6'b010101, 6'b110101:
         return 1;
         default: return 0;
       endcase
@@ -113,6 +113,7 @@ package spw_dispatch_tb_pkg;
       if (f6 == 6'b010111) return f3 == MVV;
       if (f6[5:2] == 4'b1100 || f6[5:2] == 4'b1101) return 1;
       if (f6[5:2] == 4'b0010 || f6[5:2] == 4'b1000 || f6[5:2] == 4'b1001) return 1;
+      if (f6 == 6'b001100 || f6 == 6'b001101) return 1;
       if (f6[5:3] == 3'b101 && f6[0]) return 1;
       if (f6[5:3] == 3'b111) return 1;
       if (f6[5:3] == 3'b011) return f3 == MVV;
@@ -136,6 +137,22 @@ package spw_dispatch_tb_pkg;
       6'b010000: return (f3 == FVV) ? vs1 == 5'b00000 : 1'b1;
       default: return f6[5:3] == 3'b101 || f6[5:2] == 4'b1111;
     endcase
+  endfunction
+
+  // Recognize the Zvbb and Zvbc encodings
+  function automatic bit is_zvb(input logic [31:0] insn);
+    logic [5:0] f6;
+    logic [2:0] f3;
+    f6 = insn[31:26];
+    f3 = insn[14:12];
+    if (insn[6:0] != OP_V) return 0;
+    if (f6 == 6'b000001) return f3 == IVV || f3 == IVX;
+    if (f6 == 6'b010100 || f6 == 6'b010101 || f6 == 6'b110101) begin
+      return f3 == IVV || f3 == IVX || f3 == IVI;
+    end
+    if (f6 == 6'b001100 || f6 == 6'b001101) return f3 == MVV || f3 == MVX;
+    return f6 == 6'b010010 && f3 == MVV
+           && (insn[19:15] inside {5'b01000, 5'b01001, 5'b01010, 5'b01100, 5'b01101, 5'b01110});
   endfunction
 
   // Recognize vfwcvtbf16.f.f.v, vfncvtbf16.f.f.w and vfwmaccbf16.vv and .vf
