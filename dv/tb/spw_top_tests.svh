@@ -311,7 +311,7 @@
     stream.push_back(vext("vzext.vf2", 2, 3));
     stream.push_back(vext("vzext.vf2", 2, 2));
     stream.push_back(vext("vsext.vf8", 2, 4));
-    stream.push_back(raw(enc_opv(6'b000001, 1'b1, 2, 4, OpIvv, 6)));
+    stream.push_back(raw(enc_opv(6'b010110, 1'b1, 2, 4, OpIvv, 6)));
     stream.push_back(raw(enc_opv(6'b001000, 1'b1, 2, 4, OpIvv, 6)));
     stream.push_back(raw(enc_opv(6'b011010, 1'b1, 2, 4, OpFvv, 6)));
     stream.push_back(raw(enc_opv(6'b010000, 1'b1, 2, 5'b00111, OpMvv, 10)));
@@ -701,7 +701,7 @@
     add_prologue(stream);
     stream.push_back(gen.set_vtype(16, 32, 0));
     for (int i = 0; i < 6; i++) begin
-      stream.push_back(raw(enc_opv(6'b000001, 1'b1, 2, 4, OpIvv, 6)));
+      stream.push_back(raw(enc_opv(6'b010110, 1'b1, 2, 4, OpIvv, 6)));
       stream.push_back(csr_op("csrrw", CsrVxrm, i % 4));
       stream.push_back(csr_op("csrrwi", CsrVxsat, i % 2));
       stream.push_back(v_op("vadd.vi", 2 + i, 8, i));
