@@ -25,6 +25,7 @@ UNITS = {
     "permute": ("rtl/permute/permute.f", "control", "test-permute"),
     "int": ("rtl/lane/lane.f", "datapath", "test-int", "spw_int_"),
     "reduce": ("rtl/permute/permute.f", "datapath", "test-permute", "spw_reduce_"),
+    "crypto": ("rtl/crypto/crypto.f", "datapath", "test-crypto"),
 }
 
 # Fault operators in priority order: pattern, replacement
