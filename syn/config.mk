@@ -38,10 +38,14 @@ export PRE_CTS_TCL = $(SPW_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SPW_ROOT)/syn/hold_repair.tcl
 
 # Layout settings of each block, from its last attempt
+# Repair hold in the trap controller with the PDK's hold buffers (HB1xp67 to HB4xp67). Nearly every
+# flop loads an input port or drives an output port, and with BUFx2 alone hold repair at CTS needed
+# more buffers than the block has instances.
 ifeq ($(DESIGN_NAME),spw_trap_ctrl)
 export CORE_UTILIZATION = 20
 export PLACE_DENSITY = 0.40
 export SPW_MAX_BUFFER_PERCENT = 100
+export SPW_HOLD_BUFFERS = HB*
 endif
 ifeq ($(DESIGN_NAME),spw_fp_add_unit)
 export CORE_UTILIZATION = 30

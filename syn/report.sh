@@ -34,8 +34,9 @@ awk -v design="$design" '
 # Print slack and the worst paths of this stage
 timing=$reports/spw_timing_$stage.rpt
 need "$timing"
-grep '^worst' "$timing" | sed "s/^/report: $design $stage /"
+grep -E '^(worst|total)' "$timing" | sed "s/^/report: $design $stage /"
 grep '^path setup WC' "$timing" | sed -n 1,5p | sed "s/^path /report: /"
+grep '^insertion' "$timing" | sed "s/^/report: $design $stage /" || true
 
 # Print the router's last violation count after detailed route
 if [ "$stage" = 6_final ]; then

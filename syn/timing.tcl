@@ -3,6 +3,7 @@ source $::env(SCRIPTS_DIR)/load.tcl
 
 set stage $::env(SPW_STAGE)
 set placed [expr { $stage ni { 1_synth 2_floorplan stitched } }]
+set clocked [expr { $placed && $stage ne "3_place" }]
 set path_count [expr { [info exists ::env(SPW_PATH_COUNT)] ? $::env(SPW_PATH_COUNT) : 10 }]
 load_design $stage.odb $stage.sdc
 
@@ -78,6 +79,29 @@ foreach scene $::env(CORNERS) {
       set end [get_full_name [$path_end pin]]
       set slack [format %.1f [sta::time_sta_ui [$path_end slack]]]
       puts $report "path $check $scene slack $slack depth [logic_depth $pins] from $start to $end"
+    }
+
+    # Sum the negative slack of every failing endpoint. The query frees the path ends above.
+    set total 0.0
+    foreach path_end [find_timing_paths -path_delay $delay -scenes $scene {*}$endpoint_args \
+      -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0] {
+      set total [expr { $total + [sta::time_sta_ui [$path_end slack]] }]
+    }
+    set total [format %.1f $total]
+    puts $report "total $check slack $scene $total"
+    puts "timing: total negative $check slack at $scene is $total ps"
+  }
+}
+
+# Report the clock insertion delay range once the tree is built
+if { $clocked } {
+  foreach scene $::env(CORNERS) {
+    sta::redirect_string_begin
+    report_clock_latency -scenes $scene
+    set latency [sta::redirect_string_end]
+    if { [regexp {\n\s*([-0-9.]+)\s+([-0-9.]+) latency\n} $latency -> low high] } {
+      puts $report "insertion $scene $low $high"
+      puts "timing: clock insertion delay at $scene is $low to $high ps"
     }
   }
 }
