@@ -47,16 +47,20 @@ export PLACE_DENSITY = 0.40
 export SPW_MAX_BUFFER_PERCENT = 100
 export SPW_HOLD_BUFFERS = HB*
 endif
+# Pad every cell of the FP adder by one site on each side. Its detailed route stalled on pin access
+# violations in M2 (end-of-line keepout, end-of-line, shorts), while global route had no overflow.
 ifeq ($(DESIGN_NAME),spw_fp_add_unit)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fcvt_unit spw_fdiv_unit spw_lane_vrf spw_fma_unit))
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
 # Repair setup 100 ps above zero, because detailed route took about 100 ps from the estimate
-ifeq ($(DESIGN_NAME),spw_fma_unit)
+ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fma_unit spw_fp_add_unit))
 export SETUP_SLACK_MARGIN = 100
 endif
 
