@@ -106,8 +106,8 @@ mutants and by a coverage run, and V-11 by a soak of the release tree.
    * - DR-17
      - One virtual-clock latency for every block, taken from the routed lane, gives a block with a shorter tree false skew credit on its port paths, and the stitched design with ideal clocks catches nothing.
      - major
-     - Each block's ports are timed against its own insertion delay, with the largest skew between units, at least 30 ps, as added uncertainty.
-     - Not in place. A trial on ``spw_trap_ctrl`` showed that one latency cannot serve both corners, because its tree arrives at 110 to 128 ps at WC and at 59 to 69 ps at BC, so hold repair at CTS still failed. The constraint is unchanged (README, Known issues)
+     - Port delays count from a clock pin of one of the block's own registers (``-reference_pin``), so they follow the block's own insertion delay at each corner. Port paths carry 30 ps of skew between units as added uncertainty. That is the floor, because no clock tree report of the earlier layouts is kept to measure a larger one.
+     - ``make pnr PNR_DESIGNS=spw_trap_ctrl`` (routed, +492.1 ps WC setup, +7.2 ps BC hold, tree at 101.3 to 118.7 ps at WC and 49.9 to 58.6 ps at BC) and ``make pnr PNR_DESIGNS=spw_fp_add_unit`` (routed, +119.5 ps WC setup, +6.7 ps BC hold, tree at 141.9 to 174.4 ps at WC and 84.5 to 105.9 ps at BC). The other layouts predate the change (doc/physical.rst, Place and route).
    * - DR-18
      - ``vfwmaccbf16.vv v8,v1,v9`` at e16 m1 after ``vle16.v v9``. v9 is read as an EEW-16 source and as the upper half of the EEW-32 accumulator, which one layout tag cannot serve.
      - minor

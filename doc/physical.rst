@@ -90,13 +90,14 @@ after the other and smallest first: ``spw_trap_ctrl``, the lane's
 and ``spw_int_unit``. It stops at the first block that fails. Set
 ``PNR_DESIGNS`` to choose the blocks, for example one unit::
 
-   make pnr PNR_DESIGNS=spw_fp_add_unit JOBS=2
+   make pnr PNR_DESIGNS=spw_fp_add_unit JOBS=3
 
 Each block runs through detailed route and the final report. The timing
-script then reads the extracted parasitics of ``6_final`` and prints setup
-and hold slack at both corners, and ``syn/report.sh`` adds the router's
-violation count. The target fails on negative slack or on any router
-violation.
+script then reads the extracted parasitics of ``6_final`` and prints the
+worst and the total negative setup and hold slack at both corners and the
+range of the clock insertion delay over the registers at each corner, and
+``syn/report.sh`` adds the router's violation count. The target fails on
+negative slack or on any router violation.
 
 The lane (about 370,000 cells), ``spw_lsu``, ``spw_sequencer`` and
 ``spw_permute_unit`` are beyond what such a machine routes, because about
@@ -124,6 +125,10 @@ Constraints
      - 750 ps (30% of the period)
    * - Input and output delay, minimum
      - 20 ps
+   * - Reference of the port delays
+     - The clock pin of the block's first register by name
+   * - Skew between units, on port paths only
+     - 30 ps
    * - ``rst_ni`` at the top level
      - false path
 
@@ -133,22 +138,35 @@ and an estimate for central-unit outputs that are not registered, such as
 ``insn_o`` of ``spw_dispatch``. Every input and output carries both a maximum
 and a minimum delay, so hold is checked at the ports as well.
 
+The port delays are given with ``-reference_pin`` on a clock pin of one of
+the block's own registers, so they count from the clock's arrival at that
+pin rather than from the ideal clock edge. Once the tree is built, a port
+path of a unit laid out alone therefore sees the unit's own insertion delay
+at each corner, as a path between two units on one balanced tree would. A
+virtual clock with ``set_clock_latency`` cannot do this, because the flow
+reads one SDC for both corners and the insertion delay differs between them
+(``spw_trap_ctrl`` has about 110 ps at WC and 55 ps at BC). Before CTS the
+clock is ideal and the reference adds nothing.
+
+The SDC picks the register itself, taking the first register clock pin
+by name that ``clk`` reaches, so no RTL name is built into it. The flow
+evaluates the SDC once on the synthesized netlist and writes the chosen pin
+by name into the SDC of every later stage, and flops are never renamed after
+synthesis. A netlist without registers keeps the ideal clock as reference.
+The SDC prints the chosen pin (``constraint: ports of ... timed from``).
+
+Port paths also carry the skew between units, which the architecture sets
+to the largest skew between units in the routed blocks' clock tree reports
+and at least 30 ps. The clock tree reports of the earlier layouts are not
+kept, so the figure is the 30 ps floor. SDC has no clock uncertainty that
+applies to port paths alone, so the skew is added to the maximum port
+delays (780 ps in the written SDC) and taken from the minimum ones
+(-10 ps), which gives the same slack as an added uncertainty.
+
 ``rst_ni`` is a false path only when ``spw_vpu`` is the top, because there it
 feeds nothing but the reset synchronizer. In a unit run the port stands for
 the synchronized reset, so its recovery and removal checks are timed like
 data once the reset net has been buffered.
-
-The architecture asks for the ports of a unit laid out alone to be timed
-against a virtual clock whose latency is that unit's own clock-tree insertion
-delay, with the largest skew between units as added uncertainty (at least
-30 ps). This is not in place. A trial on ``spw_trap_ctrl`` measured its tree
-after CTS at 110 to 128 ps at WC and 59 to 69 ps at BC, and with a virtual
-clock at the WC mean (127.9 ps) hold repair at CTS still failed, now on the
-output paths at BC (-84.5 ps after 1,369 hold buffers). The flow reads one SDC
-for both corners and ``set_clock_latency`` takes no corner, so one latency is
-wrong at one corner or the other. Input and output delays given with
-``-reference_pin`` on a register clock pin of the unit would follow the
-propagated tree at each corner, but that was not tried.
 
 Flow settings
 -------------
@@ -184,9 +202,16 @@ The settings below differ from the flow's defaults.
      - ``syn/hold_repair.tcl``
      - Raises the share of buffers that hold repair may add from the
        flow's 20% of the instances to ``SPW_MAX_BUFFER_PERCENT`` (50% by
-       default). Every input carries a 20 ps minimum delay from the ideal
-       clock, while the capturing flop sees the propagated clock tree, so
-       each input-fed flop needs hold buffers.
+       default, 100% at most). The minimum port delay less the skew between
+       units (-10 ps) is well below the 50 ps clock uncertainty, so nearly
+       every flop that loads an input or drives an output needs a hold
+       buffer, and in ``spw_trap_ctrl`` that is nearly every flop.
+   * - ``SPW_HOLD_BUFFERS``
+     - ``HB*`` in ``spw_trap_ctrl``, empty elsewhere
+     - Lets hold repair use the PDK's hold buffers (``HB1xp67`` to
+       ``HB4xp67``), which the platform's dont-use list drops together with
+       every other ``xp`` cell. With ``BUFx2`` alone, the trap controller's
+       hold repair at CTS reached the buffer cap before the 10 ps margin.
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 45%, 0.55, lower per block
      - A block laid out with other values keeps them in its own section of
@@ -396,6 +421,16 @@ slack (+1171.2 ps at BC), and ``spw_fcvt_unit`` alone 27,514 cells and
 +857.6 ps (+1302.6 ps at BC), from ``make flow-finish FLOW_DESIGN=<unit>
 FLOW_STEPS=synth FLOW_STAGE=1_synth``.
 
+These synthesis figures were taken before the port delays carried the 30 ps
+of skew between units (Constraints). A path from an input to a register or
+from a register to an output now has 30 ps less slack when the unit is
+timed alone, and a path from an input straight to an output 60 ps less.
+``spw_trap_ctrl`` synthesized again with the current SDC has +866.6 ps of
+WC setup slack and +878.8 ps at BC, on ``drain_req_i`` to ``drain_ack_o``
+(``make flow-finish FLOW_DESIGN=spw_trap_ctrl FLOW_STEPS=synth
+FLOW_STAGE=1_synth``). The other units and the stitched design were not
+synthesized or timed again.
+
 Place and route
 ~~~~~~~~~~~~~~~
 
@@ -405,9 +440,175 @@ a miss with its best figure and the reason. The settings that differ from the
 defaults of ``syn/config.mk`` are kept in the block's own section of that
 file. The routed figures come from ``syn/timing.tcl`` at stage ``6_final`` on
 the extracted parasitics, and the router's violation count from
-``syn/report.sh``. The figures of a miss are estimates from placement
-parasitics after global route (``syn/timing.tcl`` at ``5_1_grt``), except
-that of ``spw_trap_ctrl``, which is its hold slack after CTS.
+``syn/report.sh``. The figures of a run that stopped earlier are those of
+``syn/timing.tcl`` at the last stage it finished, with placement parasitics.
+Slack is given as the worst slack and the total negative slack (TNS) of the
+corner, in picoseconds, and the clock insertion delay as the range over the
+block's registers.
+
+Layouts with the current constraints
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These runs time the ports from a register clock pin of the block with 30 ps
+of skew between units (Constraints above). They are of the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block and attempt
+     - Settings
+     - Stage reached
+     - Result
+   * - ``spw_trap_ctrl``, 1
+     - ``CORE_UTILIZATION`` 20, ``PLACE_DENSITY`` 0.40,
+       ``SPW_MAX_BUFFER_PERCENT`` 100
+     - CTS
+     - Failed, hold repair stopped at the buffer cap
+   * - ``spw_trap_ctrl``, 2
+     - As attempt 1, with ``SPW_HOLD_BUFFERS`` ``HB*``
+     - ``6_final``
+     - Routed, 0 router violations, no negative slack
+   * - ``spw_fp_add_unit``, 1
+     - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45
+     - Detailed route, second iteration
+     - Stopped, 6,769 violations after the first iteration
+   * - ``spw_fp_add_unit``, 2
+     - As attempt 1, with ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` 1,
+       ``CELL_PAD_IN_SITES_DETAIL_PLACEMENT`` 1 and ``SETUP_SLACK_MARGIN``
+       100
+     - ``6_final``
+     - Routed, 0 router violations, no negative slack
+
+.. list-table:: Figures of the current layouts
+   :header-rows: 1
+
+   * - Block and attempt
+     - Stage
+     - Cells after synthesis, at the stage
+     - Area (um\ :sup:`2`), utilization
+     - WC setup, TNS
+     - BC hold, TNS
+     - Router violations
+     - Insertion delay at WC
+     - Insertion delay at BC
+   * - ``spw_trap_ctrl``, 2
+     - ``6_final``
+     - 681, 2,057
+     - 224, 40%
+     - +492.1, 0
+     - +7.2, 0
+     - 0
+     - 101.3 to 118.7 ps
+     - 49.9 to 58.6 ps
+   * - ``spw_fp_add_unit``, 1
+     - ``5_1_grt``
+     - 20,676, 21,490
+     - 2,351, 31%
+     - +93.5, 0
+     - +10.0, 0
+     - 6,769 after the first iteration
+     - 185.6 to 235.8 ps
+     - 121.5 to 166.2 ps
+   * - ``spw_fp_add_unit``, 2
+     - ``6_final``
+     - 20,676, 21,500
+     - 2,354, 31%
+     - +119.5, 0
+     - +6.7, 0
+     - 0
+     - 141.9 to 174.4 ps
+     - 84.5 to 105.9 ps
+
+The insertion delays at ``5_1_grt`` come from placement parasitics. In the
+second attempt of ``spw_fp_add_unit`` they are 40 to 60 ps higher than those
+of the extracted parasitics at ``6_final``. The other two checks of the
+routed trap controller are +85.2 ps of WC hold slack and +713.4 ps of BC
+setup slack. Its worst setup path is the combinational path from
+``drain_req_i`` to ``drain_ack_o``, which carries both port budgets.
+
+.. list-table:: Runs of the current layouts
+   :header-rows: 1
+
+   * - Block and attempt
+     - ``JOBS``
+     - Hold buffers
+     - Run time
+     - Peak memory
+   * - ``spw_trap_ctrl``, 1
+     - 3
+     - 1,376 ``BUFx2`` at CTS
+     - 1 minute 15 s from floorplan to the failure
+     - 0.4 GB
+   * - ``spw_trap_ctrl``, 2
+     - 3
+     - 681 at CTS, mostly ``HB4xp67``
+     - 4 minutes 48 s from CTS, on the placement of attempt 1
+     - 1.6 GB
+   * - ``spw_fp_add_unit``, 1
+     - 3
+     - 602 at CTS, 12 at global route
+     - 43 minutes 31 s, of which 20 minutes in the first iteration of
+       detailed route
+     - 6.7 GB
+   * - ``spw_fp_add_unit``, 2
+     - 3
+     - 543 at CTS, 5 at global route
+     - 60 minutes 28 s from placement, of which 43 minutes in detailed route (five iterations)
+     - 7.6 GB
+
+In the first attempt of ``spw_trap_ctrl``, 490 endpoints failed hold after
+CTS, with -59.7 ps worst and -12,315.7 ps total at the placement estimate.
+Nearly all of them are flops that load an input port through one or two
+cells, the outputs, which leave flops, and the removal checks of
+``rst_ni``. Each needs up to 60 ps at BC, because the -10 ps minimum port
+delay is set against the 50 ps clock uncertainty and the flop's hold time.
+Repair with ``BUFx2`` closed every path (+1.4 ps) with 1,376 buffers, but
+stopped at the cap of 100% of the instances before it reached the 10 ps
+margin, and the flow stopped with an error. ``repair_timing`` accepts no cap
+above 100%. The second attempt let repair use the PDK's hold buffers
+``HB1xp67`` to ``HB4xp67``, and 681 of them closed hold with +12.1 ps at
+the estimate. Detailed route converged in four iterations.
+
+The first attempt of ``spw_fp_add_unit`` had no congestion in global route.
+No layer overflowed, and the busiest layers were M2 at 31.3% and M3 at
+28.3% of their capacity. Detailed route left 6,769 violations after its
+first iteration, and 5,358 of them were on M2: end-of-line keepout (3,183),
+rechecks (1,026), end-of-line spacing (585), shorts (429) and metal
+spacing (135). M2 is where
+the router reaches the cells' M1 pins, so the violations come from pin
+access between neighbouring cells and not from a lack of tracks. The
+earlier attempts of this block reported 6,546 violations after the first
+iteration and did not finish, so the run was stopped in the second
+iteration, and the second attempt pads every cell by one site on each side
+in global and detailed placement. It also repairs setup 100 ps above zero,
+as ``spw_fma_unit`` does, because global route estimated only +93.5 ps of
+WC setup slack on the path from ``a_i[18]`` to
+``g_add_f32[1].u_add.u_far.shift_q[1]`` (28 cells), and detailed route took
+about 100 ps from that estimate in the FMA.
+
+The second attempt of ``spw_fp_add_unit`` routed with 0 violations and no
+negative slack. Its first iteration of detailed route still left 6,093
+violations, 3,165 of them end-of-line keepout on M2, but the count then fell
+to 954, 558, 4 and 0. Attempt 1 was stopped before its second iteration
+ended, and the machine was less loaded during attempt 2 (12 minutes for
+the first iteration against 20), so these runs do not show how much of the
+difference the padding made. The worst WC setup path is the one from
+``a_i[17]`` to ``g_add_f32[1].u_add.u_far.shift_q[1]`` at +119.5 ps, 15 ps
+below the +134.5 ps that global route estimated. The other two checks are
++65.5 ps of WC hold slack and +918.6 ps of BC setup slack.
+
+
+Layouts of release 1.0
+^^^^^^^^^^^^^^^^^^^^^^
+
+The blocks below were laid out from the release 1.0 RTL, with every port
+timed from the ideal clock edge, as the SDC did before it took a register
+clock pin as reference. Their port paths therefore saw no clock tree
+latency on the launching or capturing side outside the block, and they were
+not laid out again with the current constraints. ``spw_trap_ctrl`` and
+``spw_fp_add_unit`` missed twice each under those constraints, in hold
+repair at CTS (-51.5 ps) and in detailed route, and are laid out again
+above.
 
 .. list-table::
    :header-rows: 1
@@ -441,16 +642,6 @@ that of ``spw_trap_ctrl``, which is its hold slack after CTS.
      - 36,329
      - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45
      - Miss after two attempts, detailed route not finished
-   * - ``spw_fp_add_unit``
-     - 20,676
-     - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45
-     - Miss after two attempts, detailed route stopped for time
-   * - ``spw_trap_ctrl``
-     - 676
-     - ``CORE_UTILIZATION`` 20, ``PLACE_DENSITY`` 0.40,
-       ``SPW_MAX_BUFFER_PERCENT`` 100
-     - Miss after two attempts, hold repair at CTS stopped at the buffer
-       limit
    * - ``spw_int_unit``
      - 62,749
      - none
@@ -501,18 +692,6 @@ that of ``spw_trap_ctrl``, which is its hold slack after CTS.
      - +69.1
      - +538.0
      - -42.1
-   * - ``spw_fp_add_unit``
-     - ``5_1_grt``
-     - +84.5
-     - +70.2
-     - +976.2
-     - +8.7
-   * - ``spw_trap_ctrl``
-     - ``4_cts``
-     -
-     - -51.5
-     -
-     -
 
 .. list-table:: Runs
    :header-rows: 1
@@ -545,15 +724,6 @@ that of ``spw_trap_ctrl``, which is its hold slack after CTS.
      - 6
      -
      - killed at 15.3 GB in the ninth iteration, 28 violations left
-   * - ``spw_fp_add_unit``
-     -
-     - 2,258 at CTS
-     - stopped in the second iteration after about 75 minutes, 6,546
-       violations after the first
-   * - ``spw_trap_ctrl``
-     -
-     - 1,369 at CTS
-     - not reached
 
 Most flops of ``spw_lane_vrf`` load input ports directly, which is why it
 needs so many hold buffers.
@@ -576,30 +746,8 @@ one was killed by the out-of-memory killer after 57 minutes, when a CI run
 started beside it. Its worst setup paths run from the clock to the output
 ``wr_o``, behind the 750 ps output budget.
 
-Both attempts of ``spw_fp_add_unit`` were stopped in detailed route for time
-on a loaded machine, and the figures are those of the better one. Its worst
-setup path after global route is the first-stage path from input
-``a_i[17]`` to ``g_add_f32[1].u_add.u_far.shift_q[1]`` (38 cells), behind the
-750 ps input budget. Inside the lane those inputs come from operand collector
-registers.
-
 ``spw_int_unit`` was not laid out, because its detailed route would need
 about 18 GB and the machine was never free of other work for that long.
-
-Nearly every flop of the trap controller loads an input port through one or
-two cells, and the flow found 286 endpoints with hold violations. On the
-worst one, from ``lsu_idle_i`` to ``drain_ack_q`` at WC, the data arrives at
-65 ps (the 20 ps minimum input delay, an input buffer and an AND3), while
-the clock reaches the flop at 124 ps through two buffers of the tree. The 50
-ps clock uncertainty and the flop's 23 ps hold time put the required time at
-197 ps, which gives -132 ps before repair. Together these flops need more
-hold buffers than the block has instances, which is the most that the flow's
-repair can add. In the full design these inputs leave flops of the
-neighbouring units on the same clock tree, whose latency covers most of that
-gap. Hold of the unit alone would close with a minimum input delay that
-includes the launching clock's latency, or with less clock uncertainty for
-hold than for setup. Both are changes of ``syn/constraint.sdc`` and were not
-made.
 
 The lane, the LSU, the sequencer and the permute unit are not laid out,
 because they are beyond what a machine with 24 GiB routes. Their figures
@@ -610,24 +758,23 @@ Timing misses
 ~~~~~~~~~~~~~
 
 The stitched design has no negative setup slack at either corner after
-synthesis. Four blocks close setup and hold at both corners after detailed
-route: ``spw_fcvt_unit``, ``spw_fdiv_unit``, ``spw_lane_vrf`` and
-``spw_fma_unit``. The other layouts miss as follows (Place and route above):
+synthesis. Six blocks close setup and hold at both corners after detailed
+route: ``spw_trap_ctrl`` and ``spw_fp_add_unit`` with the current
+constraints, and ``spw_fcvt_unit``, ``spw_fdiv_unit``, ``spw_lane_vrf`` and
+``spw_fma_unit`` with those of release 1.0. The other layouts miss as follows (Place and
+route above):
 
-* ``spw_dispatch``: -245.9 ps of WC setup slack after global route, at the
-  output ``insn_o``.
-* ``spw_reduce_unit``: -42.1 ps of BC hold slack after global route, and
-  not routed.
-* ``spw_trap_ctrl``: hold repair at CTS stopped at the buffer limit with
-  -51.5 ps left.
-* ``spw_fp_add_unit``: not routed, with +84.5 ps setup and +8.7 ps hold
-  after global route.
+* ``spw_dispatch`` (release 1.0): -245.9 ps of WC setup slack after global
+  route, at the output ``insn_o``.
+* ``spw_reduce_unit`` (release 1.0): -42.1 ps of BC hold slack after global
+  route, and not routed.
 
-Most of these misses sit at a unit's ports. A unit laid out alone is timed
-against 750 ps input and output budgets and a 20 ps minimum input delay,
-all from the ideal clock, while its own flops see a propagated clock tree
-of 100 to 150 ps latency. In the full design the neighbouring flops on the
-same tree carry the same latency. The constraint was not changed.
+The release 1.0 layouts timed every port from the ideal clock, while the
+unit's own flops saw a propagated tree of 100 to 150 ps, so their port
+paths lacked the latency that a neighbouring unit on the same tree has.
+With the current constraints the trap controller, which missed twice in
+hold repair that way, routes with +7.2 ps of BC hold slack, and the FP
+adder routes with +119.5 ps of WC setup slack.
 
 LSU size
 ~~~~~~~~

@@ -257,28 +257,38 @@ the LSU's store unit, from `rec_send_q` into `bursts_q`. The stitched design
 is timed with ideal clocks and no hold check, so hold is checked only in the
 unit layouts.
 
+These figures predate the 30 ps of skew between units that the port delays
+now carry. Synthesized again with it, `spw_trap_ctrl` has +866.6 ps at WC
+and +878.8 ps at BC (`make flow-finish FLOW_DESIGN=spw_trap_ctrl
+FLOW_STEPS=synth FLOW_STAGE=1_synth`), and the other units were not run
+again.
+
 ### Layout
 
 From `make pnr PNR_DESIGNS=<block>` with the settings of `syn/config.mk`,
 through detailed route, with slack from the extracted parasitics
-(doc/physical.rst, Place and route).
+(doc/physical.rst, Place and route). `spw_trap_ctrl` and `spw_fp_add_unit`
+were laid out from the current RTL with ports timed from a register clock
+pin of the unit. The other blocks were laid out from the release 1.0 RTL
+with ports timed from the ideal clock.
 
 | Block | Cells | Result | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|
+| `spw_trap_ctrl` | 681 | routed, 0 violations, second attempt | +492.1 ps | +85.2 ps | +713.4 ps | +7.2 ps |
+| `spw_fp_add_unit` | 20,676 | routed, 0 violations, second attempt | +119.5 ps | +65.5 ps | +918.6 ps | +6.7 ps |
 | `spw_fcvt_unit` | 26,730 | routed, 0 violations | +338.7 ps | +68.0 ps | +1058.9 ps | +6.9 ps |
 | `spw_fdiv_unit` | 29,276 | routed, 0 violations | +411.7 ps | +69.1 ps | +1234.2 ps | +7.5 ps |
 | `spw_lane_vrf` | 35,308 | routed, 0 violations | +546.1 ps | +66.0 ps | +1135.1 ps | +7.4 ps |
 | `spw_fma_unit` | 43,071 | routed, 0 violations, second attempt | +73.5 ps | +69.0 ps | +965.3 ps | +8.1 ps |
 | `spw_dispatch` | 44,256 | miss, stopped after global route | -245.9 ps | +71.8 ps | +488.2 ps | +9.8 ps |
 | `spw_reduce_unit` | 36,329 | miss, detailed route killed for memory | +12.4 ps | +69.1 ps | +538.0 ps | -42.1 ps |
-| `spw_fp_add_unit` | 20,676 | miss, detailed route stopped for time | +84.5 ps | +70.2 ps | +976.2 ps | +8.7 ps |
-| `spw_trap_ctrl` | 676 | miss, hold repair at CTS | | -51.5 ps | | |
 
 The figures of the misses are estimates from placement parasitics after
-global route (`syn/timing.tcl` at `5_1_grt`), and that of `spw_trap_ctrl`
-is its hold slack after CTS. `spw_int_unit` (62,749 cells) was not laid out.
-The lane, LSU, sequencer and permute unit are beyond what this machine
-routes, so their figures are the synthesis figures above.
+global route (`syn/timing.tcl` at `5_1_grt`). The routed trap controller's
+clock tree arrives at 101.3 to 118.7 ps at WC and 49.9 to 58.6 ps at BC.
+`spw_int_unit` (62,749 cells) was not laid out. The lane, LSU, sequencer
+and permute unit are beyond what this machine routes, so their figures are
+the synthesis figures above.
 
 ### Gate-level simulation
 
@@ -319,27 +329,29 @@ Missed budgets and targets:
 - The permute unit (123,686 cells with the reduction unit) is not "well
   below a lane" as the architecture asks of central control. Most of it is
   its 4,096-bit source group buffer and the selects around it.
-- Layout (doc/physical.rst, Place and route and Timing misses): four
-  blocks route with positive slack at both corners (`spw_fcvt_unit`,
-  `spw_fdiv_unit`, `spw_lane_vrf`, and `spw_fma_unit` at its second attempt
-  with a 100 ps setup repair margin). `spw_dispatch` misses WC
-  setup by 245.9 ps after global route at its output `insn_o` and was not
-  routed (one attempt, for time). `spw_reduce_unit` missed twice: the first
-  attempt was stopped in detailed route, and the second was killed by the
-  out-of-memory killer with 28 violations left, when a CI run started beside
-  it. `spw_trap_ctrl` missed twice in hold repair at CTS (-51.5 ps left),
-  and `spw_fp_add_unit` missed twice, stopped in detailed route for time.
-  `spw_int_unit` was not laid out. These layouts are of the release 1.0
-  RTL, and no block was laid out again after the dispatch, sequencer, lane
-  and BF16 changes. Most of these misses sit at a unit's ports, where the
-  SDC times inputs and outputs from the ideal clock while the unit's flops
-  see the propagated clock tree.
-- Unit ports are not yet timed against each block's own clock-tree
-  insertion delay (design review DR-17). A trial on `spw_trap_ctrl` with a
-  virtual clock at its WC insertion delay (127.9 ps) failed hold repair at
-  CTS again, because one latency cannot serve both corners: its tree
-  arrives at 110 to 128 ps at WC and at 59 to 69 ps at BC. The SDC is
-  unchanged (doc/physical.rst, Constraints).
+- Layout (doc/physical.rst, Place and route and Timing misses): six
+  blocks route with positive slack at both corners. `spw_trap_ctrl` does so
+  with the current port constraints at its second attempt, with the PDK's
+  hold buffers. `spw_fcvt_unit`, `spw_fdiv_unit`, `spw_lane_vrf` and
+  `spw_fma_unit` (second attempt, 100 ps setup repair margin) did so with
+  the release 1.0 RTL and port constraints and were not laid out again.
+  `spw_fp_add_unit` also routes with the current port constraints at its
+  second attempt, with its cells padded by one site and a 100 ps setup
+  repair margin.
+  `spw_dispatch` misses WC setup by 245.9 ps after global route at its
+  output `insn_o` and was not routed (one attempt, for time).
+  `spw_reduce_unit` missed twice, the first attempt stopped in detailed
+  route and the second killed by the out-of-memory killer with 28
+  violations left. Both are release 1.0 layouts. `spw_int_unit` was not laid
+  out.
+- Unit ports are timed from a clock pin of the unit's own registers, so
+  they follow its insertion delay at each corner, and port paths carry
+  30 ps of skew between units (design review DR-17). The 30 ps is the
+  architecture's floor and not a measured figure, because no clock tree
+  report of the earlier layouts is kept. Only `spw_trap_ctrl` and
+  `spw_fp_add_unit` were laid out with these constraints, and the stitched
+  design and the other units were not synthesized again with them
+  (doc/physical.rst, Constraints).
 - `spw_vpu`'s own netlist was not simulated from X. By an estimate from the
   LSU netlist, Icarus needs about 21 GB to compile it (doc/physical.rst,
   Reset from X).
