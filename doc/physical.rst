@@ -575,8 +575,8 @@ No layer overflowed, and the busiest layers were M2 at 31.3% and M3 at
 first iteration, and 5,358 of them were on M2: end-of-line keepout (3,183),
 rechecks (1,026), end-of-line spacing (585), shorts (429) and metal
 spacing (135). M2 is where
-the router reaches the cells' M1 pins, so the violations come from pin
-access between neighbouring cells and not from a lack of tracks. The
+the router reaches the cells' M1 pins, which points at pin access between
+neighbouring cells rather than a lack of tracks. The
 earlier attempts of this block reported 6,546 violations after the first
 iteration and did not finish, so the run was stopped in the second
 iteration, and the second attempt pads every cell by one site on each side

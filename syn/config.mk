@@ -47,8 +47,8 @@ export PLACE_DENSITY = 0.40
 export SPW_MAX_BUFFER_PERCENT = 100
 export SPW_HOLD_BUFFERS = HB*
 endif
-# Pad every cell of the FP adder by one site on each side. Its detailed route stalled on pin access
-# violations in M2 (end-of-line keepout, end-of-line, shorts), while global route had no overflow.
+# Pad every cell of the FP adder by one site on each side for pin access. Its detailed route stalled
+# with most violations in M2 (end-of-line keepout, end-of-line, shorts) and no global route overflow.
 ifeq ($(DESIGN_NAME),spw_fp_add_unit)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
