@@ -38,21 +38,29 @@ export PRE_CTS_TCL = $(SPW_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SPW_ROOT)/syn/hold_repair.tcl
 
 # Layout settings of each block, from its last attempt
+# Repair hold in the trap controller with the PDK's hold buffers (HB1xp67 to HB4xp67). Nearly every
+# flop loads an input port or drives an output port, and with BUFx2 alone hold repair at CTS needed
+# more buffers than the block has instances.
 ifeq ($(DESIGN_NAME),spw_trap_ctrl)
 export CORE_UTILIZATION = 20
 export PLACE_DENSITY = 0.40
 export SPW_MAX_BUFFER_PERCENT = 100
+export SPW_HOLD_BUFFERS = HB*
 endif
+# Pad every cell of the FP adder by one site on each side for pin access. Its detailed route stalled
+# with most violations in M2 (end-of-line keepout, end-of-line, shorts) and no global route overflow.
 ifeq ($(DESIGN_NAME),spw_fp_add_unit)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fcvt_unit spw_fdiv_unit spw_lane_vrf spw_fma_unit))
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
 # Repair setup 100 ps above zero, because detailed route took about 100 ps from the estimate
-ifeq ($(DESIGN_NAME),spw_fma_unit)
+ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fma_unit spw_fp_add_unit))
 export SETUP_SLACK_MARGIN = 100
 endif
 
