@@ -53,14 +53,15 @@ compile_jobs=(-j "$jobs")
 # Share the job slots of a calling make -j instead, to keep the compile within its limit
 [[ "${MAKEFLAGS:-}" == *jobserver-auth* ]] && compile_jobs=()
 
-# Compile every fast file past 8 MB at -O0 and start it first. That is the initial block of
-# tb_top, one coroutine that holds every test task, which gcc did not finish in 18 CPU minutes at
-# -O1. Its precompiled header was made at the other level, so it goes without.
+# Compile the initial blocks of tb_top at -O0 and start them first. Each test group is one
+# coroutine that holds its test tasks inlined, and gcc did not finish the single coroutine of
+# every test in 18 CPU minutes at -O1. Their precompiled header was made at the other level, so
+# they go without.
 compile_model() {
   local large object
   local -a overrides=()
-  mapfile -t large < <(find "$build/obj" -maxdepth 1 -name 'Vtb_top_*.cpp' ! -name '*__Slow.cpp' -size +8M \
-    -printf '%f\n' | sed 's/\.cpp$/.o/' | LC_ALL=C sort)
+  mapfile -t large < <(grep -l '_eval_initial__TOP__tb_top__' "$build"/obj/Vtb_top_tb_top__*.cpp |
+    grep -v '__Slow\.cpp$' | xargs -r ls -S | xargs -r -n1 basename | sed 's/\.cpp$/.o/')
   for object in "${large[@]}"; do
     overrides+=(--eval="$object: private override OPT_FAST := -O0" \
       --eval="$object: private override VK_PCH_I_FAST :=")

@@ -548,7 +548,7 @@
       "perf_indexed_store": test_perf_access(1'b1, 1'b1);
       default: begin
         if (name.len() > 6 && name.substr(0, 5) == "spike_") test_spike_replay(name.substr(6, name.len() - 1));
-        else run_elem_test(name, found);
+        else found = 1'b0;
       end
     endcase
   endtask

@@ -729,6 +729,6 @@
       "store_page_skip": test_store_page_skip();
       "store_page_skip_held": test_store_page_skip_held();
       "xlate_queue_full": test_xlate_queue_full();
-      default: run_stress_test(name, found);
+      default: found = 1'b0;
     endcase
   endtask

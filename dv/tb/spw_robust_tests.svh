@@ -442,6 +442,6 @@
     case (name)
       "random_robust": test_random_robust(1'b0);
       "random_robust_reset": test_random_robust(1'b1);
-      default: run_fix_test(name, found);
+      default: found = 1'b0;
     endcase
   endtask

@@ -444,6 +444,6 @@
       "stress_index_overlap": test_stress_index_overlap();
       "stress_mem_chain": test_stress_mem_chain();
       "index_ring_behind_store": test_index_ring_behind_store();
-      default: run_robust_test(name, found);
+      default: found = 1'b0;
     endcase
   endtask

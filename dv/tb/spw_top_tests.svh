@@ -1193,7 +1193,8 @@
     end
   endtask
 
-  task automatic run_named_test(string name);
+  task automatic run_named_test(string name, output bit found);
+    found = 1'b1;
     gen = new(seed, DataBase, DataPages);
     case (name)
       "smoke": test_smoke();
@@ -1238,13 +1239,6 @@
       "spike_saxpy": test_spike_replay("saxpy");
       "spike_intmask": test_spike_replay("intmask");
       "spike_trace": test_spike_replay("");
-      default: begin
-        bit found;
-        run_class_test(name, found);
-        if (!found) begin
-          $display("unknown test %s", name);
-          $fatal(1, "unknown test");
-        end
-      end
+      default: found = 1'b0;
     endcase
   endtask

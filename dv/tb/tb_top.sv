@@ -917,18 +917,103 @@ module tb_top;
     end
   endtask
 
+  // Test groups, offered the test name in this order until one runs it
+  typedef enum int {
+    GroupTiming,
+    GroupBf16,
+    GroupNamed,
+    GroupClass,
+    GroupElem,
+    GroupStress,
+    GroupRobust,
+    GroupFix,
+    GroupCount
+  } test_group_e;
+
+  int group_turn = -1;
+  bit group_found = 1'b0;
+  string group_randstate = "";
+
+  // Every group runs in an initial block of its own, so Verilator inlines its tests into a
+  // coroutine of their own and the C++ of the tests is split over several files. The random state
+  // moves with the turn, so $urandom and new objects draw as they did in one process.
+  task automatic take_turn(test_group_e group);
+    wait (group_turn == int'(group));
+    process::self().set_randstate(group_randstate);
+  endtask
+
+  function automatic void pass_turn(bit found);
+    group_randstate = process::self().get_randstate();
+    group_found = found;
+    group_turn = found ? int'(GroupCount) : group_turn + 1;
+  endfunction
+
   `include "spw_top_tests.svh"
+  initial begin
+    bit found;
+    take_turn(GroupNamed);
+    run_named_test(test_name, found);
+    pass_turn(found);
+  end
+
   `include "spw_class_tests.svh"
+  initial begin
+    bit found;
+    take_turn(GroupClass);
+    run_class_test(test_name, found);
+    pass_turn(found);
+  end
+
   `include "spw_elem_tests.svh"
+  initial begin
+    bit found;
+    take_turn(GroupElem);
+    run_elem_test(test_name, found);
+    pass_turn(found);
+  end
+
   `include "spw_stress_tests.svh"
+  initial begin
+    bit found;
+    take_turn(GroupStress);
+    run_stress_test(test_name, found);
+    pass_turn(found);
+  end
+
   `include "spw_robust_tests.svh"
+  initial begin
+    bit found;
+    take_turn(GroupRobust);
+    run_robust_test(test_name, found);
+    pass_turn(found);
+  end
+
   `include "spw_fix_tests.svh"
+  initial begin
+    bit found;
+    take_turn(GroupFix);
+    run_fix_test(test_name, found);
+    pass_turn(found);
+  end
 
   // BF16 tests
   `include "spw_bf16_tests.svh"
+  initial begin
+    bit found;
+    take_turn(GroupBf16);
+    run_bf16_test(test_name, found);
+    pass_turn(found);
+  end
 
   // Issue-ready, dispatch-stage and chaining tests
   `include "spw_timing_tests.svh"
+  initial begin
+    bit found;
+    take_turn(GroupTiming);
+    found = is_timing_test(test_name);
+    if (found) run_timing_test(test_name);
+    pass_turn(found);
+  end
 
   // Hold assertions off until reset has reached every flop, because the block's own reset-time
   // checks would otherwise see the random start state at the first edge
@@ -962,12 +1047,15 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     start_test();
-    if (is_timing_test(test_name)) begin
-      run_timing_test(test_name);
-    end else begin
-      bit bf16_found;
-      run_bf16_test(test_name, bf16_found);
-      if (!bf16_found) run_named_test(test_name);
+
+    // Offer the test to the groups and take the random state back
+    group_randstate = process::self().get_randstate();
+    group_turn = 0;
+    wait (group_turn == int'(GroupCount));
+    process::self().set_randstate(group_randstate);
+    if (!group_found) begin
+      $display("unknown test %s", test_name);
+      $fatal(1, "unknown test");
     end
     end_test();
   end
