@@ -58,6 +58,48 @@ Every run starts from random state (``+verilator+rand+reset+2``) with
 assertions enabled (``--assert``). The seed selects the random streams and the
 BFM randomness, so a run is repeatable.
 
+Test groups
+~~~~~~~~~~~
+
+The test tasks are kept in groups, one included file per group, and every
+group has its own initial block in ``tb_top``. Verilator inlines every task
+into the process that calls it, so each group becomes one C++ coroutine.
+Verilator's output splitting places these coroutines in separate files, which
+compile in parallel. ``run_top.sh`` and ``soak.sh`` compile the files that
+hold the initial blocks of ``tb_top`` at ``-O0`` and start them first.
+
+After reset the main initial block offers the test name to the groups one at
+a time, in the order of ``test_group_e``. Each group's dispatch task (for
+example ``run_bf16_test``) either runs the test of that name and sets
+``found``, or clears ``found``, and the turn passes on until a group has run
+the test. A name that no group knows ends the run with ``unknown test``. The
+process random state (``get_randstate``) is handed on with the turn, so a
+test draws the same ``$urandom`` values and object seeds as it would in a
+single process.
+
+To add a test file (``spw_zvbb_tests.svh``, for example):
+
+#. Write its dispatch task, ``run_zvbb_test(string name, output bit found)``,
+   with a ``case`` on the name that ends in ``default: found = 1'b0;``. It
+   must not call the dispatch task of another group, because Verilator would
+   then inline that group's tests into this group's coroutine.
+#. Add ``GroupZvbb`` to ``test_group_e`` in ``tb_top.sv``, before
+   ``GroupCount`` and at the place where its names are to be tried.
+#. Include the file in ``tb_top.sv`` and place an initial block after the
+   include, as the BF16 group does:
+
+   .. code-block:: systemverilog
+
+      `include "spw_zvbb_tests.svh"
+      initial begin
+        bit found;
+        take_turn(GroupZvbb);
+        run_zvbb_test(test_name, found);
+        pass_turn(found);
+      end
+
+#. Add the tests to ``dv/tests/cases/top_tests.txt``.
+
 How the checking works
 ----------------------
 
@@ -1098,12 +1140,56 @@ way.
 Run time
 ~~~~~~~~
 
-The tests run on the coverage build, compiled at ``-O1`` except its
-test-task block, which is one generated file of 33 MB and is compiled alone
-at ``-O0``. In the clean-clone ``.ci/run`` of the current tree (README,
-Measured results) the build took 1,331 s, the 136 top-level tests 109 s on
-eight jobs, and the longest test ``stress_drain_elem`` seed 321 110 s. The
-build sets the length of CI.
+The tests run on the coverage build, which is compiled at ``-O1`` except the
+initial blocks of ``tb_top`` (see Test groups) at ``-O0``. In the clean-clone
+``.ci/run`` of the tree before the test groups were split (README, Measured
+results), the build took 1,331 s, the 136 top-level tests 109 s on eight
+jobs, and the longest test ``stress_drain_elem`` seed 321 110 s. The build
+then set the length of CI, because one generated file of 33 MB held every
+test task as one coroutine and was compiled alone at ``-O0``.
+
+The table gives cold builds of ``make tb-top`` with ``JOBS=3`` and without
+``ccache`` (``CCACHE_DISABLE=1 JOBS=3 make tb-top`` from an empty
+``build/tb``), taken with ``/usr/bin/time -v`` on the shared 8-core machine
+at a load of 12 to 19. The wall-clock time follows that load, so the CPU
+time (user and system) compares better. Peak memory is the largest
+resident size of one process.
+
+.. list-table:: Coverage build of ``tb_top`` at ``JOBS=3``
+   :header-rows: 1
+
+   * - Structure
+     - Wall clock
+     - CPU
+     - Peak memory
+     - Largest test file
+   * - Every test task in one initial block
+     - 965 s
+     - 1,417 s
+     - 3.7 GiB (gcc on the test file)
+     - 33 MB, 329 s of CPU at ``-O0`` when compiled alone
+   * - One initial block per test group, first build
+     - 1,165 s
+     - 1,324 s
+     - 1.9 GiB (Verilator)
+     - 8.6 MB
+   * - One initial block per test group, as committed
+     - 870 s
+     - 1,318 s
+     - 1.9 GiB (Verilator)
+     - 8.6 MB, 46 s of CPU at ``-O0``
+
+The two grouped builds differ only in the order of the includes in
+``tb_top.sv``. In the committed build, Verilator took 195 s of CPU, the 425
+compiles 1,115 s, and the eight test-group files 149 s together. A build
+with ``-j8`` has not been measured on the split structure.
+
+Verilator's ``no_inline`` control-file command with ``-task`` stops with
+``Unsupported: no_inline for tasks`` in version 5.052. The
+``/*verilator no_inline_task*/`` metacomment is accepted, but every test
+task that reads or writes a module variable then stops with ``IMPURE``, and
+Verilator's manual warns that a simulation with that warning waived may
+differ from other simulators. Neither was used.
 
 Soak
 ----
@@ -1141,17 +1227,18 @@ soak seed fails, add it to the test list, and list it in
 The soak builds its own ``tb_top`` in ``build/soak``, without coverage and
 with the C++ at ``-O1`` (``SOAK_OPT``), and with its own main
 (``dv/tb/soak_main.cpp``), which ends a run on a failed assertion exactly as
-the coverage build does. Only the object of the ``tb_top`` initial block
-(``Vtb_top_tb_top__0.cpp``, 22 MB, which holds every test task in one
-coroutine) is compiled at ``-O0``, because gcc had not finished it after 18
-CPU minutes at ``-O1``.
+the coverage build does. The objects of the ``tb_top`` initial blocks, which
+hold the test groups, are compiled at ``-O0`` as in the coverage build. When
+every test task was still in one initial block, gcc had not finished that
+file (22 MB in the soak build) after 18 CPU minutes at ``-O1``.
 
 Build and run time
 ~~~~~~~~~~~~~~~~~~
 
 The figures were taken on the shared 8-core machine at a load of 20 to 40,
-with every build and run at ``nice 19``, so the wall-clock times are long and
-only the CPU times compare well.
+while every test task was still in one initial block and with every build
+and run at ``nice 19``, so the wall-clock times are long and only the CPU
+times compare well.
 
 .. list-table:: Soak build against the coverage build
    :header-rows: 1
@@ -1165,7 +1252,7 @@ only the CPU times compare well.
    * - Whole build
      - 1,167 s at one job, with most objects from the shared ``ccache``
      - about 80 minutes at 3 jobs, of which the C++ took about 70
-   * - ``Vtb_top_tb_top__0.cpp`` alone
+   * - The single test-task file of the earlier build alone
      - not measured
      - 255 s of CPU at ``-O0``, more than 18 CPU minutes at ``-O1``
    * - ``random_int`` seed 11

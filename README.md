@@ -145,8 +145,14 @@ job slots with every unit target.
 | `make netlist-test` | The FP and integer units' testbenches on their ASAP7 synthesis netlists in Verilator, from random flop state (outside CI) |
 | `make netlist-reset` | Icarus runs of eight unit netlists from X through reset and their first operations (outside CI) |
 
-The top-level testbench `tb_top` is built once at `-O1`, with its test-task
-block at `-O0`, with Verilator's line and user coverage and the cover points, in `build/tb/obj` (`make tb-top`).
+The top-level testbench `tb_top` is built once at `-O1`, with Verilator's
+line and user coverage and the cover points, in `build/tb/obj`
+(`make tb-top`). Every group of test tasks runs in its own initial block, so
+Verilator emits each group as a coroutine in a file of its own, and these
+files are compiled at `-O0` in parallel (doc/verification.rst, Test groups).
+A cold build with `CCACHE_DISABLE=1 JOBS=3 make tb-top` took 870 s and
+1,318 s of CPU on the shared machine, against 965 s and 1,417 s with every
+test task in one initial block (doc/verification.rst, Run time).
 `make test-top` and the replay tests of `make test-sw` run on that build, and
 every top-level test writes its coverage data beside its log. `make coverage`
 takes the data of the last `make test-top` run when that run finished on the
@@ -201,9 +207,12 @@ test is in the known-failure list.
 | `make mutants`, beside the other steps at the lowest priority | 1,670 s |
 | Whole `.ci/run`, with the package installation | 1,682 s |
 
-The `tb_top` build is the critical path. Nearly all of it is one generated
-file of 33 MB, the initial block that holds every test task as one
-coroutine, which is compiled alone at `-O0`.
+These steps were measured before the test groups were split. The `tb_top`
+build was then the critical path, and nearly all of it was one generated
+file of 33 MB, the single initial block that held every test task as one
+coroutine, compiled alone at `-O0`. The split build has been measured with
+`make tb-top` only (doc/verification.rst, Run time). The clean-clone
+`.ci/run` has not been repeated since.
 
 Outside CI, `make soak SOAK_BASE=8000 SOAK_COUNT=20 SOAK_STRESS_COUNT=3`
 ran 265 top-level runs on fresh seeds of the release 1.0 tree with none
@@ -408,10 +417,11 @@ Verification limits:
   zero only, because the testbench does not model the permute unit's
   request and data protocol.
 - The clean-clone `.ci/run` took 28.0 minutes, just under the half hour
-  that CI aims at. Its critical path is the coverage build of `tb_top`
-  (1,331 s), nearly all of it one 33 MB generated file that holds every test
-  task, beside `make mutants` (1,670 s). Every new test task makes that file
-  longer.
+  that CI aims at, before the test groups were split. Its critical path was
+  the coverage build of `tb_top` (1,331 s), beside `make mutants`
+  (1,670 s). The run has not been repeated on the split build, so its
+  length now is not known. `make mutants` alone took longer than the
+  build then.
 
 ## Documents
 
