@@ -18,7 +18,7 @@ verilator=${VERILATOR:-verilator}
 
 # Build tb_top without coverage and with optimized C++, because hundreds of runs follow. The
 # cover points stay in, because tb_top binds them, but nothing counts them. The initialization code
-# and every fast file past 8 MB, the initial block of tb_top, are compiled at -O0 as in run_top.sh.
+# and the initial blocks of tb_top, which hold the test groups, are compiled at -O0 as in run_top.sh.
 build_top() {
   local sources started object
   local -a large overrides=()
@@ -30,8 +30,8 @@ build_top() {
   if ! { "$verilator" --cc --exe --timing --assert --top-module tb_top -Mdir "$build/obj" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$slow_opt" rtl/lint/verilator.vlt $sources \
     dv/coverage/spw_cover.sv "$PWD/dv/tb/soak_main.cpp" &&
-    mapfile -t large < <(find "$build/obj" -maxdepth 1 -name 'Vtb_top_*.cpp' ! -name '*__Slow.cpp' \
-      -size +8M -printf '%f\n' | sed 's/\.cpp$/.o/' | LC_ALL=C sort) &&
+    mapfile -t large < <(grep -l '_eval_initial__TOP__tb_top__' "$build"/obj/Vtb_top_tb_top__*.cpp |
+      grep -v '__Slow\.cpp$' | xargs -r ls -S | xargs -r -n1 basename | sed 's/\.cpp$/.o/') &&
     for object in "${large[@]}"; do
       overrides+=(--eval="$object: private override OPT_FAST := -O0" \
         --eval="$object: private override VK_PCH_I_FAST :=")
