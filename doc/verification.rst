@@ -1023,7 +1023,7 @@ Results
 
 The figures below come from ``make test-top`` on the current tree. That run
 passed 136 tests and the BFM self-test, and none failed. The known-failure
-list is empty, and every measurement meets its target. The test lines and
+list was then empty, and every measurement meets its target. The test lines and
 the closing count are printed by every run of ``make test-top``, so check
 the log of your own run for the current state.
 
@@ -1184,6 +1184,12 @@ The two grouped builds differ only in the order of the includes in
 compiles 1,115 s, and the eight test-group files 149 s together. A build
 with ``-j8`` has not been measured on the split structure.
 
+On the committed build, ``JOBS=3 bash dv/tb/run_top.sh build/tb`` ended
+with 137 passed and 0 failed (136 tests and the BFM self-test), and the log
+of every one of the 136 tests was identical to its log on the one-block
+build. ``make coverage`` gave the same report (99.7% of lines, 98.1% of
+branches, 110 of 110 cover points), and ``make test-sw`` passed 7 of 7.
+
 Verilator's ``no_inline`` control-file command with ``-task`` stops with
 ``Unsupported: no_inline for tasks`` in version 5.052. The
 ``/*verilator no_inline_task*/`` metacomment is accepted, but every test
@@ -1288,12 +1294,60 @@ on the soak build at ``-O1`` with ``SOAK_JOBS=2``.
      - 265
      - 0
 
+The soak of the current tree ran in three parts on one soak build at
+``-O1``, each with ``SOAK_JOBS=2``. The first two also ran the ten seeds of
+``dv/tests/cases/soak_tests.txt``. The third was limited with ``SOAK_TESTS``
+to the thirteen random tests.
+
+.. list-table:: Soak of the current tree
+   :header-rows: 1
+
+   * - Command
+     - Fresh seeds
+     - Runs
+     - Failed
+     - CPU time
+   * - ``make soak SOAK_BASE=9000 SOAK_COUNT=30 SOAK_STRESS_COUNT=4 SOAK_JOBS=2``
+     - 9000 to 9029 of every random test, 9000 to 9003 of every stress test
+     - 420
+     - 0
+     - 2,550 s
+   * - ``make soak SOAK_BASE=9100 SOAK_COUNT=45 SOAK_STRESS_COUNT=6 SOAK_JOBS=2``
+     - 9100 to 9144 of every random test, 9100 to 9105 of every stress test
+     - 625
+     - 1 (``random_mixed`` seed 9143)
+     - 3,474 s
+   * - ``make soak SOAK_BASE=9200 SOAK_COUNT=8 SOAK_STRESS_COUNT=0 SOAK_JOBS=2 SOAK_TESTS="..."``
+     - 9200 to 9207 of every random test
+     - 104
+     - 0
+     - 434 s
+
+Together the runs took 6,457 s of CPU (107.6 minutes) and the soak build
+1,115 s (13.1 minutes of wall-clock time at two jobs), so the soak used 126
+minutes of machine time in all. The failing seed was run once more and
+failed in the same way, and it is now in the test list and the
+known-failure list (see Known issues). The closing summary of the first
+part was not printed, because ``dv/tb/soak.sh`` was changed on disk while
+the runs went on and bash reads a script as it runs it. Its counts come from
+``build/soak/results_9000.txt``, which holds one ``PASS`` line for each of
+the 420 runs. Do not edit ``dv/tb/soak.sh`` while a soak runs.
+
 Known issues
 ------------
 
 Each line of ``dv/tests/cases/known_failures.txt`` names a test that fails
 against the current design and why. ``make test-top`` prints these as known
-failures and does not fail on them. The list is empty.
+failures and does not fail on them. It holds one test.
+
+``random_mixed`` seed 9143 came from the soak of the current tree. A
+``vlm.v v14`` from the unaligned address ``0x100049ab`` at ``vstart`` 5
+leaves bytes 5 to 7 of ``v14`` different from the reference model, and the
+first mismatch is reported in cycle 8,021 at the third register dump. The
+run repeats exactly, on the soak build and on the coverage build. With
+``+locate`` the first difference is found right after that ``vlm.v``, whose
+``vstart`` of 5 was written by ``csrrwi`` two instructions before it.
+Whether the design or the model is wrong has not been decided.
 
 Watchdogs
 ~~~~~~~~~

@@ -179,7 +179,7 @@ Every figure below is of the current tree unless its row says otherwise.
 
 A clean-clone `.ci/run` with an empty HOME passed in 28.0 minutes on the
 8-core development machine, while a synthesis of `spw_lane` shared it. No
-test is in the known-failure list.
+test was then in the known-failure list.
 
 | Target | Result |
 |---|---|
@@ -216,10 +216,9 @@ coroutine, compiled alone at `-O0`. The split build has been measured with
 
 Outside CI, `make soak SOAK_BASE=8000 SOAK_COUNT=20 SOAK_STRESS_COUNT=3`
 ran 265 top-level runs on fresh seeds of the release 1.0 tree with none
-failed (doc/verification.rst, Soak results). The soak was not repeated on
-the current tree. The dispatch and chaining changes were run on 46 and 16
-fresh seeds of the random and stress tests on plain `-O1` builds, and none
-failed.
+failed. On the current tree, three soaks from `SOAK_BASE` 9000 up ran
+1,149 runs, and one failed (`random_mixed` seed 9143, under Known issues).
+See doc/verification.rst, Soak results.
 
 ### Performance
 
@@ -310,7 +309,12 @@ No valid, ready or control output of the eight netlists was X after reset.
 
 ## Known issues
 
-No test is known to fail: `dv/tests/cases/known_failures.txt` is empty.
+One test is known to fail (`dv/tests/cases/known_failures.txt`):
+
+- `random_mixed` seed 9143, found by the soak of the current tree. A
+  `vlm.v` from an unaligned address at `vstart` 5 leaves bytes 5 to 7 of its
+  destination different from the reference model. Whether the design or the
+  model is wrong has not been decided.
 
 Missed budgets and targets:
 
