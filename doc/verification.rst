@@ -1184,11 +1184,20 @@ The two grouped builds differ only in the order of the includes in
 compiles 1,115 s, and the eight test-group files 149 s together. A build
 with ``-j8`` has not been measured on the split structure.
 
+Compiled alone at ``-O1``, the largest test-group file took 260 s of CPU
+against 46 s at ``-O0``, so the test groups stay at ``-O0``. Verilator with
+``--verilate-jobs 2`` wrote exactly the same C++ in 178 s (172 s of CPU)
+against 214 s (195 s of CPU) in the committed build, at a different load.
+It was not adopted.
+
 On the committed build, ``JOBS=3 bash dv/tb/run_top.sh build/tb`` ended
 with 137 passed and 0 failed (136 tests and the BFM self-test), and the log
 of every one of the 136 tests was identical to its log on the one-block
 build. ``make coverage`` gave the same report (99.7% of lines, 98.1% of
 branches, 110 of 110 cover points), and ``make test-sw`` passed 7 of 7.
+After ``random_mixed`` seed 9143 joined the list, the same command printed
+it as a known failure and ended with 137 passed and 0 failed, and
+``make coverage`` on its 137 data files gave the same figures.
 
 Verilator's ``no_inline`` control-file command with ``-task`` stops with
 ``Unsupported: no_inline for tasks`` in version 5.052. The
