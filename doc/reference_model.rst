@@ -4,10 +4,11 @@ Reference model
 The reference model is a SystemVerilog package, ``spw_ref_pkg``, that
 executes one vector instruction at a time on architectural state. It is
 written from the RISC-V V specification 1.0, Zvfh, the RISC-V BF16
-extensions specification and IEEE 754-2019, never from the RTL, and it is the
+extensions specification, the RISC-V vector cryptography specification
+(Zvbb and Zvbc) and IEEE 754-2019, never from the RTL, and it is the
 source of expected values for every checker that compares the block's
 registers, memory, reports and error record. It has the configuration of the
-block: VLEN 512, ELEN 64, Zvfh, Zvfbfmin and Zvfbfwma.
+block: VLEN 512, ELEN 64, Zvfh, Zvfbfmin, Zvfbfwma, Zvbb and Zvbc.
 
 You compile it with the file list ``dv/ref/ref.f``, which pulls in the shared
 packages of ``rtl/pkg`` and then the three model packages:
@@ -230,6 +231,8 @@ Legality
   ``vfwcvt.f.x[u].v`` and ``vfncvt[.rtz].x[u].f.w``, widening FP at SEW 64,
   ``vfwcvt.f.f.v`` and FP-producing narrowing converts at SEW 8, and the
   four BF16 instructions at any SEW other than 16
+* ``vclmul`` and ``vclmulh`` at any SEW other than 64, and ``vwsll`` at
+  SEW 64 (see Zvbb and Zvbc instructions)
 * an ``frm`` of 5, 6 or 7 for instructions whose result can depend on the
   rounding mode: FP add, subtract, multiply, divide, square root, every FMA,
   ``vfrec7``, FP and integer conversions that round (not the ``rtz`` and
@@ -308,6 +311,93 @@ Inside ``spw_ref_fp_pkg`` BF16 is the constant ``REF_FMT_BF16``, code 0 of
 so the conversions are ``fp_convert`` and the multiply-add is ``fp_fma``
 with a BF16 source format and an FP32 destination.
 
+Zvbb and Zvbc instructions
+--------------------------
+
+The model decodes and executes every instruction of Zvbb (which contains
+Zvkb) and Zvbc. They are masked, use ``vstart`` and ``vl`` and leave tail
+and inactive elements undisturbed like every integer instruction, and
+``vill`` makes them illegal. Single-width forms need aligned groups and allow
+any overlap of ``vd`` with a source. ``vwsll`` takes exactly the rules of
+``vwaddu``: SEW at most 32, LMUL at most 4, ``vd`` aligned to twice LMUL,
+and a source may overlap ``vd`` only in its highest registers and only at
+LMUL 1 or more. ``vclmul`` and ``vclmulh`` are reserved unless SEW is 64.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - funct6
+     - funct3
+     - ``vs1`` field
+     - Result of element ``i``
+   * - ``vandn.vv``, ``.vx``
+     - 000001
+     - OPIVV, OPIVX
+     - ``vs1`` or ``rs1``
+     - ``vs2[i] & ~op1``, with ``rs1`` truncated to SEW
+   * - ``vbrev8.v``
+     - 010010
+     - OPMVV
+     - 01000
+     - the bits of each byte reversed
+   * - ``vrev8.v``
+     - 010010
+     - OPMVV
+     - 01001
+     - the bytes of the element reversed
+   * - ``vbrev.v``
+     - 010010
+     - OPMVV
+     - 01010
+     - the bits of the element reversed
+   * - ``vclz.v``, ``vctz.v``
+     - 010010
+     - OPMVV
+     - 01100, 01101
+     - leading or trailing zero count, SEW for zero
+   * - ``vcpop.v``
+     - 010010
+     - OPMVV
+     - 01110
+     - number of set bits
+   * - ``vrol.vv``, ``.vx``
+     - 010101
+     - OPIVV, OPIVX
+     - ``vs1`` or ``rs1``
+     - ``vs2[i]`` rotated left by the amount modulo SEW
+   * - ``vror.vv``, ``.vx``
+     - 010100
+     - OPIVV, OPIVX
+     - ``vs1`` or ``rs1``
+     - ``vs2[i]`` rotated right by the amount modulo SEW
+   * - ``vror.vi``
+     - 01010 and immediate bit 5
+     - OPIVI
+     - immediate bits 4:0
+     - ``vs2[i]`` rotated right by the 6-bit immediate modulo SEW
+   * - ``vwsll.vv``, ``.vx``, ``.vi``
+     - 110101
+     - OPIVV, OPIVX, OPIVI
+     - ``vs1``, ``rs1`` or a 5-bit unsigned immediate
+     - ``vs2[i]`` zero-extended to 2*SEW and shifted left by the amount
+       modulo 2*SEW
+   * - ``vclmul.vv``, ``.vx``
+     - 001100
+     - OPMVV, OPMVX
+     - ``vs1`` or ``rs1``
+     - low 64 bits of the carry-less product
+   * - ``vclmulh.vv``, ``.vx``
+     - 001101
+     - OPMVV, OPMVX
+     - ``vs1`` or ``rs1``
+     - high 64 bits of the carry-less product
+
+``vandn`` and ``vrol`` have no ``.vi`` form, so funct6 000001 of OPIVI
+stays reserved, and funct6 010101 of OPIVI is ``vror.vi`` with immediate bit
+5 set. The ``vs1`` values under funct6 010010 of OPMVV that neither the V
+specification nor Zvbb uses (01011 and 01111, for example) stay reserved.
+
 Reductions
 ----------
 
@@ -353,19 +443,24 @@ The first compares results and flags bit for bit with softfloat vectors,
   infinite and NaN accumulators followed by 3,000 random multiply-adds
 
 The second part runs 100 vectors per operation and SEW from
-``dv/unit/ref_fp/gen_ref_int_vectors.py`` through ``step`` for 69 integer,
-widening, narrowing and fixed-point operations (25,700 vectors with random
-``vxrm`` and carry). Their expected values come from the formulas of the
-specification evaluated on unbounded integers in Python. It then runs 300
+``dv/unit/ref_fp/gen_ref_int_vectors.py`` through ``step`` for 89 integer,
+widening, narrowing, fixed-point, Zvbb and Zvbc operations and forms (32,200
+vectors with random ``vxrm`` and carry, ``vclmul`` and ``vclmulh`` at SEW 64
+only). Their expected values come from the formulas of the specification
+evaluated on unbounded integers in Python. The Zvbb and Zvbc forms are
+written there a second time, with string and byte reversals, ``bit_length``
+and a shift-and-XOR product, and their ``.vx`` forms take all 64 bits of
+``rs1`` so that amounts at and past SEW and 2*SEW occur. It then runs 300
 cases of each FP reduction from ``dv/unit/ref_fp/gen_ref_red_vectors.py``
 through ``step`` (1,800 in all), at SEW 16 to 64, LMUL 1/2 to 8, random
 ``vl``, masks (some with no active element), all five rounding modes and
 one case in four rich in NaNs. The script computes the expected result and
 flags with softfloat, in element order for the ordered sums and in the fold
 and tree order above for the others. Last in this part,
-``dv/unit/ref_fp/gen_ref_int_groups.py`` gives 952 cases of the 32 multiply,
-divide and fixed-point operations over whole register groups, at every SEW
-and LMUL 1/8 to 8 (4 for widening and narrowing), with random ``vl``,
+``dv/unit/ref_fp/gen_ref_int_groups.py`` gives 1,472 cases of the 32 multiply,
+divide and fixed-point operations and the 20 Zvbb and Zvbc forms over whole
+register groups, at every SEW and LMUL 1/8 to 8 (4 for widening and
+narrowing), with random ``vl``,
 ``vstart`` (also at and past ``vl``), masks and ``vxrm``, and edge operands
 in a third of the elements. The script applies the formulas of the
 integer vectors to the active body elements and leaves every other byte of
@@ -379,7 +474,10 @@ boxing) and checks the worked examples of the specification (``viota``,
 reserved SEW, LMUL 8, alignment, overlap, masked v0 and ``frm`` rule of the
 four instructions, the improperly boxed ``.vf`` scalar above, a subnormal
 and a signaling NaN widened, and a tie at the largest finite value narrowed
-in RNE and RTZ. Last, it runs 20,000 random
+in RNE and RTZ. The Zvbb and Zvbc cases check every encoding of the table
+above at every SEW, the neighbouring reserved encodings, ``vill``, masked
+writes of v0, alignment at LMUL 4 and 8, and each legal and illegal
+``vwsll`` overlap. Last, it runs 20,000 random
 instruction words on random state with faulting pages and an error beat, and
 checks that every illegal instruction changes nothing, that every completed
 instruction leaves ``vstart`` at 0, that every trap has a memory cause and

@@ -780,6 +780,98 @@ module spw_cover
     instruction_at_reserved_sew: cross bf16_instruction, reserved_sew;
   endgroup
 
+  covergroup zvbb_ops with function sample (
+      logic [3:0] operation, logic [1:0] sew_code, logic [2:0] vlmul, bit unmasked
+  );
+    zvbb_instruction: coverpoint operation {
+      bins vandn = {0};
+      bins vbrev = {1};
+      bins vbrev8 = {2};
+      bins vrev8 = {3};
+      bins vclz = {4};
+      bins vctz = {5};
+      bins vcpop_v = {6};
+      bins vrol = {7};
+      bins vror = {8};
+    }
+    sew: coverpoint sew_code {bins e8 = {0}; bins e16 = {1}; bins e32 = {2}; bins e64 = {3};}
+    lmul: coverpoint vlmul {
+      bins m1 = {3'b000};
+      bins m2 = {3'b001};
+      bins m4 = {3'b010};
+      bins m8 = {3'b011};
+    }
+    mask: coverpoint unmasked {bins masked = {0}; bins unmasked = {1};}
+    instruction_at_sew: cross zvbb_instruction, sew;
+    instruction_at_lmul: cross zvbb_instruction, lmul;
+    instruction_by_mask: cross zvbb_instruction, mask;
+  endgroup
+
+  covergroup zvbb_amounts with function sample (logic [1:0] form, logic [1:0] amount_range);
+    shift_form: coverpoint form {bins vrol_vx = {0}; bins vror_vx = {1}; bins vwsll_vx = {2};}
+    amount: coverpoint amount_range {
+      bins below_sew = {0};
+      bins at_or_past_sew = {1};
+      bins at_or_past_twice_sew = {2};
+    }
+    form_by_amount: cross shift_form, amount;
+  endgroup
+
+  covergroup zvbb_vror_imm with function sample (bit imm_bit5);
+    imm_high: coverpoint imm_bit5 {bins clear = {0}; bins set = {1};}
+  endgroup
+
+  covergroup zvbb_wsll with function sample (
+      logic [1:0] sew_code, logic [2:0] vlmul, bit unmasked, logic [1:0] overlap
+  );
+    sew: coverpoint sew_code {bins e8 = {0}; bins e16 = {1}; bins e32 = {2};}
+    lmul: coverpoint vlmul {
+      bins mf8 = {3'b101};
+      bins mf4 = {3'b110};
+      bins mf2 = {3'b111};
+      bins m1 = {3'b000};
+      bins m2 = {3'b001};
+      bins m4 = {3'b010};
+    }
+    mask: coverpoint unmasked {bins masked = {0}; bins unmasked = {1};}
+    legal_overlap: coverpoint overlap {bins none = {0}; bins vs2_high = {1}; bins vs1_high = {2};}
+    sew_by_lmul: cross sew, lmul;
+    sew_by_mask: cross sew, mask;
+  endgroup
+
+  covergroup zvbc_ops with function sample (logic [1:0] operation, logic [2:0] vlmul, bit unmasked);
+    zvbc_instruction: coverpoint operation {
+      bins vclmul_vv = {0};
+      bins vclmul_vx = {1};
+      bins vclmulh_vv = {2};
+      bins vclmulh_vx = {3};
+    }
+    lmul: coverpoint vlmul {
+      bins m1 = {3'b000};
+      bins m2 = {3'b001};
+      bins m4 = {3'b010};
+      bins m8 = {3'b011};
+    }
+    mask: coverpoint unmasked {bins masked = {0}; bins unmasked = {1};}
+    instruction_at_lmul: cross zvbc_instruction, lmul;
+    instruction_by_mask: cross zvbc_instruction, mask;
+  endgroup
+
+  covergroup zvb_illegal with function sample (logic [3:0] rule);
+    reserved_case: coverpoint rule {
+      bins vclmul_e8 = {0};
+      bins vclmul_e16 = {1};
+      bins vclmul_e32 = {2};
+      bins vwsll_e64 = {3};
+      bins vwsll_m8 = {4};
+      bins vwsll_source_low = {5};
+      bins vwsll_fractional_source = {6};
+      bins vwsll_misaligned = {7};
+      bins masked_v0_destination = {8};
+      bins vill = {9};
+    }
+  endgroup
+
   smoke smoke_cov = new();
   reset_first_cycle reset_first_cycle_cov = new();
   reset_mid_traffic reset_mid_traffic_cov = new();
@@ -815,6 +907,12 @@ module spw_cover
   bf16_narrow bf16_narrow_cov = new();
   bf16_scalar bf16_scalar_cov = new();
   bf16_illegal_sew bf16_illegal_sew_cov = new();
+  zvbb_ops zvbb_ops_cov = new();
+  zvbb_amounts zvbb_amounts_cov = new();
+  zvbb_vror_imm zvbb_vror_imm_cov = new();
+  zvbb_wsll zvbb_wsll_cov = new();
+  zvbc_ops zvbc_ops_cov = new();
+  zvb_illegal zvb_illegal_cov = new();
 
   // ---------------------------------------------------------------------------
   // Port tracking
@@ -983,6 +1081,7 @@ module spw_cover
     if (is_vector_mem(insn) && element_wise(insn)) sample_element_wise(issue, report);
     if (is_arith(insn)) sample_arith(issue, done, illegal);
     if (is_arith(insn)) sample_bf16(issue, done, illegal);
+    if (is_arith(insn)) sample_zvb(issue, done, illegal);
     sample_bad_input(issue, report);
     if (done && is_load(insn) && insn[27:26] == 2'b00 && insn[24:20] == 5'b10000) begin
       trim_check = 1'b1;
@@ -1556,6 +1655,106 @@ module spw_cover
     bf16_narrow_cov.sample(model_frm(), 2'd0);
     if (overflows) bf16_narrow_cov.sample(model_frm(), 2'd1);
     if (subnormal) bf16_narrow_cov.sample(model_frm(), 2'd2);
+  endfunction
+
+  // Zvbb and Zvbc operation of an OP-V word: 0 to 8 for the Zvbb forms, 9 vwsll, 10 vclmul,
+  // 11 vclmulh, -1 for any other
+  function automatic int zvb_operation(logic [31:0] insn);
+    logic [2:0] f3;
+    logic [5:0] f6;
+    f3 = funct3(insn);
+    f6 = funct6(insn);
+    if (f3 inside {OPIVV, OPIVX} && f6 == 6'b000001) return 0;
+    if (f3 == OPMVV && f6 == 6'b010010) begin
+      case (insn[19:15])
+        5'b01010: return 1;
+        5'b01000: return 2;
+        5'b01001: return 3;
+        5'b01100: return 4;
+        5'b01101: return 5;
+        5'b01110: return 6;
+        default: return -1;
+      endcase
+    end
+    if (f3 inside {OPIVV, OPIVX} && f6 == 6'b010101) return 7;
+    if (f3 inside {OPIVV, OPIVX, OPIVI} && f6 == 6'b010100) return 8;
+    if (f3 == OPIVI && f6 == 6'b010101) return 8;
+    if (f3 inside {OPIVV, OPIVX, OPIVI} && f6 == 6'b110101) return 9;
+    if (f3 inside {OPMVV, OPMVX} && f6 == 6'b001100) return 10;
+    if (f3 inside {OPMVV, OPMVX} && f6 == 6'b001101) return 11;
+    return -1;
+  endfunction
+
+  // Reserved case of a Zvbb or Zvbc instruction reported illegal, -1 if none applies
+  function automatic int zvb_illegal_rule(logic [31:0] insn, int operation);
+    int lmul;
+    int vd;
+    int vs2;
+    int vs1;
+    int dst_regs;
+    int src_regs;
+    if (model_vill()) return 9;
+    lmul = model_vlmul() [2] ? int'(model_vlmul()) - 8 : int'(model_vlmul());
+    vd = int'(insn[11:7]);
+    vs2 = int'(insn[24:20]);
+    vs1 = int'(insn[19:15]);
+    if (operation >= 10 && model_sew() != 64) return int'(width_code(model_sew()));
+    if (operation == 9) begin
+      if (model_sew() == 64) return 3;
+      if (lmul == 3) return 4;
+      dst_regs = (lmul + 1 > 0) ? 1 << (lmul + 1) : 1;
+      src_regs = (lmul > 0) ? 1 << lmul : 1;
+      if (vd % dst_regs != 0 || vs2 % src_regs != 0) return 7;
+      if (funct3(insn) == OPIVV && vs1 % src_regs != 0) return 7;
+      if (vs2 == vd || (funct3(insn) == OPIVV && vs1 == vd)) return (lmul < 0) ? 6 : 5;
+    end
+    if (!insn[25] && vd == 0) return 8;
+    return -1;
+  endfunction
+
+  // Shapes, amounts and reserved cases of the Zvbb and Zvbc instructions
+  function automatic void sample_zvb(issue_t issue, bit done, bit illegal);
+    int operation;
+    int rule;
+    logic [1:0] overlap;
+    logic [63:0] amount;
+    int unsigned sew;
+    operation = zvb_operation(issue.insn);
+    if (operation < 0) return;
+    sew = model_sew();
+    if (illegal) begin
+      rule = zvb_illegal_rule(issue.insn, operation);
+      if (rule >= 0) zvb_illegal_cov.sample(4'(rule));
+      return;
+    end
+    if (!done) return;
+    if (operation <= 8) begin
+      zvbb_ops_cov.sample(4'(operation), width_code(sew), model_vlmul(), issue.insn[25]);
+    end
+    if (operation >= 10) begin
+      zvbc_ops_cov.sample(2'((operation - 10) * 2 + (funct3(issue.insn) == OPMVX)), model_vlmul(),
+                          issue.insn[25]);
+    end
+    if (operation == 8 && funct3(issue.insn) == OPIVI) zvbb_vror_imm_cov.sample(issue.insn[26]);
+
+    // Scalar amounts against SEW and 2*SEW
+    if (funct3(issue.insn) == OPIVX && operation inside {7, 8, 9}) begin
+      amount = issue.rs1;
+      zvbb_amounts_cov.sample((operation == 7) ? 2'd0 : (operation == 8) ? 2'd1 : 2'd2,
+                              (amount >= 64'(2 * sew)) ? 2'd2 : (amount >= 64'(sew)) ? 2'd1 : 2'd0);
+    end
+
+    // A source register in the upper half of the vwsll destination
+    if (operation == 9) begin
+      overlap = 2'd0;
+      if (issue.insn[24:20] > issue.insn[11:7] &&
+          int'(issue.insn[24:20]) < int'(issue.insn[11:7]) + 2 * model_lmul_registers())
+        overlap = 2'd1;
+      if (funct3(issue.insn) == OPIVV && issue.insn[19:15] > issue.insn[11:7] &&
+          int'(issue.insn[19:15]) < int'(issue.insn[11:7]) + 2 * model_lmul_registers())
+        overlap = 2'd2;
+      zvbb_wsll_cov.sample(width_code(sew), model_vlmul(), issue.insn[25], overlap);
+    end
   endfunction
 
   // Operand kinds of every active element, and the rounding mode in force

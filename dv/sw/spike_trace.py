@@ -93,7 +93,7 @@ def main():
     # Run the program
     log_path = args.out + ".spike.log"
     with open(log_path, "w") as log:
-        result = subprocess.run([args.spike, "--isa=rv64gcv_zvfh_zvfbfmin_zvfbfwma_zvl512b", "--log-commits",
+        result = subprocess.run([args.spike, "--isa=rv64gcv_zvfh_zvfbfmin_zvfbfwma_zvbb_zvbc_zvl512b", "--log-commits",
                                  f"--instructions={MAX_INSTRUCTIONS}", args.elf],
                                 stdout=subprocess.DEVNULL, stderr=log, timeout=60)
     if result.returncode != 0:

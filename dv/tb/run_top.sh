@@ -125,7 +125,7 @@ for source in dv/tests/cases/spike/*.S; do
   rm -f "$build/spike/$name.trace"
   if [ -z "$spike" ]; then
     echo "test-top: no Spike, so $name cannot be traced"
-  elif riscv64-unknown-elf-gcc -march=rv64gcv_zvfh -mabi=lp64d -nostdlib -nostartfiles \
+  elif riscv64-unknown-elf-gcc -march=rv64gcv_zvfh_zvbb_zvbc -mabi=lp64d -nostdlib -nostartfiles \
     -T dv/tests/cases/spike/link.ld "$source" -o "$build/spike/$name.elf" \
     >"$build/spike/$name.log" 2>&1 &&
     python3 dv/sw/spike_trace.py --spike "$spike" --elf "$build/spike/$name.elf" \

@@ -927,6 +927,9 @@ module tb_top;
   // BF16 tests
   `include "spw_bf16_tests.svh"
 
+  // Zvbb and Zvbc tests
+  `include "spw_zvbb_tests.svh"
+
   // Issue-ready, dispatch-stage and chaining tests
   `include "spw_timing_tests.svh"
 
@@ -966,8 +969,11 @@ module tb_top;
       run_timing_test(test_name);
     end else begin
       bit bf16_found;
+      bit zvbb_found;
+      zvbb_found = 1'b0;
       run_bf16_test(test_name, bf16_found);
-      if (!bf16_found) run_named_test(test_name);
+      if (!bf16_found) run_zvbb_test(test_name, zvbb_found);
+      if (!bf16_found && !zvbb_found) run_named_test(test_name);
     end
     end_test();
   end
