@@ -30,9 +30,15 @@
       "vctz": code = 5'b01101;
       default: code = 5'b01110;
     endcase
+    string mnemonic;
+    string mask_text;
+
+    // Keep the texts in string variables, because a conditional of two literals pads the shorter
+    mnemonic = (name == "vcpop.v") ? name : {name, ".v"};
+    mask_text = "";
+    if (masked) mask_text = ", v0.t";
     return make(enc_opv(Funct6Vxunary0, !masked, vs2, code, OpMvv, vd), 0, 0, 0,
-                $sformatf("%s%s v%0d, v%0d%s", name, (name == "vcpop.v") ? "" : ".v", vd, vs2,
-                          masked ? ", v0.t" : ""));
+                $sformatf("%s v%0d, v%0d%s", mnemonic, vd, vs2, mask_text));
   endfunction
 
   // Binary form by base name and form ("vv", "vx" or "vi"), src1 as vs1, rs1 or the immediate
@@ -43,6 +49,7 @@
     bit opm;
     int unsigned field1;
     logic [63:0] rs1;
+    string mask_text;
     opm = 1'b0;
     case (name)
       "vandn": funct6 = Funct6Vandn;
@@ -77,9 +84,10 @@
         field1 = src1;
       end
     endcase
+    mask_text = "";
+    if (masked) mask_text = ", v0.t";
     return make(enc_opv(funct6, !masked, vs2, field1, funct3, vd), rs1, 0, 0,
-                $sformatf("%s.%s v%0d, v%0d, %0h%s", name, form, vd, vs2, src1,
-                          masked ? ", v0.t" : ""));
+                $sformatf("%s.%s v%0d, v%0d, %0h%s", name, form, vd, vs2, src1, mask_text));
   endfunction
 
   // Forms of one binary instruction
