@@ -181,19 +181,20 @@ test is in the known-failure list.
 |---|---|
 | `make lint`, `make elab` | passed |
 | `make test`: `test-dispatch` | 467,867 passed, 0 failed |
-| `test-sequencer` | 19 passed, 0 failed |
+| `test-sequencer` | 20 passed, 0 failed |
 | `test-lsu` | 62 passed, 0 failed |
 | `test-fp_add`, `test-fma` | 141,027 and 156,699 passed, 0 failed |
 | `test-fdiv`, `test-fcvt` | 58,528 and 166,628 passed, 0 failed |
 | `test-int`, `test-lane` | 28,324 and 25,689 passed, 0 failed |
 | `test-permute` | 2,842 passed, 0 failed (28 cases reset in mid-instruction, 131 skipped because they need one register in two layouts, doc/permute.rst) |
+| `test-crypto` | 41,591 passed, 0 failed (the five crypto cores against the crypto reference package, doc/crypto.rst) |
 | `test-ref_fp`, `test-ref_mem` | 300 and 3,367 passed, 0 failed |
 | `test-ref_crypto` | 248 passed, 0 failed |
 | `test-sw` | 7 passed, 0 failed |
 | `test-top` | 137 passed, 0 failed (136 tests and the BFM self-test) |
 | `make formal` | passed (`abc pdr`, unbounded) |
 | `make coverage` | 99.7% of lines, 98.1% of branches, 110 of 110 cover points (doc/coverage.rst) |
-| `make mutants` | `58 killed, 7 proved, 2 waived, 0 open, 0 failed, 13 outside this run` (the 13 are the top-level rows of `make mutants-top`) |
+| `make mutants` | `58 killed, 7 proved, 2 waived, 0 open, 0 failed, 13 outside this run` (the 13 are the top-level rows of `make mutants-top`), before M81 moved to `test-sequencer` and M35 and M100 left the table. The whole target was not run again. Of the rows that changed since, M81, M103 and M104 are killed (dv/mutants/README.rst) |
 
 | Step of `.ci/run` | Time |
 |---|---|
@@ -347,15 +348,16 @@ Missed budgets and targets:
   LSU netlist, Icarus needs about 21 GB to compile it (doc/physical.rst,
   Reset from X).
 
+Features not yet built:
+
+- The element-group instructions of the vector crypto extensions do not
+  execute yet. Their five algorithm cores are tested and synthesized alone
+  (doc/crypto.rst), while `spw_crypto_unit`, which feeds them from the
+  cross-lane stream, and its dispatch and sequencer support are not built.
+  No crypto core has been laid out.
+
 Mutants and coverage:
 
-- Top-level mutant M81 (`spw_scoreboard`, the `v0` read flag kept set after
-  an entry's last read) survives the whole top-level list. It only delays a
-  younger instruction that writes `v0`, and no figure of the requirements
-  measures that. The cycle-count tests `v0_war_turnaround` and
-  `v0_war_masked_load`, whose bounds come from the architecture's hazard
-  rules, do not reach the mutated clear either, so M81 survives them too
-  (dv/mutants/README.rst, Top-level results).
 - Mutants M11 and M37 take the two waivers the mutant rule allows. M11
   (`spw_lsu_load`, the bad mark of an unsent read slot) is equivalent by the
   argument in `dv/mutants/README.rst`, which the assertion
@@ -430,6 +432,7 @@ Verification limits:
 | doc/fdiv.rst | The divide and square root unit |
 | doc/lsu.rst | Load-store unit, trap control and the ordering model |
 | doc/permute.rst | Permute, mask and reduction units |
+| doc/crypto.rst | The crypto algorithm cores, tested and synthesized alone |
 | doc/reference_model.rst | The reference model |
 | doc/verification.rst | Top-level testbench and test plan |
 | doc/coverage.rst | The coverage run, its exclusions and figures |
