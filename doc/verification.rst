@@ -677,39 +677,39 @@ legality rule.
    * - ``zvbb_shapes``
      - Every Zvbb and Zvbc instruction and form at SEW 8 to 64 and LMUL 1 to 8 (``vwsll`` to 4, ``vclmul`` and ``vclmulh`` at SEW 64), unmasked and masked, with a tail, each result stored
      - every new instruction at every legal SEW and LMUL
-     - not run against the merged design
+     - run, seed 801
    * - ``zvbb_fractional``
      - The Zvbb forms at LMUL 1/8 to 1/2, ``vwsll`` widening into one register
      - fractional LMUL
-     - not run against the merged design
+     - run, seed 802
    * - ``zvbb_amounts``
      - ``vrol.vx``, ``vror.vx`` and ``vwsll.vx`` with amounts SEW-1, SEW, SEW+1, 2*SEW-1, 2*SEW, 63, 64 and -1, amounts from memory up to 255, every ``vror.vi`` immediate 0 to 63, and ``vclz``, ``vctz`` and ``vcpop.v`` of zero, all ones and single bits
      - amounts at and past SEW, immediate bit 5, counts of zero
-     - not run against the merged design
+     - run, seed 803
    * - ``zvbb_vstart``
      - Zvbb and Zvbc consumers behind ``vle32`` and ``vle64`` loads that fault at elements 5 and 3 and are resumed, then each instruction started at ``vstart`` 3 to 31
      - ``vstart`` resume next to a trapping load
-     - not run against the merged design
+     - run, seed 804
    * - ``zvbb_vl0``
      - Every form at ``vl`` = 0, and with ``vstart`` equal to and past ``vl``
      - ``vl`` = 0 and ``vstart`` at or past ``vl``
-     - not run against the merged design
+     - run, seed 805
    * - ``zvbc_illegal``
      - ``vclmul`` and ``vclmulh`` at SEW 8, 16 and 32, ``vwsll`` at SEW 64 and LMUL 8, each illegal ``vwsll`` overlap (source in the low half of ``vd``, a fractional source), misaligned groups, masked writes of v0 and ``vill``, with legal instructions between them
      - reserved Zvbb and Zvbc shapes
-     - not run against the merged design
+     - run, seed 806
    * - ``zvbb_wide_overlap``
      - ``vwsll.vv v30, v31, v29`` at e8 m1, and the legal overlap of ``vs2`` or ``vs1`` in the upper half of ``vd`` at LMUL 1, 2 and 4
      - the legal widening overlap in the highest-numbered register
-     - not run against the merged design
+     - run, seed 807
    * - ``zvbb_eew_source``
      - ``vle8.v v4`` then ``vrev8.v v8, v4`` at e32, and Zvbb and Zvbc sources last written at EEW 8, 16 and 32 or by ``vl1re8.v``, back to back
      - sources of another layout tag
-     - not run against the merged design
+     - run, seed 808
    * - ``random_zvbb``
      - 400 random instructions: every Zvbb and Zvbc form, configuration changes over every SEW and LMUL, ``vstart`` writes, integer instructions, loads and stores
      - mixed Zvbb and Zvbc streams
-     - not run against the merged design, seeds 809 and 810
+     - run, seeds 809 and 810
    * - ``issue_ready_window_full``
      - 40 independent ``vfadd.vv`` at e32 m8 issued back to back with ``issue_valid_i`` held across every fall of ``issue_ready_o``, then random e32 m8 FP and integer streams that fill the window again and again. The test fails if the stream never met a full block
      - DR-14

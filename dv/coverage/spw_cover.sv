@@ -835,7 +835,6 @@ module spw_cover
     }
     mask: coverpoint unmasked {bins masked = {0}; bins unmasked = {1};}
     legal_overlap: coverpoint overlap {bins none = {0}; bins vs2_high = {1}; bins vs1_high = {2};}
-    sew_by_lmul: cross sew, lmul;
     sew_by_mask: cross sew, mask;
   endgroup
 

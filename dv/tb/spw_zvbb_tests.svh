@@ -22,6 +22,8 @@
   function automatic tb_insn_t zvb_unary_op(string name, int unsigned vd, int unsigned vs2,
                                             bit masked = 1'b0);
     logic [4:0] code;
+    string mnemonic;
+    string mask_text;
     case (name)
       "vbrev8": code = 5'b01000;
       "vrev8": code = 5'b01001;
@@ -30,8 +32,6 @@
       "vctz": code = 5'b01101;
       default: code = 5'b01110;
     endcase
-    string mnemonic;
-    string mask_text;
 
     // Keep the texts in string variables, because a conditional of two literals pads the shorter
     mnemonic = (name == "vcpop.v") ? name : {name, ".v"};
