@@ -921,6 +921,7 @@ module tb_top;
   typedef enum int {
     GroupTiming,
     GroupBf16,
+    GroupZvbb,
     GroupNamed,
     GroupClass,
     GroupElem,
@@ -1002,6 +1003,15 @@ module tb_top;
     bit found;
     take_turn(GroupBf16);
     run_bf16_test(test_name, found);
+    pass_turn(found);
+  end
+
+  // Zvbb and Zvbc tests
+  `include "spw_zvbb_tests.svh"
+  initial begin
+    bit found;
+    take_turn(GroupZvbb);
+    run_zvbb_test(test_name, found);
     pass_turn(found);
   end
 
