@@ -590,6 +590,84 @@ module spw_decode
     return shape;
   endfunction
 
+  // Set the common fields of an element-group operation
+  function automatic insn_shape_t element_group(input uop_code_t op, input logic vd_source,
+                                                input logic vector_vs1,
+                                                input scalar_src_e scalar_src);
+    insn_shape_t shape;
+    shape = elementwise(UNIT_XLANE, op, 1'b1, vector_vs1, scalar_src);
+    shape.vd_is_src = vd_source;
+    shape.vm_rule = VM_ONE;
+    shape.sew_ok = 4'b0100;
+    shape.egs_log2 = 2'd2;
+    return shape;
+  endfunction
+
+  // Decode the OP-VE element-group instructions
+  // The scalar element group of a .vs form is one register whatever LMUL is, which the
+  // element-0 shape gives: one register, unaligned, at SEW.
+  function automatic insn_shape_t decode_opve();
+    insn_shape_t shape;
+    logic scalar_group;
+    scalar_group = (funct6 == F6_VCRYPTO_VS);
+    shape = '0;
+    if (funct3 == OPMVV) begin
+      unique case (funct6)
+        F6_VCRYPTO_VV, F6_VCRYPTO_VS: begin
+          unique case (vs1_field)
+            VS1_VAESEF: shape = element_group(scalar_group ? XLN_AESEF_VS : XLN_AESEF_VV, 1'b1,
+                                              1'b0, SCALAR_NONE);
+            VS1_VAESEM: shape = element_group(scalar_group ? XLN_AESEM_VS : XLN_AESEM_VV, 1'b1,
+                                              1'b0, SCALAR_NONE);
+            VS1_VAESDF: shape = element_group(scalar_group ? XLN_AESDF_VS : XLN_AESDF_VV, 1'b1,
+                                              1'b0, SCALAR_NONE);
+            VS1_VAESDM: shape = element_group(scalar_group ? XLN_AESDM_VS : XLN_AESDM_VV, 1'b1,
+                                              1'b0, SCALAR_NONE);
+            VS1_VSM4R: shape = element_group(scalar_group ? XLN_SM4R_VS : XLN_SM4R_VV, 1'b1,
+                                             1'b0, SCALAR_NONE);
+            VS1_VAESZ: begin
+              if (scalar_group) begin
+                shape = element_group(XLN_AESZ_VS, 1'b1, 1'b0, SCALAR_NONE);
+              end
+            end
+            VS1_VGMUL: begin
+              if (!scalar_group) begin
+                shape = element_group(XLN_GMUL, 1'b1, 1'b0, SCALAR_NONE);
+              end
+            end
+            default: shape = '0;
+          endcase
+          if (scalar_group) begin
+            shape.vs2_shape = SHAPE_ELEM0;
+            shape.vs2_no_overlap = 1'b1;
+          end
+        end
+        F6_VAESKF1: shape = element_group(XLN_AESKF1, 1'b0, 1'b0, SCALAR_UIMM);
+        F6_VAESKF2: shape = element_group(XLN_AESKF2, 1'b1, 1'b0, SCALAR_UIMM);
+        F6_VSM4K: shape = element_group(XLN_SM4K, 1'b0, 1'b0, SCALAR_UIMM);
+        F6_VGHSH: shape = element_group(XLN_GHSH, 1'b1, 1'b1, SCALAR_NONE);
+        F6_VSHA2MS, F6_VSHA2CH, F6_VSHA2CL: begin
+          shape = element_group('0, 1'b1, 1'b1, SCALAR_NONE);
+          shape.op = (funct6 == F6_VSHA2MS) ? XLN_SHA2MS :
+                     (funct6 == F6_VSHA2CH) ? XLN_SHA2CH : XLN_SHA2CL;
+          shape.sew_ok = 4'b1100;
+          shape.no_overlap = 1'b1;
+        end
+        F6_VSM3ME, F6_VSM3C: begin
+          if (funct6 == F6_VSM3ME) begin
+            shape = element_group(XLN_SM3ME, 1'b0, 1'b1, SCALAR_NONE);
+          end else begin
+            shape = element_group(XLN_SM3C, 1'b1, 1'b0, SCALAR_UIMM);
+          end
+          shape.vs2_no_overlap = 1'b1;
+          shape.egs_log2 = 2'd3;
+        end
+        default: shape = '0;
+      endcase
+    end
+    return shape;
+  endfunction
+
   // Decode vector loads and stores
   function automatic insn_shape_t decode_mem(input logic is_store);
     insn_shape_t shape;
@@ -680,6 +758,7 @@ module spw_decode
       end
       OPC_LOAD_FP: shape_o = decode_mem(1'b0);
       OPC_STORE_FP: shape_o = decode_mem(1'b1);
+      OPC_OP_VE: shape_o = decode_opve();
       default: shape_o = '0;
     endcase
   end

@@ -171,8 +171,9 @@ module spw_decode_stage
   assign part_write = elem0_write || ((shape.unit == UNIT_XLANE)
       && (shape.op == XLN_SLIDEUP || shape.op == XLN_COMPRESS));
 
-  // The permute and reduction units read every operand in its own layout, as the lanes do, and
-  // the fold of a split reduction reads its source group and v0 in the lanes
+  // The permute, reduction and crypto units read every operand in its own layout, as the lanes
+  // do, and the fold of a split reduction reads its source group and v0 in the lanes. The codes
+  // from XLN_RED_SUM up cover the reductions and the element-group operations.
   assign lane_reads = lanes || ((shape.unit == UNIT_XLANE)
       && (((shape.op >= uop_code_t'(XLN_SLIDEUP)) && (shape.op <= uop_code_t'(XLN_MSOF)))
           || (shape.op >= uop_code_t'(XLN_RED_SUM))));

@@ -66,6 +66,7 @@ package spw_dispatch_pkg;
     logic vs2_zero;
     logic v0_exempt;
     logic no_overlap;
+    logic vs2_no_overlap;
     logic overlap_free;
     logic vstart_zero;
     logic [3:0] sew_ok;
@@ -75,6 +76,7 @@ package spw_dispatch_pkg;
     logic needs_vtype;
     logic wait_scalar;
     logic whole_move;
+    logic [1:0] egs_log2;
   } insn_shape_t;
 
   // Operand after vtype is applied

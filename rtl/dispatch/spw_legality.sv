@@ -40,6 +40,8 @@ module spw_legality
   logic v0_ok;
   logic vm_ok;
   logic rm_ok;
+  logic egs_ok;
+  vl_t egs_mask;
 
   assign sew = vtype_i.vsew[1:0];
   assign vm = insn_i[INSN_VM_BIT];
@@ -160,7 +162,7 @@ module spw_legality
 
   // Check one destination and source pair, where the destination EMUL only counts as registers
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic pair_ok(input opnd_t dst, input opnd_t src);
+  function automatic logic pair_ok(input opnd_t dst, input opnd_t src, input logic forbid);
     /* verilator lint_on UNUSEDSIGNAL */
     logic [5:0] dst_end;
     logic [5:0] src_end;
@@ -171,7 +173,7 @@ module spw_legality
     overlap = (6'(dst.base) < src_end) && (6'(src.base) < dst_end);
     ok = 1'b1;
     if (dst.valid && src.valid && overlap) begin
-      if (shape_i.no_overlap) begin
+      if (shape_i.no_overlap || forbid) begin
         ok = 1'b0;
       end else if (shape_i.overlap_free) begin
         ok = 1'b1;
@@ -184,9 +186,14 @@ module spw_legality
     return ok;
   endfunction
 
-  assign overlap_ok = shape_i.is_store || (pair_ok(vd_o, vs1_o) && pair_ok(vd_o, vs2_o));
+  assign overlap_ok = shape_i.is_store
+      || (pair_ok(vd_o, vs1_o, 1'b0) && pair_ok(vd_o, vs2_o, shape_i.vs2_no_overlap));
   assign v0_ok = vm || shape_i.v0_exempt || !vd_o.valid || (vd_o.base != '0);
   assign rm_ok = !shape_i.uses_rm || (frm_i <= RM_RMM);
+
+  // Check vl and vstart against the element group size
+  assign egs_mask = (vl_t'(1) << shape_i.egs_log2) - vl_t'(1);
+  assign egs_ok = ((vl_i | vstart_i) & egs_mask) == '0;
 
   // Check the vm bit
   always_comb begin
@@ -204,6 +211,7 @@ module spw_legality
                    && !(shape_i.vs2_zero && insn_i[24:20] != '0)
                    && !(shape_i.vstart_zero && vstart_i != '0)
                    && rm_ok
+                   && egs_ok
                    && vd_ok
                    && vs1_ok
                    && vs2_ok
@@ -241,6 +249,15 @@ module spw_legality
                     || ((shape_i.unit == UNIT_FPU) && (shape_i.op == uop_code_t'(FPU_CVT_BF16)))))
     begin
       legal_bf16_sew : assert (sew == 2'(EW16));
+    end
+  end
+
+  // Check that an element-group operation passes only at SEW 32, or 64 for SHA-2
+  always_comb begin
+    if (legal_o && (shape_i.unit == UNIT_XLANE) && (shape_i.op >= uop_code_t'(XLN_AESEF_VV))) begin
+      legal_crypto_sew :
+      assert ((sew == 2'(EW32)) || ((sew == 2'(EW64)) && (shape_i.op >= uop_code_t'(XLN_SHA2MS))
+                                    && (shape_i.op <= uop_code_t'(XLN_SHA2CL))));
     end
   end
 

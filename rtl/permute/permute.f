@@ -1,3 +1,4 @@
+-f rtl/crypto/crypto_unit.f
 rtl/permute/spw_perm_reader.sv
 rtl/permute/spw_perm_move.sv
 rtl/permute/spw_perm_slide.sv

@@ -32,10 +32,11 @@ module spw_permute_unit
 
   localparam int unsigned WordCountW = EG_IDX_W + 1;
   localparam int unsigned CreditW = $clog2(LANE_QUEUE_DEPTH + 1);
-  localparam int unsigned NumUnits = 3;
+  localparam int unsigned NumUnits = 4;
   localparam int unsigned UnitMove = 0;
   localparam int unsigned UnitEngine = 1;
   localparam int unsigned UnitReduce = 2;
+  localparam int unsigned UnitCrypto = 3;
 
   typedef logic [WordCountW-1:0] word_count_t;
   typedef logic [CreditW-1:0] credit_t;
@@ -51,7 +52,9 @@ module spw_permute_unit
 
   always_comb begin
     route = '0;
-    if (insn_i.op >= uop_code_t'(XLN_RED_SUM)) begin
+    if (insn_i.op >= uop_code_t'(XLN_AESEF_VV)) begin
+      route[UnitCrypto] = 1'b1;
+    end else if (insn_i.op >= uop_code_t'(XLN_RED_SUM)) begin
       route[UnitReduce] = 1'b1;
     end else if (insn_i.op >= uop_code_t'(XLN_SLIDEUP)) begin
       route[UnitEngine] = 1'b1;
@@ -204,6 +207,26 @@ module spw_permute_unit
   assign unit_scalar_valid[UnitReduce] = 1'b0;
   assign unit_scalar[UnitReduce] = '0;
 
+  spw_crypto_unit u_crypto (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (accept && route[UnitCrypto]),
+      .insn_i      (insn_i),
+      .rd_valid_o  (unit_rd_valid[UnitCrypto]),
+      .rd_word_o   (unit_rd_word[UnitCrypto]),
+      .rd_ready_i  (rd_ready && owner_q[UnitCrypto]),
+      .data_valid_i(data_valid && owner_q[UnitCrypto]),
+      .data_i      (data_head),
+      .data_pop_o  (unit_pop[UnitCrypto]),
+      .wr_valid_o  (unit_wr_valid[UnitCrypto]),
+      .wr_o        (unit_wr[UnitCrypto]),
+      .wr_ready_i  (wr_ready && owner_q[UnitCrypto]),
+      .done_o      (unit_done[UnitCrypto])
+  );
+
+  assign unit_scalar_valid[UnitCrypto] = 1'b0;
+  assign unit_scalar[UnitCrypto] = '0;
+
   // Merge the sub-unit requests of the owner
   word_idx_t rd_word;
   raw_wr_t [NUM_LANES-1:0] wr_next;
@@ -288,7 +311,9 @@ module spw_permute_unit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     accept |-> insn_i.op inside {XLN_RESHUFFLE, XLN_MV_X_S, XLN_FMV_F_S, XLN_MV_S_X, XLN_FMV_S_F,
                                   XLN_MV_NR, [XLN_SLIDEUP : XLN_MSOF], [XLN_RED_SUM : XLN_RED_WSUM],
-                                  [XLN_RED_FUSUM : XLN_RED_FWOSUM]});
+                                  [XLN_RED_FUSUM : XLN_RED_FWOSUM], [XLN_AESEF_VV : XLN_AESKF2],
+                                  [XLN_SHA2MS : XLN_SHA2CL], XLN_GHSH, XLN_GMUL,
+                                  [XLN_SM4K : XLN_SM4R_VS], XLN_SM3ME, XLN_SM3C});
   write_credit_respected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_fire |-> wr_ready);
   read_credit_respected :

@@ -7,6 +7,7 @@ package spw_isa_pkg;
   localparam logic [6:0] OPC_STORE_FP = 7'b0100111;
   localparam logic [6:0] OPC_OP_V = 7'b1010111;
   localparam logic [6:0] OPC_SYSTEM = 7'b1110011;
+  localparam logic [6:0] OPC_OP_VE = 7'b1110111;
 
   // OP-V funct3 categories
   typedef enum logic [2:0] {
@@ -170,6 +171,28 @@ package spw_isa_pkg;
   localparam logic [4:0] VS1_VMV_X_S = 5'b00000;
   localparam logic [4:0] VS1_VCPOP = 5'b10000;
   localparam logic [4:0] VS1_VFIRST = 5'b10001;
+
+  // OP-VE funct6, all under OPMVV
+  localparam logic [5:0] F6_VSM3ME = 6'b100000;
+  localparam logic [5:0] F6_VSM4K = 6'b100001;
+  localparam logic [5:0] F6_VAESKF1 = 6'b100010;
+  localparam logic [5:0] F6_VCRYPTO_VV = 6'b101000;
+  localparam logic [5:0] F6_VCRYPTO_VS = 6'b101001;
+  localparam logic [5:0] F6_VAESKF2 = 6'b101010;
+  localparam logic [5:0] F6_VSM3C = 6'b101011;
+  localparam logic [5:0] F6_VGHSH = 6'b101100;
+  localparam logic [5:0] F6_VSHA2MS = 6'b101101;
+  localparam logic [5:0] F6_VSHA2CH = 6'b101110;
+  localparam logic [5:0] F6_VSHA2CL = 6'b101111;
+
+  // OP-VE vector-vector and vector-scalar rounds (vs1 field)
+  localparam logic [4:0] VS1_VAESDM = 5'b00000;
+  localparam logic [4:0] VS1_VAESDF = 5'b00001;
+  localparam logic [4:0] VS1_VAESEM = 5'b00010;
+  localparam logic [4:0] VS1_VAESEF = 5'b00011;
+  localparam logic [4:0] VS1_VAESZ = 5'b00111;
+  localparam logic [4:0] VS1_VSM4R = 5'b10000;
+  localparam logic [4:0] VS1_VGMUL = 5'b10001;
 
   // VXUNARY0 (vs1 field)
   localparam logic [4:0] VS1_VZEXT_VF8 = 5'b00010;
