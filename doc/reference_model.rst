@@ -339,10 +339,9 @@ The element-group instructions of the RISC-V vector cryptography
 specification (Zvkned, Zvknha, Zvknhb, Zvkg, Zvksed and Zvksh) are executed
 by a package of their own, ``spw_ref_crypto_pkg``
 (``dv/ref/spw_ref_crypto_pkg.sv``), written from the Sail code of each
-instruction in that specification. ``ref_model`` does not call it yet, so
-``step`` still reports every OP-VE (1110111) instruction as illegal, as the
-block does today. You compile the package after ``rtl/pkg/pkg.f``. It
-imports only ``spw_if_pkg``, whose ``xlane_op_e`` codes name the operations.
+instruction in that specification. ``dv/ref/ref.f`` lists it before
+``spw_ref_pkg``, and it imports only ``spw_if_pkg``, whose ``xlane_op_e``
+codes name the operations.
 
 .. list-table::
    :header-rows: 1
@@ -444,9 +443,10 @@ register file taken before the instruction. Element group ``i`` of a register
 group covers bytes ``i*EGW/8`` to ``(i+1)*EGW/8 - 1`` of the group in the
 memory layout, so the scalar element group is the low 16 bytes of ``vs2``.
 
-When the block executes these instructions, ``step`` is meant to hand every
-OP-VE word to ``crypto_step`` with its own ``vtype``, ``vl``, ``vstart`` and
-``vreg``, and to report illegal instruction when it returns 0.
+``step`` hands every OP-VE (1110111) word to ``crypto_step`` with its own
+``vtype``, ``vl``, ``vstart`` and ``vreg``, and reports illegal instruction
+when it returns 0. ``spw_ref_pkg::legal`` answers with ``crypto_legal`` for
+the same words.
 
 Tests
 -----

@@ -5,7 +5,7 @@ TESTS += test-ref_crypto
 .PHONY: test-ref_crypto
 
 REF_CRYPTO_DIR := $(BUILD)/ref_crypto
-REF_CRYPTO_SOURCES := dv/ref/spw_ref_crypto_pkg.sv dv/unit/ref_crypto/ref_crypto_eg_tb.sv \
+REF_CRYPTO_SOURCES := dv/unit/ref_crypto/ref_crypto_eg_tb.sv \
   dv/unit/ref_crypto/ref_crypto_insn_tb.sv dv/unit/ref_crypto/ref_crypto_kat_tb.sv \
   dv/unit/ref_crypto/ref_crypto_tb.sv
 

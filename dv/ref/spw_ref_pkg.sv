@@ -5,6 +5,9 @@ package spw_ref_pkg;
   import spw_fp_pkg::*;
   import spw_ref_fp_pkg::*;
   import spw_ref_dec_pkg::*;
+  import spw_ref_crypto_pkg::crypto_is_op_ve;
+  import spw_ref_crypto_pkg::crypto_legal;
+  import spw_ref_crypto_pkg::crypto_step;
 
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -55,6 +58,7 @@ package spw_ref_pkg;
   function automatic bit legal(input logic [31:0] insn, input logic [63:0] vtype,
                                input int unsigned vl, input int unsigned vstart,
                                input logic [2:0] frm);
+    if (crypto_is_op_ve(insn)) return crypto_legal(insn, vtype, vl, vstart);
     return ref_dec::insn_legal(insn, vtype, vl, vstart, frm);
   endfunction
 
@@ -203,6 +207,16 @@ package spw_ref_pkg;
       report.status = STATUS_DONE;
       cur_tag = tag;
       err_block_valid = 0;
+
+      // Element-group crypto
+      if (crypto_is_op_ve(insn)) begin
+        if (!crypto_step(insn, vtype, vl, vstart, vreg)) begin
+          report.status = STATUS_ILLEGAL;
+          report.cause  = CAUSE_ILLEGAL;
+          report.tval   = {32'd0, insn};
+        end
+        return report;
+      end
 
       if (!ref_dec::insn_legal(insn, vtype, vl, vstart, frm)) begin
         report.status = STATUS_ILLEGAL;
