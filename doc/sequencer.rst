@@ -227,6 +227,14 @@ The spans cover only the micro-op range, so a word below ``vstart`` or past
 the tail is never pending. A cross-lane instruction that reads ``vd`` needs
 no read span for it, because its write span holds the same words for as long.
 
+The element-group crypto instructions are cross-lane instructions and use
+these spans unchanged. Dispatch sends the ``vs2`` of a ``.vs`` form with
+``emul_log2`` = 0, so its read span is the two words of that one register at
+every LMUL, although the crypto unit reads only word 0. For example,
+``vaesem.vs v16, v1`` at e32 and m4 holds write words 32 to 39 and read words
+2 and 3, so it neither waits for an older writer of ``v2`` nor holds back a
+younger one.
+
 The spans shrink as follows.
 
 .. list-table::

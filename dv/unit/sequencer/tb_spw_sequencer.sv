@@ -721,6 +721,42 @@ module tb_spw_sequencer;
     report("scratch_copy", ok, "");
   endtask
 
+  // Key register of a .vs form held as one register at LMUL 4
+  task automatic test_crypto_key_span();
+    bit ok;
+    vinsn_t v;
+    model.knobs = quiet_knobs();
+    model.knobs.fma_read_delay = 25;
+    model.prog.delete();
+    add(lane_op(UNIT_INT, 2, 0, 1, 3, 4, 16), "vadd.vv v1 (key)");
+    add(lane_op(UNIT_FMA, 2, 0, 2, 5, 6, 16), "vfmul.vv v2, slow");
+    v = blank(UNIT_XLANE, 2, 64);
+    v.op = uop_code_t'(XLN_AESEM_VS);
+    v.vd = opnd(16, 2, 2);
+    v.vs2 = opnd(1, 2, 0);
+    v.vd_is_src = 1'b1;
+    add(v, "vaesem.vs v16,v1 m4");
+    add(lane_op(UNIT_INT, 2, 0, 1, 7, 8, 16), "vadd.vv v1 after the key read");
+    $display("RUN  crypto_key_span");
+    run_program("crypto_key_span", ok);
+    $display("  key written at %0d, v2 written at %0d, vaesem.vs sent at %0d, next v1 writer at %0d",
+             model.prog[0].last_write_cycle, model.prog[1].last_write_cycle,
+             model.prog[2].first_issue_cycle, model.prog[3].first_issue_cycle);
+    if (!(model.prog[2].first_issue_cycle > model.prog[0].last_write_cycle)) begin
+      model.fail("vaesem.vs sent before its key register was written");
+      ok = 1'b0;
+    end
+    if (!(model.prog[2].first_issue_cycle < model.prog[1].last_write_cycle)) begin
+      model.fail("vaesem.vs waited for a writer of v2, outside its one-register key");
+      ok = 1'b0;
+    end
+    if (!(model.prog[3].first_issue_cycle > model.prog[2].first_issue_cycle)) begin
+      model.fail("younger writer of the key register issued before vaesem.vs was sent");
+      ok = 1'b0;
+    end
+    report("crypto_key_span", ok, "");
+  endtask
+
   task automatic test_dr02();
     bit ok;
     model.knobs = quiet_knobs();
@@ -1174,6 +1210,7 @@ module tb_spw_sequencer;
     if (selected("sgemm_vfmacc")) test_sgemm(1'b0);
     if (selected("sgemm_vfwmacc")) test_sgemm(1'b1);
     if (selected("reset_mid_traffic")) test_reset_mid_traffic();
+    if (selected("crypto_key_span")) test_crypto_key_span();
     begin
       knobs_t k;
       k = default_knobs();
