@@ -12,11 +12,12 @@ width, which is what Zvkt asks of these instructions.
 
 The crypto unit ``spw_crypto_unit`` feeds the cores. It reads the operands
 through the permute unit's reader and writes the results through the lanes'
-raw write port, and it is built and tested alone. The dispatch and sequencer
-changes are not built, and ``spw_permute_unit`` does not instantiate the unit
-yet, so nothing in the shipped design uses the unit or the cores. The cores
-are listed in ``rtl/crypto/crypto.f``, and ``rtl/crypto/crypto_unit.f`` adds
-the unit to them. Neither list is part of ``rtl/spw_vpu.f``.
+raw write port. ``spw_permute_unit`` instantiates it as its fourth sub-unit,
+and dispatch decodes the element-group instructions and sends them on the
+cross-lane stream. The cores are listed in ``rtl/crypto/crypto.f``, and
+``rtl/crypto/crypto_unit.f`` adds the unit to them. ``rtl/permute/permute.f``
+includes ``rtl/crypto/crypto_unit.f``, so both lists are part of
+``rtl/spw_vpu.f``.
 
 .. list-table::
    :header-rows: 1
@@ -490,12 +491,11 @@ later.
 Connecting the unit
 ~~~~~~~~~~~~~~~~~~~
 
-``spw_permute_unit`` does not instantiate the unit yet. To add it, you give
-it a fourth sub-unit slot and route every code from ``XLN_AESEF_VV`` up to
-it, tested ahead of the reduction route, which takes every code from
-``XLN_RED_SUM`` up. Its ports connect like those of ``spw_reduce_unit``,
-with ``rd_ready_i``, ``data_valid_i`` and ``wr_ready_i`` gated by its owner
-bit, no scalar result and zero flags. The crypto codes must also join the
+``spw_permute_unit`` routes every code from ``XLN_AESEF_VV`` up to the unit,
+tested ahead of the reduction route, which takes every code from
+``XLN_RED_SUM`` up. Its ports connect like those of ``spw_reduce_unit``, with
+``rd_ready_i``, ``data_valid_i`` and ``wr_ready_i`` gated by its owner bit, no
+scalar result and zero flags, and the crypto codes are part of the
 ``only_known_ops`` assertion. The sequencer hands the instruction over whole
 once its sources are written, with ``vs2`` of a ``.vs`` form as one register
 and the round number in ``scalar[4:0]``.

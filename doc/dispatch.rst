@@ -2,8 +2,8 @@ Dispatch and CSRs
 =================
 
 ``spw_dispatch`` takes the core's instruction stream, checks every instruction
-against the legality rules of the RISC-V Vector specification 1.0, Zvfh, Zvbb
-and Zvbc, executes ``vsetvl*`` and the forwarded CSR instructions itself, and
+against the legality rules of the RISC-V Vector specification 1.0, Zvfh, Zvbb,
+Zvbc and the element-group crypto extensions, executes ``vsetvl*`` and the forwarded CSR instructions itself, and
 sends the legal vector instructions to the sequencer and the LSU. It gives every
 instruction an instruction identifier (iid), reports every instruction to the
 core in program order, grants write permission and discards the instructions
@@ -516,6 +516,141 @@ sequencer splits the instruction into widening micro-ops as for ``vwaddu``.
 ``vclmul`` and ``vclmulh`` are reserved at every SEW other than 64, whatever
 LMUL is.
 
+Element-group instructions
+--------------------------
+
+Dispatch decodes the element-group instructions of the RISC-V vector
+cryptography specification (Zvkned, Zvknha and Zvknhb, Zvkg, Zvksed and Zvksh)
+from the OP-VE major opcode (1110111). Every one of them uses OPMVV in
+``funct3`` and is sent whole to the cross-lane stream, which hands it to the
+crypto unit. The round number of a ``.vi`` form is sent zero-extended in
+``scalar``, out-of-range values included, because the crypto cores map them as
+the specification states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - ``funct6``
+     - ``vs1`` field
+     - Operation
+     - ``vd`` read
+   * - ``vaesef.vv``, ``vaesef.vs``
+     - 101000, 101001
+     - 00011
+     - ``XLN_AESEF_VV``, ``XLN_AESEF_VS``
+     - yes
+   * - ``vaesem.vv``, ``vaesem.vs``
+     - 101000, 101001
+     - 00010
+     - ``XLN_AESEM_VV``, ``XLN_AESEM_VS``
+     - yes
+   * - ``vaesdf.vv``, ``vaesdf.vs``
+     - 101000, 101001
+     - 00001
+     - ``XLN_AESDF_VV``, ``XLN_AESDF_VS``
+     - yes
+   * - ``vaesdm.vv``, ``vaesdm.vs``
+     - 101000, 101001
+     - 00000
+     - ``XLN_AESDM_VV``, ``XLN_AESDM_VS``
+     - yes
+   * - ``vaesz.vs``
+     - 101001
+     - 00111
+     - ``XLN_AESZ_VS``
+     - yes
+   * - ``vgmul.vv``
+     - 101000
+     - 10001
+     - ``XLN_GMUL``
+     - yes
+   * - ``vsm4r.vv``, ``vsm4r.vs``
+     - 101000, 101001
+     - 10000
+     - ``XLN_SM4R_VV``, ``XLN_SM4R_VS``
+     - yes
+   * - ``vaeskf1.vi``
+     - 100010
+     - round number
+     - ``XLN_AESKF1``
+     - no
+   * - ``vaeskf2.vi``
+     - 101010
+     - round number
+     - ``XLN_AESKF2``
+     - yes
+   * - ``vsm4k.vi``
+     - 100001
+     - round number
+     - ``XLN_SM4K``
+     - no
+   * - ``vsm3c.vi``
+     - 101011
+     - round number
+     - ``XLN_SM3C``
+     - yes
+   * - ``vsm3me.vv``
+     - 100000
+     - ``vs1``
+     - ``XLN_SM3ME``
+     - no
+   * - ``vghsh.vv``
+     - 101100
+     - ``vs1``
+     - ``XLN_GHSH``
+     - yes
+   * - ``vsha2ms.vv``
+     - 101101
+     - ``vs1``
+     - ``XLN_SHA2MS``
+     - yes
+   * - ``vsha2ch.vv``
+     - 101110
+     - ``vs1``
+     - ``XLN_SHA2CH``
+     - yes
+   * - ``vsha2cl.vv``
+     - 101111
+     - ``vs1``
+     - ``XLN_SHA2CL``
+     - yes
+
+These rules raise illegal instruction, in addition to ``vill`` and the group
+range and alignment rules above:
+
+* ``vm`` = 0, another ``funct3`` than OPMVV, a ``funct6`` outside the table,
+  and a ``vs1`` code outside the table under ``funct6`` 101000 and 101001
+  (``vaesz`` has no ``.vv`` form and ``vgmul`` no ``.vs`` form).
+* SEW other than 32, or other than 32 and 64 for ``vsha2ms``, ``vsha2ch`` and
+  ``vsha2cl``.
+* A speculative ``vl`` or ``vstart`` that is not a multiple of EGS, which is 8
+  for ``vsm3me`` and ``vsm3c`` and 4 for the others.
+* A ``.vs`` form whose ``vd`` group overlaps ``vs2``, ``vsm3me`` and ``vsm3c``
+  whose ``vd`` group overlaps ``vs2``, and ``vsha2ms``, ``vsha2ch`` and
+  ``vsha2cl`` whose ``vd`` group overlaps ``vs1`` or ``vs2``. Every other
+  overlap of equal EEW is legal, so ``vaesem.vv v8, v8`` and
+  ``vghsh.vv v8, v8, v8`` are accepted.
+
+The ``vs2`` of a ``.vs`` form holds the scalar element group and is one
+register whatever LMUL is (EMUL 1). Dispatch resolves it with the element-0
+shape, so it needs no alignment, takes part in the overlap check as one
+register, is sent with ``emul_log2`` = 0 and is reshuffled as one register. For
+example, ``vaesem.vs v16, v1`` at e32 and m4 is legal, and
+``vaesem.vs v8, v10`` at m4 is illegal because ``v10`` lies in ``v8`` to
+``v11``. Every other operand is a group of LMUL registers at EEW = SEW. LMUL
+times VLEN is never below EGW at VLEN 512 for a legal ``vtype``, so that rule
+cannot fire.
+
+The crypto unit reads every source in the EEW = SEW layout. A source whose tag
+differs, and ``vd`` whenever it is read or only partly written, is reshuffled
+first, from the speculative tags that already include the instruction just
+ahead. For example, ``vle8.v v2`` followed in the next cycle by
+``vaesz.vs v8, v2`` at e32 and m4 sends ``vle8.v``, a reshuffle of ``v2``
+alone from e8 to e32, and then ``vaesz.vs``. The destination is tagged with
+SEW. ``vl`` = 0 and a ``vstart`` at or past ``vl`` are legal when they are
+multiples of EGS, and the crypto unit then writes nothing.
+
 Sequencer and LSU fields
 ------------------------
 
@@ -823,7 +958,39 @@ with ``spw_ref_pkg::legal``.
    * - Zvbb and Zvbc sweep, report and decode-stage verdicts
      - 20,000 compared (4,231 legal, 3,739 of them Zvbb or Zvbc), no mismatch
 
-With every part, ``make test-dispatch`` counts 527,051 passed checks and no
+The element-group part issues each of the 21 forms at e32 with LMUL 1 and 4,
+and the SHA-2 forms also at e64 with LMUL 2, and checks the unit, the
+operation code, ``vd_is_src``, the operand groups (``vs2`` of a ``.vs`` form
+as one register, here the unaligned ``v13`` at m4), the round number in
+``scalar`` (0, 9, 15 and 31 included), ``vl`` and the legal ``vd`` equal to a
+source. For every form it then checks ``vm`` = 0, SEW 8 and 16 at three
+LMULs, SEW 64, ``vl`` of EGS + 2, ``vstart`` of 2, 4 and 8, misaligned
+``vd``, ``vs2`` and ``vs1`` at m2, ``vs2`` inside and equal to ``vd``, ``vs1``
+equal to ``vd`` and ``vill``, with the verdict written from the reserved
+encodings of each chapter. Unused ``vs1`` codes under ``funct6`` 101000 and
+101001, unused ``funct6`` values and every ``funct3`` other than OPMVV must be
+illegal. The layout test issues ``vle8.v v2`` and ``vaesz.vs v8, v2`` at e32
+and m4 back to back and checks that exactly one reshuffle of ``v2`` from e8
+to e32 is sent between them, that a ``.vv`` source group loaded at e8 in its
+first register is reshuffled in that register only, and that a crypto result
+is read in place at e32. An OP-VE sweep then runs 20,000 encodings, drawn from
+the forms with ``vm``, ``funct3``, ``funct6`` or the ``vs1`` field disturbed
+one time in sixteen each, under random SEW, LMUL, ``vl`` and ``vstart`` (mostly
+multiples of 4), and compares the report and decode-stage verdicts with
+``spw_ref_pkg::legal``, which hands OP-VE encodings to the crypto legality of
+the reference model. The main sweep does not draw OP-VE encodings.
+
+.. list-table:: Results of the element-group part (seed 7)
+   :header-rows: 1
+
+   * - Part
+     - Outcome
+   * - Directed element-group tests
+     - every check passed
+   * - OP-VE sweep, report and decode-stage verdicts
+     - 20,000 compared (1,971 legal), no mismatch
+
+With every part, ``make test-dispatch`` counts 646,413 passed checks and no
 failure.
 
 The simulation runs in about 17 seconds. Add ``+trace`` to the simulation

@@ -90,6 +90,30 @@ and keeps issuing younger ones without waiting for older reports. An
 instruction is accepted in a cycle where ``issue_valid_i`` and
 ``issue_ready_o`` are both high.
 
+The block implements the RISC-V Vector specification 1.0 with Zvfh, Zvfbfmin,
+Zvfbfwma, Zvbb, Zvbc, Zvkg, Zvkned, Zvknhb (and so Zvknha), Zvksed and Zvksh.
+The core must forward every instruction of these major opcodes, and the block
+reports any encoding that it does not implement as illegal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Major opcode
+     - Value
+     - Instructions
+   * - OP-V
+     - 1010111
+     - Vector arithmetic, ``vsetvl*``
+   * - LOAD-FP, STORE-FP
+     - 0000111, 0100111
+     - Vector loads and stores (the vector widths of ``width``)
+   * - OP-VE
+     - 1110111
+     - Element-group crypto instructions
+   * - SYSTEM
+     - 1110011
+     - The CSR instructions listed under Forwarded CSR instructions
+
 Accepted instructions wait in a four-entry issue FIFO, whose oldest entry is
 the decode stage of dispatch. ``issue_ready_o`` comes straight from a flop. It
 is high in cycle t+1 when at most two FIFO entries are occupied in cycle t,
@@ -697,7 +721,10 @@ received every write response, which completes it.
 
 Cross-lane instructions go to the permute unit whole, once every word they
 read has been written, every older reader and writer of their destination has
-finished, and they hold permission. The permute unit writes its destination
+finished, and they hold permission. The element-group crypto instructions are
+cross-lane instructions. Their ``vs2`` of a ``.vs`` form is one register
+(``emul_log2`` = 0) at any LMUL, and the round number of a ``.vi`` form is in
+bits 4:0 of ``scalar``. The permute unit writes its destination
 in ascending word order and pulses ``done`` with the number of words it wrote.
 Scalar results go straight to dispatch. A ``vmv<nr>r.v`` resumed with
 ``vstart`` above zero writes every word of its group, with the byte enables of

@@ -5,7 +5,8 @@ Permute, mask and reduction units
 slides, register gathers, compress, ``viota.m``, ``vcpop.m``, ``vfirst.m``,
 ``vmsbf.m``, ``vmsif.m``, ``vmsof.m``, the combine step of integer and
 unordered FP reductions, the ordered FP sums, scalar moves, whole-register
-moves and the reshuffles that dispatch inserts. It takes one instruction at a
+moves, the reshuffles that dispatch inserts and the element-group crypto
+instructions. It takes one instruction at a
 time from the sequencer, whole, once every register word the instruction
 reads has been written and every older reader and writer of its destination
 has finished. It reads register words through the cross-lane raw read port,
@@ -14,8 +15,13 @@ network, operates, and writes the destination back in ascending word order
 through the raw write port, with byte enables that keep tail and inactive
 elements undisturbed.
 
-The unit routes each instruction to one of three sub-units, which share the
-read data queues, the write credits and the output registers of the top.
+The unit routes each instruction to one of four sub-units, which share the
+read data queues, the write credits and the output registers of the top. The
+route is chosen from the operation code: ``XLN_AESEF_VV`` and above go to the
+crypto unit, ``XLN_RED_SUM`` and above to the reduction unit,
+``XLN_SLIDEUP`` and above to the engine, and the rest to the move sub-unit.
+Only the sub-unit that owns the current instruction sees the read window, the
+read data and the write credits.
 
 .. list-table::
    :header-rows: 1
@@ -43,6 +49,9 @@ read data queues, the write credits and the output registers of the top.
      - Reduction combine tree and ordered sums
    * - ``spw_reduce_int_alu``
      - Packed integer add, logic, minimum and maximum of the integer tree
+   * - ``spw_crypto_unit``
+     - Element-group crypto instructions and the five algorithm cores, listed
+       in ``rtl/crypto/crypto_unit.f`` and described in the crypto document
 
 Operand reads
 -------------
@@ -175,6 +184,16 @@ A masked reduction whose ``vd`` is v0 keeps v0 in the mask layout, and
 dispatch marks this with ``dst_layout`` = ``LAYOUT_MASK``. The reduction unit
 then reads the old word 0 of v0, replaces the bits of element 0 and writes the
 whole EG back.
+
+Crypto instructions
+-------------------
+
+The crypto unit runs one element-group instruction at a time, reads the
+operands of each destination EG in the EEW = SEW layout and writes every EG
+from the one holding ``vstart`` to the one holding element ``vl`` - 1 in
+ascending order. It returns no scalar result and no flags, and
+``done_words`` counts its writes like those of the other sub-units. The
+crypto document gives its operation, rates and latencies.
 
 Measured times
 --------------

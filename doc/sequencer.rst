@@ -673,6 +673,11 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
    * - ``reset_mid_traffic``
      - Reset after 400 cycles of random traffic, then a fresh random
        program.
+   * - ``crypto_key_span``
+     - ``vaesem.vs v16, v1`` at e32 and LMUL 4 behind a writer of ``v1`` and
+       a slow FMA writer of ``v2``. It is sent after the ``v1`` write and
+       before the ``v2`` write, so its key span is the one register ``v1``,
+       and a younger writer of ``v1`` issues after it is sent.
    * - ``random_plain``, ``random_discard``, ``random_skew``,
        ``random_discard_heavy``, ``random_fast``
      - 600 random instructions each over v0 to v15 with mixed SEW and LMUL,
@@ -702,7 +707,7 @@ into the scoreboard in the unit and top-level testbenches, where the done
 words are taken from the spans' own moves. Whether the streams keep their
 promise is checked by the register file versions of the unit testbench.
 
-The last run passed all 20 tests, and the 19 tests before
+The last run passed all 21 tests, and the 19 tests before
 ``v0_war_lane_writer`` also passed eight runs with ``+seed_offset`` 1 to 8. The chaining latency was 2 cycles and both SGEMM
 loops kept the FMA port busy in 100% of the cycles. These figures come from
 the unit testbench with ideal lanes and LSU, and the top-level targets are

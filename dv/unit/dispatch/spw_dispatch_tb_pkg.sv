@@ -7,6 +7,7 @@ package spw_dispatch_tb_pkg;
   localparam logic [6:0] LOAD_FP = 7'b0000111;
   localparam logic [6:0] STORE_FP = 7'b0100111;
   localparam logic [6:0] SYSTEM = 7'b1110011;
+  localparam logic [6:0] OP_VE = 7'b1110111;
   localparam logic [2:0] IVV = 3'd0;
   localparam logic [2:0] FVV = 3'd1;
   localparam logic [2:0] MVV = 3'd2;
@@ -86,6 +87,8 @@ package spw_dispatch_tb_pkg;
     // Every vector load and store class is executed
     if (opcode == LOAD_FP || opcode == STORE_FP) return 1;
     if (opcode == SYSTEM) return 1;
+    // Every element-group instruction is executed
+    if (opcode == OP_VE) return 1;
     if (opcode != OP_V) return 0;
     if (f3 == 3'b111) return 1;
     if (f3 == IVV || f3 == IVX || f3 == IVI) begin

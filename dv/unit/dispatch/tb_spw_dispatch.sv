@@ -618,6 +618,7 @@ module tb_spw_dispatch;
   `include "tb_spw_dispatch_sweep.svh"
   `include "tb_spw_dispatch_bf16.svh"
   `include "tb_spw_dispatch_zvb.svh"
+  `include "tb_spw_dispatch_crypto.svh"
 
   initial begin
     passed = 0;
@@ -658,6 +659,7 @@ module tb_spw_dispatch;
     test_reduction_split();
     run_bf16();
     run_zvb();
+    run_crypto();
     check(stray_vstart_count == 0, $sformatf(
           "%0d reports without a memory trap carried a nonzero vstart", stray_vstart_count));
     $display("%0d passed, %0d failed", passed, failed);

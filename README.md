@@ -20,8 +20,8 @@ configuration (`spw_pkg::SpwDefaultCfg`). This page describes release 1.0.
   +--------+--------+--------+--------+           spw_permute_unit
   | lane 0 | lane 1 | lane 2 | lane 3 | <-- XLN -->  (stripe network,
   | VRF, collectors, INT (ALU, mul,   |              permute engine,
-  | div, fixed point), FP add, FMA,   |              spw_reduce_unit)
-  | FP convert, FP divide and sqrt    |
+  | div, fixed point), FP add, FMA,   |              spw_reduce_unit,
+  | FP convert, FP divide and sqrt    |              spw_crypto_unit)
   +--------+--------+--------+--------+
         ^  LSU read and LSU write ports
         |
@@ -104,6 +104,10 @@ struct fields, the handshakes and the ordering rules, and
   group (doc/lsu.rst). A fault inside a segment reports the segment as
   `vstart` and leaves every field of it unwritten.
 - `vmv.x.s`, `vmv.s.x`, `vfmv.f.s`, `vfmv.s.f` and `vmv<nr>r.v`.
+- The element-group crypto instructions of Zvkned, Zvknha and Zvknhb, Zvkg,
+  Zvksed and Zvksh, decoded from the OP-VE major opcode with every reserved
+  case of the specification and run in `spw_crypto_unit` inside the permute
+  unit (doc/crypto.rst, doc/dispatch.rst).
 - Chaining at per-word granularity, AXI error recording with `err_irq_o`,
   the drain handshake and the store count, which also cover memory
   instructions still in dispatch.
@@ -180,8 +184,8 @@ test is in the known-failure list.
 | Target | Result |
 |---|---|
 | `make lint`, `make elab` | passed |
-| `make test`: `test-dispatch` | 467,867 passed, 0 failed |
-| `test-sequencer` | 20 passed, 0 failed |
+| `make test`: `test-dispatch` | 646,413 passed, 0 failed |
+| `test-sequencer` | 21 passed, 0 failed |
 | `test-lsu` | 62 passed, 0 failed |
 | `test-fp_add`, `test-fma` | 141,027 and 156,699 passed, 0 failed |
 | `test-fdiv`, `test-fcvt` | 58,528 and 166,628 passed, 0 failed |
@@ -351,12 +355,9 @@ Missed budgets and targets:
 
 Features not yet built:
 
-- The element-group instructions of the vector crypto extensions do not
-  execute yet. Their five algorithm cores and `spw_crypto_unit`, which feeds
-  them from the cross-lane stream, are tested and synthesized alone
-  (doc/crypto.rst). The unit is not yet connected inside `spw_permute_unit`,
-  and its dispatch and sequencer support are not built. Neither the unit nor
-  any crypto core has been laid out.
+- The element-group crypto instructions have no top-level test of their
+  own yet, and neither `spw_crypto_unit` nor any crypto core has been laid
+  out.
 
 Mutants and coverage:
 
