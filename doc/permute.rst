@@ -268,3 +268,8 @@ do not add up to the cases. ``make test-permute`` counts 3,001 cases, the
 first-cycle ``vmv.x.s`` and 3,000 random ones: 2,842 passed, 0 failed, 28
 reset in mid-instruction and 131 skipped for two layouts.
 Add ``STOP_ON_FAIL=1`` to stop at the first failure.
+
+The permute testbench issues no element-group instruction, so the crypto
+route of ``spw_permute_unit`` is not exercised there. ``make test-crypto_unit``
+tests the crypto unit alone behind the same read data queues and credits
+(crypto document, section Verification).
