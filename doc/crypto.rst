@@ -662,5 +662,12 @@ gated with the FIFO state, at +797.7 ps, and the worst register endpoint has
 +1,022.5 ps. The unit has to be laid out core by core, because as one block
 it is past the 40,000 cells up to which the flow takes a block whole.
 
+``spw_permute_unit`` with the crypto unit inside was synthesized with
+``make flow-finish FLOW_DESIGN=spw_permute_unit FLOW_STEPS=synth
+FLOW_STAGE=1_synth``. It takes 214,101 cells and 28,481 um\ :sup:`2`, and its
+worst setup slack is +571.2 ps at WC and +1,372.0 ps at BC. The worst WC path
+runs from a read pointer of the read data queues into the FP adder of the
+reduction unit, as without the crypto unit.
+
 Placement and routing of the cores and of the unit (``make pnr``) has not
 been run, and the synthesized netlists have not been simulated.

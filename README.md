@@ -260,6 +260,11 @@ times the paths between units from their real registers.
 | `spw_permute_unit` with `spw_reduce_unit` | 123,686 | +552.4 ps | +1397.9 ps |
 | `spw_vpu`, stitched | 2,114,290 | +269.2 ps | +938.8 ps |
 
+`spw_permute_unit` with `spw_crypto_unit` added, synthesized alone with
+`make flow-finish FLOW_DESIGN=spw_permute_unit FLOW_STEPS=synth FLOW_STAGE=1_synth`,
+takes 214,101 cells at +571.2 ps WC and +1,372.0 ps BC setup slack. The
+stitched design was not synthesized again with it (doc/crypto.rst).
+
 Every setup endpoint of the stitched design has at least the 250 ps of WC
 slack that the design aims for before placement. The worst path runs inside
 the LSU's store unit, from `rec_send_q` into `bursts_q`. The stitched design
