@@ -198,7 +198,7 @@ test is in the known-failure list.
 | `test-sw` | 7 passed, 0 failed |
 | `test-top` | 137 passed, 0 failed (136 tests and the BFM self-test) |
 | `make formal` | passed (`abc pdr`, unbounded) |
-| `make coverage` | 99.7% of lines, 98.1% of branches, 110 of 110 cover points (doc/coverage.rst) |
+| `make coverage` | 97.7% of lines, 95.3% of branches, 110 of 110 cover points, with the crypto unit connected and no top-level crypto test yet (doc/coverage.rst) |
 | `make mutants` | `58 killed, 7 proved, 2 waived, 0 open, 0 failed, 13 outside this run` (the 13 are the top-level rows of `make mutants-top`), before M81 moved to `test-sequencer` and M35 and M100 left the table. The whole target was not run again. Of the rows that changed since, M81, M103 and M104 are killed (dv/mutants/README.rst) |
 
 | Step of `.ci/run` | Time |
