@@ -227,6 +227,14 @@ The spans cover only the micro-op range, so a word below ``vstart`` or past
 the tail is never pending. A cross-lane instruction that reads ``vd`` needs
 no read span for it, because its write span holds the same words for as long.
 
+The element-group crypto instructions are cross-lane instructions and use
+these spans unchanged. Dispatch sends the ``vs2`` of a ``.vs`` form with
+``emul_log2`` = 0, so its read span is the two words of that one register at
+every LMUL, although the crypto unit reads only word 0. For example,
+``vaesem.vs v16, v1`` at e32 and m4 holds write words 32 to 39 and read words
+2 and 3, so it neither waits for an older writer of ``v2`` nor holds back a
+younger one.
+
 The spans shrink as follows.
 
 .. list-table::
@@ -665,6 +673,11 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
    * - ``reset_mid_traffic``
      - Reset after 400 cycles of random traffic, then a fresh random
        program.
+   * - ``crypto_key_span``
+     - ``vaesem.vs v16, v1`` at e32 and LMUL 4 behind a writer of ``v1`` and
+       a slow FMA writer of ``v2``. It is sent after the ``v1`` write and
+       before the ``v2`` write, so its key span is the one register ``v1``,
+       and a younger writer of ``v1`` issues after it is sent.
    * - ``random_plain``, ``random_discard``, ``random_skew``,
        ``random_discard_heavy``, ``random_fast``
      - 600 random instructions each over v0 to v15 with mixed SEW and LMUL,
@@ -694,7 +707,7 @@ into the scoreboard in the unit and top-level testbenches, where the done
 words are taken from the spans' own moves. Whether the streams keep their
 promise is checked by the register file versions of the unit testbench.
 
-The last run passed all 20 tests, and the 19 tests before
+The last run passed all 21 tests, and the 19 tests before
 ``v0_war_lane_writer`` also passed eight runs with ``+seed_offset`` 1 to 8. The chaining latency was 2 cycles and both SGEMM
 loops kept the FMA port busy in 100% of the cycles. These figures come from
 the unit testbench with ideal lanes and LSU, and the top-level targets are

@@ -20,8 +20,8 @@ configuration (`spw_pkg::SpwDefaultCfg`). This page describes release 1.0.
   +--------+--------+--------+--------+           spw_permute_unit
   | lane 0 | lane 1 | lane 2 | lane 3 | <-- XLN -->  (stripe network,
   | VRF, collectors, INT (ALU, mul,   |              permute engine,
-  | div, fixed point), FP add, FMA,   |              spw_reduce_unit)
-  | FP convert, FP divide and sqrt    |
+  | div, fixed point), FP add, FMA,   |              spw_reduce_unit,
+  | FP convert, FP divide and sqrt    |              spw_crypto_unit)
   +--------+--------+--------+--------+
         ^  LSU read and LSU write ports
         |
@@ -111,6 +111,10 @@ struct fields, the handshakes and the ordering rules, and
   group (doc/lsu.rst). A fault inside a segment reports the segment as
   `vstart` and leaves every field of it unwritten.
 - `vmv.x.s`, `vmv.s.x`, `vfmv.f.s`, `vfmv.s.f` and `vmv<nr>r.v`.
+- The element-group crypto instructions of Zvkned, Zvknha and Zvknhb, Zvkg,
+  Zvksed and Zvksh, decoded from the OP-VE major opcode with every reserved
+  case of the specification and run in `spw_crypto_unit` inside the permute
+  unit (doc/crypto.rst, doc/dispatch.rst).
 - Chaining at per-word granularity, AXI error recording with `err_irq_o`,
   the drain handshake and the store count, which also cover memory
   instructions still in dispatch.
@@ -194,8 +198,8 @@ test was then in the known-failure list.
 | Target | Result |
 |---|---|
 | `make lint`, `make elab` | passed |
-| `make test`: `test-dispatch` | 467,867 passed, 0 failed |
-| `test-sequencer` | 20 passed, 0 failed |
+| `make test`: `test-dispatch` | 646,413 passed, 0 failed |
+| `test-sequencer` | 21 passed, 0 failed |
 | `test-lsu` | 62 passed, 0 failed |
 | `test-fp_add`, `test-fma` | 141,027 and 156,699 passed, 0 failed |
 | `test-fdiv`, `test-fcvt` | 58,528 and 166,628 passed, 0 failed |
@@ -208,7 +212,7 @@ test was then in the known-failure list.
 | `test-sw` | 7 passed, 0 failed |
 | `test-top` | 137 passed, 0 failed (136 tests and the BFM self-test) |
 | `make formal` | passed (`abc pdr`, unbounded) |
-| `make coverage` | 99.7% of lines, 98.1% of branches, 110 of 110 cover points (doc/coverage.rst) |
+| `make coverage` | 97.7% of lines, 95.3% of branches, 110 of 110 cover points, with the crypto unit connected and no top-level crypto test yet (doc/coverage.rst) |
 | `make mutants` | `58 killed, 7 proved, 2 waived, 0 open, 0 failed, 13 outside this run` (the 13 are the top-level rows of `make mutants-top`), before M81 moved to `test-sequencer` and M35 and M100 left the table. The whole target was not run again. Of the rows that changed since, M81, M103 and M104 are killed (dv/mutants/README.rst) |
 
 | Step of `.ci/run` | Time |
@@ -271,6 +275,11 @@ times the paths between units from their real registers.
 | `spw_trap_ctrl` | 681 | +926.6 ps | +938.8 ps |
 | `spw_permute_unit` with `spw_reduce_unit` | 123,686 | +552.4 ps | +1397.9 ps |
 | `spw_vpu`, stitched | 2,114,290 | +269.2 ps | +938.8 ps |
+
+`spw_permute_unit` with `spw_crypto_unit` added, synthesized alone with
+`make flow-finish FLOW_DESIGN=spw_permute_unit FLOW_STEPS=synth FLOW_STAGE=1_synth`,
+takes 214,101 cells at +571.2 ps WC and +1,372.0 ps BC setup slack. The
+stitched design was not synthesized again with it (doc/crypto.rst).
 
 Every setup endpoint of the stitched design has at least the 250 ps of WC
 slack that the design aims for before placement. The worst path runs inside
@@ -384,12 +393,9 @@ Missed budgets and targets:
 
 Features not yet built:
 
-- The element-group instructions of the vector crypto extensions do not
-  execute yet. Their five algorithm cores and `spw_crypto_unit`, which feeds
-  them from the cross-lane stream, are tested and synthesized alone
-  (doc/crypto.rst). The unit is not yet connected inside `spw_permute_unit`,
-  and its dispatch and sequencer support are not built. Neither the unit nor
-  any crypto core has been laid out.
+- The element-group crypto instructions have no top-level test of their
+  own yet, and neither `spw_crypto_unit` nor any crypto core has been laid
+  out.
 
 Mutants and coverage:
 
