@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by engineers who had no part
 in it. They worked concrete cases through the plan by hand. A second reading
 of the plan added the cases marked R2, and a review of the timing-margin rule and of BF16
-added DR-14 to DR-18. The table gives each failing case,
+added DR-14 to DR-18, and a review of the vector crypto addition DR-19 to
+DR-23. The table gives each failing case,
 its severity, what was changed and the test or run that covers it. Nothing in
 the reviews was simulated, so the last column is the only evidence.
 
@@ -113,6 +114,31 @@ mutants and by a coverage run, and V-11 by a soak of the release tree.
      - minor
      - BF16 registers carry the EEW-16 tag, and dispatch serves the overlap with its scratch copies exactly as for ``vfwmacc.vv``.
      - ``test-dispatch`` (this case, a copy shared by both sources, and sources in v31), ``test-ref_fp`` (the legality case), ``test-top`` (``dr18_bf16_overlap``, ``spike_bf16``)
+   * - DR-19
+     - ``vl1re8.v v2,(a0)`` and, in the next cycle, ``vaesz.vs v8,v2`` at e32 m4. With the tags kept behind the register stage, decode saw v2 still tagged EEW 32, placed no reshuffle, and the key arrived permuted.
+     - serious
+     - Dispatch keeps the tags and updates them as an instruction leaves its tag stage. The crypto unit reads its operands in the EEW=SEW layout, and dispatch reshuffles any source whose tag differs, the one-register ``vs2`` of a ``.vs`` form included.
+     - ``test-dispatch`` (key reshuffle cases), ``test-top`` (``dr19_crypto_key_load``, ``crypto_key_vle8``)
+   * - DR-20
+     - ``vaesem.vs v16,v1`` at e32 m4 with round keys in v1 to v11. Group rules with EMUL = LMUL reject v1 as misaligned, and ``vaesem.vs v8,v6`` gets a false overlap with ``vd``.
+     - minor
+     - The ``vs2`` of a ``.vs`` form is one register for alignment, overlap, hazards and tags, whatever LMUL is.
+     - ``test-dispatch`` (alignment and overlap cases), ``test-sequencer`` (``crypto_key_span``), ``test-top`` (``dr20_crypto_key_unaligned`` at LMUL 4 and 8)
+   * - DR-21
+     - A crypto core of 45k cells is past the 40,000 cells up to which the flow takes a block whole.
+     - minor
+     - Each core is capped at 40k and the unit is laid out core by core. GHASH uses three Karatsuba levels.
+     - ``make flow-finish FLOW_DESIGN=<core> FLOW_STEPS=synth FLOW_STAGE=1_synth`` for each core (every core under 20,000 cells, doc/crypto.rst). ``make pnr`` of the cores was not run
+   * - DR-22
+     - A core built for Vector 1.0 raises illegal instruction itself on OP-VE (1110111), so ``vaesem.vs`` never reaches the block.
+     - minor
+     - The interface names OP-VE among the forwarded major opcodes, and the core BFM issues it.
+     - ``test-top`` (every ``crypto_*`` test issues its instructions from the core BFM)
+   * - DR-23
+     - The plan left the lanes unchanged while the integer unit gains a carry-less multiplier and the Zvbb datapath, which would skip the lane's synthesis and layout.
+     - minor
+     - The lanes' ports do not change. Each lane grows by the carry-less multiplier and the Zvbb datapath, and the lane is synthesized again.
+     - ``make synth-unit-spw_lane`` (379,843 cells against 372,417 before, +699.3 ps WC), ``make flow-finish FLOW_DESIGN=spw_int_unit FLOW_STEPS=synth FLOW_STAGE=1_synth`` (70,991 cells). ``make pnr`` of the integer unit was not run (README, Known issues)
    * - R2-1
      - ``vwadd.vv v8,v9,v10`` at e16, vl 24, with v9 tagged 16. The source must be read in the 16-bit layout while the partly written destination needs the 32-bit layout, so one tag cannot serve both.
      - major
