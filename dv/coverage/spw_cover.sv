@@ -780,6 +780,67 @@ module spw_cover
     instruction_at_reserved_sew: cross bf16_instruction, reserved_sew;
   endgroup
 
+  covergroup crypto_ops with function sample (logic [6:0] operation, logic [1:0] sew_code,
+                                              logic [2:0] vlmul, bit vl_zero, bit resumed);
+    crypto_instruction: coverpoint operation {
+      bins vaesef_vv = {XLN_AESEF_VV};
+      bins vaesef_vs = {XLN_AESEF_VS};
+      bins vaesem_vv = {XLN_AESEM_VV};
+      bins vaesem_vs = {XLN_AESEM_VS};
+      bins vaesdf_vv = {XLN_AESDF_VV};
+      bins vaesdf_vs = {XLN_AESDF_VS};
+      bins vaesdm_vv = {XLN_AESDM_VV};
+      bins vaesdm_vs = {XLN_AESDM_VS};
+      bins vaesz_vs = {XLN_AESZ_VS};
+      bins vaeskf1_vi = {XLN_AESKF1};
+      bins vaeskf2_vi = {XLN_AESKF2};
+      bins vsha2ms_vv = {XLN_SHA2MS};
+      bins vsha2ch_vv = {XLN_SHA2CH};
+      bins vsha2cl_vv = {XLN_SHA2CL};
+      bins vghsh_vv = {XLN_GHSH};
+      bins vgmul_vv = {XLN_GMUL};
+      bins vsm4k_vi = {XLN_SM4K};
+      bins vsm4r_vv = {XLN_SM4R_VV};
+      bins vsm4r_vs = {XLN_SM4R_VS};
+      bins vsm3me_vv = {XLN_SM3ME};
+      bins vsm3c_vi = {XLN_SM3C};
+    }
+    sha2_instruction: coverpoint operation {
+      bins vsha2ms_vv = {XLN_SHA2MS};
+      bins vsha2ch_vv = {XLN_SHA2CH};
+      bins vsha2cl_vv = {XLN_SHA2CL};
+    }
+    sew: coverpoint sew_code {bins e32 = {2}; bins e64 = {3};}
+    lmul: coverpoint vlmul {
+      bins mf2 = {3'b111};
+      bins m1 = {3'b000};
+      bins m2 = {3'b001};
+      bins m4 = {3'b010};
+      bins m8 = {3'b011};
+    }
+    empty: coverpoint vl_zero {bins vl_zero = {1};}
+    start: coverpoint resumed {bins vstart_nonzero = {1};}
+    sha2_at_sew: cross sha2_instruction, sew;
+    instruction_at_lmul: cross crypto_instruction, lmul;
+    instruction_at_vl_zero: cross crypto_instruction, empty;
+    instruction_at_vstart: cross crypto_instruction, start;
+  endgroup
+
+  covergroup crypto_reserved with function sample (logic [3:0] rule, logic [1:0] sew_family);
+    reserved_case: coverpoint rule {
+      bins vm_zero = {1};
+      bins unused_encoding = {2};
+      bins sew = {3};
+      bins vl_not_egs = {4};
+      bins vstart_not_egs = {5};
+      bins not_aligned = {6};
+      bins vs_overlap = {7};
+      bins sha2_overlap = {8};
+      bins sm3_overlap = {9};
+    }
+    reserved_sew: coverpoint sew_family {bins other = {2'b10}; bins sha2 = {2'b11};}
+  endgroup
+
   smoke smoke_cov = new();
   reset_first_cycle reset_first_cycle_cov = new();
   reset_mid_traffic reset_mid_traffic_cov = new();
@@ -815,6 +876,8 @@ module spw_cover
   bf16_narrow bf16_narrow_cov = new();
   bf16_scalar bf16_scalar_cov = new();
   bf16_illegal_sew bf16_illegal_sew_cov = new();
+  crypto_ops crypto_ops_cov = new();
+  crypto_reserved crypto_reserved_cov = new();
 
   // ---------------------------------------------------------------------------
   // Port tracking
@@ -983,6 +1046,7 @@ module spw_cover
     if (is_vector_mem(insn) && element_wise(insn)) sample_element_wise(issue, report);
     if (is_arith(insn)) sample_arith(issue, done, illegal);
     if (is_arith(insn)) sample_bf16(issue, done, illegal);
+    if (opcode(insn) == spw_ref_crypto_pkg::OPCODE_OP_VE) sample_crypto(insn, done, illegal);
     sample_bad_input(issue, report);
     if (done && is_load(insn) && insn[27:26] == 2'b00 && insn[24:20] == 5'b10000) begin
       trim_check = 1'b1;
@@ -1528,6 +1592,46 @@ module spw_cover
       if (funct3(insn) == OPFVF) return 3;
     end
     return -1;
+  endfunction
+
+  // Name the reserved case of an element-group instruction, checked in the model's order
+  function automatic logic [3:0] crypto_rule(logic [31:0] insn);
+    spw_ref_crypto_pkg::crypto_dec_t d;
+    int unsigned egs;
+    int unsigned regs;
+    bit sha2;
+    bit sm3;
+    d = spw_ref_crypto_pkg::crypto_decode(insn);
+    if (!insn[25]) return 4'd1;
+    if (!d.valid) return 4'd2;
+    sha2 = spw_ref_crypto_pkg::is_sha2(d.op);
+    sm3 = spw_ref_crypto_pkg::is_sm3(d.op);
+    if (model_vill() || (sha2 ? !(model_sew() inside {32, 64}) : model_sew() != 32)) return 4'd3;
+    egs = sm3 ? 8 : 4;
+    if (model_vl() % egs != 0) return 4'd4;
+    if (model_vstart() % egs != 0) return 4'd5;
+    regs = model_lmul_registers();
+    if (int'(d.vd) % regs != 0 || (!d.scalar && int'(d.vs2) % regs != 0)
+        || (d.vs1_reg && int'(d.vs1) % regs != 0))
+      return 4'd6;
+    if (d.scalar && int'(d.vs2) >= int'(d.vd) && int'(d.vs2) < int'(d.vd) + regs) return 4'd7;
+    if (sha2) return 4'd8;
+    if (sm3) return 4'd9;
+    return 4'd0;
+  endfunction
+
+  // Forms, shapes and reserved cases of the element-group instructions
+  function automatic void sample_crypto(logic [31:0] insn, bit done, bit illegal);
+    spw_ref_crypto_pkg::crypto_dec_t d;
+    d = spw_ref_crypto_pkg::crypto_decode(insn);
+    if (illegal) begin
+      logic [3:0] rule;
+      rule = crypto_rule(insn);
+      crypto_reserved_cov.sample(rule, {rule == 4'd3, d.valid && spw_ref_crypto_pkg::is_sha2(d.op)});
+    end
+    if (!done || !d.valid) return;
+    crypto_ops_cov.sample(7'(d.op), width_code(model_sew()), model_vlmul(), model_vl() == 0,
+                          model_vstart() != 0);
   endfunction
 
   // Shapes, rounding modes, scalars and reserved widths of the BF16 instructions

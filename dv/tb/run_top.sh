@@ -137,13 +137,20 @@ for source in dv/tests/cases/spike/*.S; do
   fi
 done
 
+# Write the crypto known answers, which the crypto tests compare with and fail without
+mkdir -p "$build/kat"
+rm -f "$build"/kat/*.txt
+if ! python3 dv/tests/cases/crypto/gen_crypto_kat.py --seed 1 --out "$build/kat" >"$build/kat/gen.log" 2>&1; then
+  echo "test-top: the known-answer generator failed (see $build/kat/gen.log), so the crypto tests will fail"
+fi
+
 # Run one test into its own log and coverage data file
 run_one() {
   local id=$1 build=$2 timeout_seconds=$3
   local name=${id%%:*} seed=${id##*:}
   local start=$SECONDS status
   timeout "$timeout_seconds" "$build/obj/Vtb_top" "+test=$name" "+seed=$seed" \
-    +verilator+rand+reset+2 "+verilator+seed+$seed" "+replay_dir=$build/spike" \
+    +verilator+rand+reset+2 "+verilator+seed+$seed" "+replay_dir=$build/spike" "+kat_dir=$build/kat" \
     "+verilator+coverage+file+$build/data/${name}_$seed.dat" >"$build/logs/${name}_$seed.log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -q "^TEST PASSED" "$build/logs/${name}_$seed.log"; then

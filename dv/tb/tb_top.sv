@@ -930,6 +930,9 @@ module tb_top;
   // Issue-ready, dispatch-stage and chaining tests
   `include "spw_timing_tests.svh"
 
+  // Vector crypto tests
+  `include "spw_crypto_tests.svh"
+
   // Hold assertions off until reset has reached every flop, because the block's own reset-time
   // checks would otherwise see the random start state at the first edge
   initial begin
@@ -966,8 +969,10 @@ module tb_top;
       run_timing_test(test_name);
     end else begin
       bit bf16_found;
+      bit crypto_found;
       run_bf16_test(test_name, bf16_found);
-      if (!bf16_found) run_named_test(test_name);
+      if (!bf16_found) run_crypto_test(test_name, crypto_found);
+      if (!bf16_found && !crypto_found) run_named_test(test_name);
     end
     end_test();
   end

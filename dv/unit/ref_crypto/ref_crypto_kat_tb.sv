@@ -86,6 +86,15 @@ module ref_crypto_kat_tb;
   kat_memory memory;
   ref_model model;
 
+  // Top-level reuse. A captured program keeps its words and starting memory, and a replayed one
+  // takes the memory the block left instead of running.
+  bit capture_mode = 0;
+  bit replay_mode = 0;
+  program_word_t captured_words[$];
+  byte unsigned captured_memory[longint unsigned];
+  byte unsigned captured_final[longint unsigned];
+  byte unsigned replay_memory[longint unsigned];
+
   // Instruction words
   function automatic logic [2:0] width_code(input int eew);
     case (eew)
@@ -284,6 +293,14 @@ module ref_crypto_kat_tb;
     ref_report_t report;
     int crypto_words;
     crypto_words = 0;
+    if (replay_mode) begin
+      memory.data = replay_memory;
+      return 1;
+    end
+    if (capture_mode) begin
+      captured_words = program_words;
+      captured_memory = memory.data;
+    end
     foreach (program_words[index]) begin
       if (crypto_is_op_ve(program_words[index].insn)) begin
         if (!crypto_step(program_words[index].insn, model.vtype, model.vl, model.vstart,
@@ -305,6 +322,7 @@ module ref_crypto_kat_tb;
         end
       end
     end
+    if (capture_mode) captured_final = memory.data;
     $display("ref_crypto: %s ran %0d words, %0d of them element-group crypto", name,
              program_words.size(), crypto_words);
     return 1;

@@ -1,0 +1,883 @@
+// Vector crypto top-level tests, included in tb_top
+
+  localparam logic [6:0] OpcodeVe = 7'b1110111;
+  localparam longint unsigned CryptoPage = DataBase + 5 * 4096;
+  localparam longint unsigned CryptoFaultPage = DataBase + 16 * 4096;
+  localparam longint unsigned CryptoStorePage = DataBase + 24 * 4096;
+
+  // Known-answer programs of the crypto model test, replayed through the core
+  ref_crypto_kat_tb u_kat ();
+
+  // Instruction builders
+  function automatic logic [31:0] enc_opve(logic [5:0] funct6, logic vm, int unsigned vs2,
+                                           int unsigned field1, int unsigned vd,
+                                           logic [2:0] funct3 = OpMvv);
+    return {funct6, vm, 5'(vs2), 5'(field1), funct3, 5'(vd), OpcodeVe};
+  endfunction
+
+  // Element-group form such as "vaesem.vs", "vsha2ch.vv" or "vaeskf1.vi". The third operand is
+  // vs1 for the .vv forms with two vector sources and the round number for the .vi forms.
+  function automatic tb_insn_t vcrypto(string mnemonic, int unsigned vd, int unsigned vs2,
+                                       int unsigned field1 = 0, bit masked = 1'b0);
+    logic [5:0] funct6;
+    int unsigned code;
+    string text;
+    code = field1;
+    case (mnemonic)
+      "vaesdm.vv": {funct6, code} = {6'b101000, 32'd0};
+      "vaesdf.vv": {funct6, code} = {6'b101000, 32'd1};
+      "vaesem.vv": {funct6, code} = {6'b101000, 32'd2};
+      "vaesef.vv": {funct6, code} = {6'b101000, 32'd3};
+      "vsm4r.vv": {funct6, code} = {6'b101000, 32'd16};
+      "vgmul.vv": {funct6, code} = {6'b101000, 32'd17};
+      "vaesdm.vs": {funct6, code} = {6'b101001, 32'd0};
+      "vaesdf.vs": {funct6, code} = {6'b101001, 32'd1};
+      "vaesem.vs": {funct6, code} = {6'b101001, 32'd2};
+      "vaesef.vs": {funct6, code} = {6'b101001, 32'd3};
+      "vaesz.vs": {funct6, code} = {6'b101001, 32'd7};
+      "vsm4r.vs": {funct6, code} = {6'b101001, 32'd16};
+      "vsm3me.vv": funct6 = 6'b100000;
+      "vsm4k.vi": funct6 = 6'b100001;
+      "vaeskf1.vi": funct6 = 6'b100010;
+      "vaeskf2.vi": funct6 = 6'b101010;
+      "vsm3c.vi": funct6 = 6'b101011;
+      "vghsh.vv": funct6 = 6'b101100;
+      "vsha2ms.vv": funct6 = 6'b101101;
+      "vsha2ch.vv": funct6 = 6'b101110;
+      "vsha2cl.vv": funct6 = 6'b101111;
+      default: $fatal(1, "vcrypto: unknown mnemonic %s", mnemonic);
+    endcase
+    if (mnemonic.substr(mnemonic.len() - 2, mnemonic.len() - 1) == "vi") begin
+      text = $sformatf("%s v%0d, v%0d, %0d", mnemonic, vd, vs2, field1);
+    end else if (funct6 inside {6'b101000, 6'b101001}) begin
+      text = $sformatf("%s v%0d, v%0d", mnemonic, vd, vs2);
+    end else begin
+      text = $sformatf("%s v%0d, v%0d, v%0d", mnemonic, vd, vs2, field1);
+    end
+    if (masked) text = {text, ", v0.t"};
+    return make(enc_opve(funct6, !masked, vs2, code, vd), 0, 0, 0, text);
+  endfunction
+
+  // Every legal form with its operand count, for loops over the set
+  string crypto_all_forms[21] = '{
+    "vaesdm.vv", "vaesdf.vv", "vaesem.vv", "vaesef.vv", "vsm4r.vv", "vgmul.vv", "vaesdm.vs",
+    "vaesdf.vs", "vaesem.vs", "vaesef.vs", "vaesz.vs", "vsm4r.vs", "vsm3me.vv", "vsm4k.vi",
+    "vaeskf1.vi", "vaeskf2.vi", "vsm3c.vi", "vghsh.vv", "vsha2ms.vv", "vsha2ch.vv", "vsha2cl.vv"
+  };
+
+  string crypto_vv_forms[6] = '{"vaesdm.vv", "vaesdf.vv", "vaesem.vv", "vaesef.vv", "vsm4r.vv",
+                                "vgmul.vv"};
+  string crypto_vs_forms[6] = '{"vaesdm.vs", "vaesdf.vs", "vaesem.vs", "vaesef.vs", "vaesz.vs",
+                                "vsm4r.vs"};
+  string crypto_sha2_forms[3] = '{"vsha2ms.vv", "vsha2ch.vv", "vsha2cl.vv"};
+
+  function automatic bit crypto_is_sha2(string mnemonic);
+    return mnemonic.substr(0, 4) == "vsha2";
+  endfunction
+
+  function automatic bit crypto_is_sm3(string mnemonic);
+    return mnemonic.substr(0, 4) == "vsm3m" || mnemonic.substr(0, 4) == "vsm3c";
+  endfunction
+
+  // Pick operands for a form at a register-group size that keep it legal: vd, vs2 and vs1 in
+  // three separate groups, and the scalar key of a .vs form below vd
+  function automatic tb_insn_t crypto_legal_form(string mnemonic, int unsigned regs,
+                                                 int unsigned round = 1);
+    int unsigned vd;
+    int unsigned vs2;
+    int unsigned vs1;
+    vd  = 8;
+    vs2 = 16;
+    vs1 = 24;
+    if (regs == 8) begin
+      vd  = 0;
+      vs2 = 8;
+      vs1 = 16;
+    end
+    if (mnemonic.substr(mnemonic.len() - 2, mnemonic.len() - 1) == "vs") vs2 = (regs == 8) ? 24 : 1;
+    if (mnemonic.substr(mnemonic.len() - 2, mnemonic.len() - 1) == "vi") vs1 = round;
+    return vcrypto(mnemonic, vd, vs2, vs1);
+  endfunction
+
+  // Fill a page with random words in both memories
+  function automatic void preload_crypto_page(longint unsigned base, int unsigned pages = 1);
+    for (int i = 0; i < 4096 * pages; i++) preload(base + i, 8'(gen.rnd(256)));
+  endfunction
+
+  // Load every register at e32 from the crypto page, so every source carries the EEW-32 tag
+  function automatic void load_crypto_registers(ref tb_program_t stream);
+    stream.push_back(gen.set_vtype(128, 32, 3));
+    for (int group = 0; group < 4; group++) stream.push_back(vle(32, group * 8, CryptoPage + group * 512));
+  endfunction
+
+  // Push a reserved word after checking that the model finds it illegal at this shape
+  function automatic void push_reserved(ref tb_program_t stream, input tb_insn_t entry,
+                                        input int unsigned sew, input int lmul_log2,
+                                        input int unsigned vl, input int unsigned vstart = 0);
+    logic [63:0] vtype;
+    vtype = 64'(vtypei(sew, lmul_log2));
+    if (spw_ref_crypto_pkg::crypto_legal(entry.insn, vtype, vl, vstart)) begin
+      mismatch($sformatf("test stream: '%s' at e%0d, LMUL 2^%0d, vl %0d, vstart %0d is legal",
+                         entry.text, sew, lmul_log2, vl, vstart));
+    end
+    if (vstart != 0) stream.push_back(csr_op("csrrwi", CsrVstart, vstart));
+    stream.push_back(entry);
+    if (vstart != 0) stream.push_back(csr_op("csrrwi", CsrVstart, 0));
+  endfunction
+
+  // Known-answer programs
+  bit kat_loaded = 1'b0;
+
+  function automatic void load_known_answers();
+    string kat_dir;
+    string files[6] = '{"aes", "sha256", "sha512", "sm3", "sm4", "gcm"};
+    if (kat_loaded) return;
+    kat_loaded = 1'b1;
+    u_kat.passed = 0;
+    u_kat.failed = 0;
+    if (!$value$plusargs("kat_dir=%s", kat_dir)) begin
+      mismatch("+kat_dir is not given, so the generator's known answers cannot be compared");
+      return;
+    end
+    foreach (files[i]) void'(u_kat.load_kat({kat_dir, "/", files[i], ".txt"}));
+    if (u_kat.failed != 0) mismatch($sformatf("known-answer files missing or unreadable in %s", kat_dir));
+  endfunction
+
+  // Run one known-answer program of the model test through the core. The model test runs it
+  // first on its own model and compares with the generator's files, then this task issues the
+  // same words to the block against tb_top's model, and last the model test compares the
+  // block's memory with the generator's files.
+  typedef enum int {
+    KatAesEcb,
+    KatAesCtr,
+    KatSha256,
+    KatSha512,
+    KatSm3,
+    KatSm4Encrypt,
+    KatSm4Decrypt,
+    KatGcm
+  } kat_kind_e;
+
+  task automatic run_kat_program(kat_kind_e kind, int first = 0, int second = 0, int third = 0);
+    tb_program_t stream;
+    byte unsigned start_memory[longint unsigned];
+    byte unsigned final_memory[longint unsigned];
+    byte unsigned block_memory[longint unsigned];
+    int passed_before;
+    int failed_before;
+    load_known_answers();
+
+    // Capture the program from the model test
+    passed_before = u_kat.passed;
+    failed_before = u_kat.failed;
+    u_kat.captured_words.delete();
+    u_kat.capture_mode = 1'b1;
+    run_kat_task(kind, first, second, third);
+    u_kat.capture_mode = 1'b0;
+    if (u_kat.failed != failed_before || u_kat.passed == passed_before
+        || u_kat.captured_words.size() == 0) begin
+      mismatch($sformatf("known-answer program %s %0d %0d %0d did not pass on the model", kind.name(),
+                         first, second, third));
+      return;
+    end
+
+    // Issue it through the core from its own starting memory
+    start_memory = u_kat.captured_memory;
+    final_memory = u_kat.captured_final;
+    foreach (start_memory[address]) preload(address, start_memory[address]);
+    add_prologue(stream);
+    foreach (u_kat.captured_words[i]) begin
+      stream.push_back(raw(u_kat.captured_words[i].insn, u_kat.captured_words[i].rs1));
+    end
+    add_dump(stream);
+    $display("  %s %0d %0d %0d: %0d words", kind.name(), first, second, third, stream.size());
+    run_program(stream);
+
+    // Compare the block's memory with the generator's files
+    foreach (final_memory[address]) block_memory[address] = dut_byte_at(address);
+    passed_before = u_kat.passed;
+    failed_before = u_kat.failed;
+    u_kat.replay_memory = block_memory;
+    u_kat.replay_mode = 1'b1;
+    run_kat_task(kind, first, second, third);
+    u_kat.replay_mode = 1'b0;
+    if (u_kat.failed != failed_before || u_kat.passed == passed_before) begin
+      mismatch($sformatf("known-answer program %s %0d %0d %0d: the block's output differs from the generator's",
+                         kind.name(), first, second, third));
+    end
+  endtask
+
+  task automatic run_kat_task(kat_kind_e kind, int first, int second, int third);
+    case (kind)
+      KatAesEcb: u_kat.aes_ecb(first, second[0], third[0]);
+      KatAesCtr: u_kat.aes_ctr(first, second);
+      KatSha256: u_kat.sha2_message(32, first);
+      KatSha512: u_kat.sha2_message(64, first);
+      KatSm3: u_kat.sm3_message(first);
+      KatSm4Encrypt: u_kat.sm4_encrypt();
+      KatSm4Decrypt: u_kat.sm4_decrypt();
+      default: u_kat.aes_gcm();
+    endcase
+  endtask
+
+  // Count the messages of one hash in its known-answer file
+  function automatic int kat_count(string name);
+    if (!u_kat.kat.exists({name, "_count"})) begin
+      mismatch($sformatf("known answer %s_count is missing", name));
+      return 0;
+    end
+    return int'(u_kat.kat[{name, "_count"}][0]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Known-answer tests
+  // ---------------------------------------------------------------------------
+
+  task automatic test_crypto_kat_aes();
+    int key_bits[3] = '{128, 192, 256};
+    $display("  AES-128/192/256 encryption and decryption in .vv and .vs, counter mode at LMUL 1 to 8");
+    foreach (key_bits[k]) begin
+      for (int decrypt = 0; decrypt < 2; decrypt++) begin
+        for (int scalar = 0; scalar < 2; scalar++) run_kat_program(KatAesEcb, key_bits[k], decrypt, scalar);
+      end
+      for (int lmul = 0; lmul <= 3; lmul++) run_kat_program(KatAesCtr, key_bits[k], lmul);
+    end
+  endtask
+
+  task automatic test_crypto_kat_hash(string name);
+    int count;
+    $display("  %s of every generated message", name);
+    load_known_answers();
+    count = kat_count(name);
+    if (count == 0) mismatch($sformatf("no %s message to run", name));
+    for (int message = 0; message < count; message++) begin
+      case (name)
+        "sha256": run_kat_program(KatSha256, message);
+        "sha512": run_kat_program(KatSha512, message);
+        default: run_kat_program(KatSm3, message);
+      endcase
+    end
+  endtask
+
+  task automatic test_crypto_kat_sm4();
+    $display("  SM4 key expansion with vsm4k, encryption with vsm4r.vs and decryption with vsm4r.vv");
+    run_kat_program(KatSm4Encrypt);
+    run_kat_program(KatSm4Decrypt);
+  endtask
+
+  task automatic test_crypto_kat_gcm();
+    $display("  AES-128-GCM ciphertext and tag with vghsh and vgmul");
+    setup_random_env();
+    run_kat_program(KatGcm);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Corner cases
+  // ---------------------------------------------------------------------------
+
+  // A key loaded by vl1re8.v and used by vaesz.vs in the next issue cycle at e32 m4
+  task automatic test_dr19_crypto_key_load();
+    tb_program_t stream;
+    $display("  vl1re8.v v2 then vaesz.vs v8, v2 in the next cycle at e32 m4, also with slow memory");
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(stream);
+    stream.push_back(gen.set_vtype(64, 32, 2));
+    for (int i = 0; i < 4; i++) begin
+      stream.push_back(vlre(1, 8, 2, CryptoPage + i * 64));
+      stream.push_back(vcrypto("vaesz.vs", 8, 2));
+      stream.push_back(vlre(1, 8, 3, CryptoPage + 4096 + i * 64));
+      stream.push_back(vcrypto("vaesem.vs", 8, 3));
+      stream.push_back(vcrypto("vsm4r.vs", 12, 2));
+    end
+    stream.push_back(vse(32, 8, CryptoStorePage));
+    add_dump(stream);
+    run_program(stream);
+
+    // Same order with random latency, where the load may still be in flight
+    stream.delete();
+    setup_random_env();
+    u_core.set_issue_gaps(0);
+    stream.push_back(gen.set_vtype(64, 32, 2));
+    stream.push_back(vlre(1, 8, 2, CryptoPage + 256));
+    stream.push_back(vcrypto("vaesz.vs", 8, 2));
+    stream.push_back(vse(32, 8, CryptoStorePage + 256));
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // Scalar keys in a register that is not aligned to LMUL
+  task automatic test_dr20_crypto_key_unaligned();
+    tb_program_t stream;
+    $display("  vaesem.vs v16, v1 and other .vs forms with an unaligned key at LMUL 4 and 8");
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(stream);
+    load_crypto_registers(stream);
+    for (int lmul = 2; lmul <= 3; lmul++) begin
+      stream.push_back(gen.set_vtype(gen.vlmax_of(32, lmul), 32, lmul));
+      stream.push_back(vcrypto("vaesem.vs", 16, 1));
+      stream.push_back(vcrypto("vaesdm.vs", 16, 3));
+      stream.push_back(vcrypto("vaesz.vs", 16, 5));
+      stream.push_back(vcrypto("vaesef.vs", 16, 7));
+      stream.push_back(vcrypto("vsm4r.vs", 16, 9));
+      stream.push_back(vcrypto("vaesdf.vs", 16, 31));
+      stream.push_back(vse(32, 16, CryptoStorePage + lmul * 2048));
+    end
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // Every element-group form at LMUL 8
+  task automatic test_crypto_lmul8();
+    tb_program_t stream;
+    $display("  every element-group form at LMUL 8, SHA-2 also at e64");
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(stream);
+    load_crypto_registers(stream);
+    foreach (crypto_all_forms[i]) begin
+      int unsigned avl;
+      avl = crypto_is_sm3(crypto_all_forms[i]) ? 128 : 124;
+      stream.push_back(gen.set_vtype(avl, 32, 3));
+      stream.push_back(crypto_legal_form(crypto_all_forms[i], 8, 2 + i % 7));
+      if (crypto_is_sha2(crypto_all_forms[i])) begin
+        stream.push_back(gen.set_vtype(64, 64, 3));
+        stream.push_back(crypto_legal_form(crypto_all_forms[i], 8));
+      end
+    end
+    stream.push_back(vse(32, 0, CryptoStorePage));
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // Fractional LMUL at e32, where a register group holds two AES groups or one SM3 group
+  task automatic test_crypto_fractional();
+    tb_program_t stream;
+    $display("  every element-group form at e32 mf2");
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(stream);
+    load_crypto_registers(stream);
+    foreach (crypto_all_forms[i]) begin
+      stream.push_back(gen.set_vtype(8, 32, -1));
+      stream.push_back(crypto_legal_form(crypto_all_forms[i], 1, 1 + i % 9));
+      stream.push_back(gen.set_vtype(crypto_is_sm3(crypto_all_forms[i]) ? 8 : 4, 32, -1));
+      stream.push_back(vcrypto(crypto_all_forms[i], 4, crypto_is_sm3(crypto_all_forms[i]) ? 5 : 6,
+                               crypto_is_sha2(crypto_all_forms[i]) ? 7 : 3));
+    end
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // vd equal to a source in each .vv form that allows it
+  task automatic test_crypto_vd_source();
+    tb_program_t stream;
+    $display("  vd equal to vs2 or vs1 in every .vv and .vi form that allows it, at LMUL 1 and 2");
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(stream);
+    load_crypto_registers(stream);
+    for (int lmul = 0; lmul <= 1; lmul++) begin
+      stream.push_back(gen.set_vtype(gen.vlmax_of(32, lmul), 32, lmul));
+      foreach (crypto_vv_forms[i]) stream.push_back(vcrypto(crypto_vv_forms[i], 8, 8));
+      stream.push_back(vcrypto("vghsh.vv", 10, 10, 12));
+      stream.push_back(vcrypto("vghsh.vv", 14, 16, 14));
+      stream.push_back(vcrypto("vghsh.vv", 18, 18, 18));
+      stream.push_back(vcrypto("vaeskf1.vi", 20, 20, 3));
+      stream.push_back(vcrypto("vaeskf2.vi", 22, 22, 4));
+      stream.push_back(vcrypto("vsm4k.vi", 24, 24, 5));
+      stream.push_back(gen.set_vtype(gen.vlmax_of(32, lmul), 32, lmul));
+      stream.push_back(vcrypto("vsm3me.vv", 26, 28, 26));
+      stream.push_back(vse(32, 8, CryptoStorePage + lmul * 1024));
+    end
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // A .vs key last written at EEW 8, and keys written by other widths
+  task automatic test_crypto_key_vle8();
+    tb_program_t stream;
+    $display("  .vs keys last written by vle8.v, vle16.v and vle64.v");
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(stream);
+    load_crypto_registers(stream);
+    stream.push_back(gen.set_vtype(64, 8, 0));
+    stream.push_back(vle(8, 1, CryptoPage + 1024));
+    stream.push_back(gen.set_vtype(32, 16, 0));
+    stream.push_back(vle(16, 2, CryptoPage + 1088));
+    stream.push_back(gen.set_vtype(8, 64, 0));
+    stream.push_back(vle(64, 3, CryptoPage + 1152));
+    stream.push_back(gen.set_vtype(32, 32, 1));
+    stream.push_back(vcrypto("vaesem.vs", 16, 1));
+    stream.push_back(vcrypto("vaesz.vs", 16, 2));
+    stream.push_back(vcrypto("vsm4r.vs", 16, 3));
+    stream.push_back(gen.set_vtype(16, 8, 0));
+    stream.push_back(vle(8, 4, CryptoPage + 1216));
+    stream.push_back(gen.set_vtype(16, 32, 0));
+    stream.push_back(vcrypto("vaesdf.vs", 8, 4));
+    stream.push_back(vse(32, 16, CryptoStorePage));
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // Round numbers outside the defined range, which the specification maps and does not reserve
+  task automatic test_crypto_round_range();
+    tb_program_t stream;
+    int unsigned rounds[8] = '{0, 1, 10, 11, 14, 15, 16, 31};
+    $display("  vaeskf1, vaeskf2, vsm3c and vsm4k at round numbers 0, 1, 10, 11, 14, 15, 16, 31");
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(stream);
+    load_crypto_registers(stream);
+    stream.push_back(gen.set_vtype(32, 32, 1));
+    foreach (rounds[i]) begin
+      stream.push_back(vcrypto("vaeskf1.vi", 2 * (i % 4), 16, rounds[i]));
+      stream.push_back(vcrypto("vaeskf2.vi", 8, 18, rounds[i]));
+      stream.push_back(vcrypto("vsm4k.vi", 10, 20, rounds[i]));
+      stream.push_back(vcrypto("vsm3c.vi", 12, 22, rounds[i]));
+    end
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // SHA-512 at e64 beside SHA-256 at e32 on neighbouring registers
+  task automatic test_crypto_sha_mixed();
+    tb_program_t stream;
+    $display("  vsha2ms, vsha2ch and vsha2cl alternating between e64 and e32");
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(stream);
+    load_crypto_registers(stream);
+    for (int i = 0; i < 6; i++) begin
+      stream.push_back(gen.set_vtype(8, 64, 1));
+      stream.push_back(vcrypto("vsha2ms.vv", 2, 4, 6));
+      stream.push_back(vcrypto("vsha2ch.vv", 8, 10, 2));
+      stream.push_back(vcrypto("vsha2cl.vv", 10, 8, 2));
+      stream.push_back(gen.set_vtype(16, 32, 0));
+      stream.push_back(vcrypto("vsha2ms.vv", 3, 5, 7));
+      stream.push_back(vcrypto("vsha2ch.vv", 12, 13, 3));
+      stream.push_back(vcrypto("vsha2cl.vv", 13, 12, 3));
+    end
+    stream.push_back(gen.set_vtype(32, 64, 2));
+    stream.push_back(vse(64, 8, CryptoStorePage));
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // vl = 0 writes nothing, at every form
+  task automatic test_crypto_vl0();
+    tb_program_t stream;
+    $display("  every element-group form at vl = 0, also with vstart at 4");
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(stream);
+    load_crypto_registers(stream);
+    stream.push_back(gen.set_vtype(0, 32, 0));
+    foreach (crypto_all_forms[i]) stream.push_back(crypto_legal_form(crypto_all_forms[i], 1));
+    stream.push_back(csr_op("csrrwi", CsrVstart, 4));
+    stream.push_back(vcrypto("vaesem.vs", 8, 1));
+    stream.push_back(csr_read(CsrVstart));
+    stream.push_back(gen.set_vtype(0, 64, 0));
+    stream.push_back(vcrypto("vsha2ch.vv", 8, 16, 24));
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // Nonzero vstart at a multiple of EGS, after a trap on a neighbouring load and set directly
+  task automatic test_crypto_vstart();
+    tb_program_t stream;
+    $display("  crypto instructions behind a trapping vle32, and resumed at vstart 4 to 120");
+    setup_random_env();
+    preload_crypto_page(CryptoPage, 2);
+    preload_crypto_page(CryptoFaultPage - 4096, 3);
+    add_prologue(stream);
+    load_crypto_registers(stream);
+
+    // Trap at element 16 of a load between a producer and its consumers
+    stream.push_back(gen.set_vtype(64, 32, 2));
+    stream.push_back(vcrypto("vaesem.vs", 8, 1));
+    stream.push_back(vle(32, 16, CryptoFaultPage - 64));
+    stream.push_back(vcrypto("vaesef.vv", 16, 8));
+    stream.push_back(vcrypto("vghsh.vv", 24, 16, 8));
+
+    // Start each instruction part way
+    foreach (crypto_all_forms[i]) begin
+      int unsigned egs;
+      egs = crypto_is_sm3(crypto_all_forms[i]) ? 8 : 4;
+      stream.push_back(gen.set_vtype(128, 32, 3));
+      stream.push_back(csr_op("csrrw", CsrVstart, egs * (1 + gen.rnd(120 / egs))));
+      stream.push_back(crypto_legal_form(crypto_all_forms[i], 8, 1 + i % 7));
+    end
+    stream.push_back(gen.set_vtype(64, 64, 3));
+    stream.push_back(csr_op("csrrwi", CsrVstart, 8));
+    stream.push_back(vcrypto("vsha2cl.vv", 0, 8, 16));
+    stream.push_back(csr_read(CsrVstart));
+    add_dump(stream);
+    u_tlb.set_fault(CryptoFaultPage >> PAGE_BITS, 1);
+    run_program(stream);
+  endtask
+
+  // A trap with crypto instructions in the window behind it, which are discarded and issued again
+  task automatic test_crypto_trap_window();
+    tb_program_t stream;
+    $display("  access faults with up to thirty crypto instructions in flight behind them");
+    setup_random_env();
+    u_core.set_issue_gaps(0);
+    preload_crypto_page(CryptoPage, 2);
+    preload_crypto_page(CryptoFaultPage, 5);
+    add_prologue(stream);
+    load_crypto_registers(stream);
+    for (int burst = 0; burst < 4; burst++) begin
+      stream.push_back(gen.set_vtype(32, 32, 1));
+      stream.push_back(vle(32, 4, CryptoFaultPage + burst * 4096 + 4096 - 48));
+      for (int i = 0; i < 8; i++) begin
+        stream.push_back(vcrypto("vaesem.vs", 8, 4));
+        stream.push_back(vcrypto("vghsh.vv", 10, 8, 4));
+        stream.push_back(vcrypto("vsm3c.vi", 12, 8, i));
+      end
+      stream.push_back(vse(32, 10, CryptoStorePage + burst * 256));
+    end
+    add_dump(stream);
+    for (int page = 1; page <= 4; page++) u_tlb.set_fault((CryptoFaultPage >> PAGE_BITS) + page, 2 - page % 2);
+    run_program(stream);
+  endtask
+
+  // Reset while the crypto unit writes, then a clean stream from reset
+  task automatic test_crypto_reset_mid();
+    tb_program_t first;
+    tb_program_t second;
+    int unsigned waited;
+    $display("  reset while a crypto instruction writes its destination, then a clean crypto stream");
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(first);
+    load_crypto_registers(first);
+    first.push_back(gen.set_vtype(128, 32, 3));
+    for (int i = 0; i < 20; i++) first.push_back(vcrypto(i % 2 ? "vaesem.vs" : "vghsh.vv", 8, 16, 24));
+    u_core.load(first);
+    repeat (gen.rnd(64)) @(negedge clk);
+    waited = 0;
+    while (!u_vpu.lane_xln_wr_valid && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!u_vpu.lane_xln_wr_valid) mismatch("no crypto write seen before the reset");
+    repeat (gen.rnd(4)) @(negedge clk);
+    $display("  reset at cycle %0d after %0d reports", cycle, u_core.report_count);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    model.reset();
+    model_mem.copy_from(u_mem.store);
+    forget_registers();
+    add_prologue(second);
+    load_crypto_registers(second);
+    second.push_back(gen.set_vtype(64, 32, 2));
+    second.push_back(vcrypto("vaesem.vs", 8, 16));
+    second.push_back(vcrypto("vsm4r.vv", 8, 16));
+    second.push_back(vcrypto("vghsh.vv", 12, 16, 24));
+    add_dump(second);
+    second = shaped(second);
+    u_core.load(second);
+    u_core.set_issue_in_reset(1'b1);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    u_core.set_issue_in_reset(1'b0);
+    wait_program(second.size());
+    drain();
+    compare_registers();
+    compare_memory();
+    check_quiet();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reserved cases, one test each
+  // ---------------------------------------------------------------------------
+
+  task automatic test_crypto_illegal(string which);
+    tb_program_t stream;
+    int unsigned widths[3] = '{8, 16, 64};
+    $display("  reserved case %s raises illegal instruction, legal crypto work around it", which);
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(stream);
+    load_crypto_registers(stream);
+    stream.push_back(gen.set_vtype(16, 32, 0));
+    stream.push_back(vcrypto("vaesem.vs", 8, 1));
+    case (which)
+      "vm0": begin
+        foreach (crypto_all_forms[i]) begin
+          push_reserved(stream, vcrypto(crypto_all_forms[i], 8, crypto_is_sha2(crypto_all_forms[i]) ? 16 : 1,
+                                        crypto_is_sha2(crypto_all_forms[i]) ? 24 : 2, 1'b1), 32, 0, 16);
+        end
+      end
+      "sew": begin
+        foreach (crypto_all_forms[i]) begin
+          if (crypto_is_sha2(crypto_all_forms[i])) continue;
+          foreach (widths[w]) begin
+            stream.push_back(gen.set_vtype(512 / widths[w], widths[w], 0));
+            push_reserved(stream, crypto_legal_form(crypto_all_forms[i], 1, 2), widths[w], 0,
+                          512 / widths[w]);
+          end
+        end
+      end
+      "sha_sew": begin
+        foreach (crypto_sha2_forms[i]) begin
+          string form;
+          form = crypto_sha2_forms[i];
+          stream.push_back(gen.set_vtype(64, 8, 0));
+          push_reserved(stream, vcrypto(form, 8, 16, 24), 8, 0, 64);
+          stream.push_back(gen.set_vtype(32, 16, 0));
+          push_reserved(stream, vcrypto(form, 8, 16, 24), 16, 0, 32);
+        end
+      end
+      "vl_egs": begin
+        foreach (crypto_all_forms[i]) begin
+          int unsigned vl;
+          vl = crypto_is_sm3(crypto_all_forms[i]) ? 12 : 6 + 4 * (i % 2);
+          stream.push_back(gen.set_vtype(vl, 32, 0));
+          push_reserved(stream, crypto_legal_form(crypto_all_forms[i], 1, 2), 32, 0, vl);
+        end
+        stream.push_back(gen.set_vtype(7, 64, 0));
+        push_reserved(stream, vcrypto("vsha2ch.vv", 8, 16, 24), 64, 0, 7);
+      end
+      "vstart_egs": begin
+        foreach (crypto_all_forms[i]) begin
+          int unsigned vstart;
+          vstart = crypto_is_sm3(crypto_all_forms[i]) ? 4 : 1 + i % 3;
+          push_reserved(stream, crypto_legal_form(crypto_all_forms[i], 1, 2), 32, 0, 16, vstart);
+        end
+      end
+      "vs_overlap": begin
+        foreach (crypto_vs_forms[i]) begin
+          stream.push_back(gen.set_vtype(16, 32, 0));
+          push_reserved(stream, vcrypto(crypto_vs_forms[i], 8, 8), 32, 0, 16);
+          stream.push_back(gen.set_vtype(64, 32, 2));
+          push_reserved(stream, vcrypto(crypto_vs_forms[i], 8, 8 + 1 + i % 3), 32, 2, 64);
+          stream.push_back(gen.set_vtype(128, 32, 3));
+          push_reserved(stream, vcrypto(crypto_vs_forms[i], 16, 23), 32, 3, 128);
+        end
+      end
+      "sha2_overlap": begin
+        foreach (crypto_sha2_forms[i]) begin
+          string form;
+          form = crypto_sha2_forms[i];
+          stream.push_back(gen.set_vtype(16, 32, 0));
+          push_reserved(stream, vcrypto(form, 8, 8, 16), 32, 0, 16);
+          push_reserved(stream, vcrypto(form, 8, 16, 8), 32, 0, 16);
+          stream.push_back(gen.set_vtype(16, 64, 1));
+          push_reserved(stream, vcrypto(form, 8, 8, 16), 64, 1, 16);
+          push_reserved(stream, vcrypto(form, 8, 16, 8), 64, 1, 16);
+          stream.push_back(gen.set_vtype(64, 32, 2));
+          push_reserved(stream, vcrypto(form, 8, 16, 8), 32, 2, 64);
+        end
+      end
+      "sm3_overlap": begin
+        stream.push_back(gen.set_vtype(16, 32, 0));
+        push_reserved(stream, vcrypto("vsm3me.vv", 8, 8, 16), 32, 0, 16);
+        push_reserved(stream, vcrypto("vsm3c.vi", 8, 8, 3), 32, 0, 16);
+        stream.push_back(gen.set_vtype(64, 32, 2));
+        push_reserved(stream, vcrypto("vsm3me.vv", 8, 8, 16), 32, 2, 64);
+        push_reserved(stream, vcrypto("vsm3c.vi", 16, 16, 3), 32, 2, 64);
+      end
+      default: begin
+        int unsigned unused_funct6[6] = '{6'b100011, 6'b100100, 6'b100111, 6'b110000, 6'b111000,
+                                          6'b111111};
+        int unsigned unused_vs1[7] = '{4, 5, 6, 8, 15, 18, 31};
+        foreach (unused_funct6[i]) push_reserved(stream, raw(enc_opve(6'(unused_funct6[i]), 1, 16, 24, 8)), 32, 0, 16);
+        foreach (unused_vs1[i]) begin
+          push_reserved(stream, raw(enc_opve(6'b101000, 1, 16, unused_vs1[i], 8)), 32, 0, 16);
+          push_reserved(stream, raw(enc_opve(6'b101001, 1, 1, unused_vs1[i], 8)), 32, 0, 16);
+        end
+        push_reserved(stream, raw(enc_opve(6'b101000, 1, 16, 7, 8)), 32, 0, 16);
+        push_reserved(stream, raw(enc_opve(6'b101001, 1, 1, 17, 8)), 32, 0, 16);
+        for (int funct3 = 0; funct3 < 8; funct3++) begin
+          if (funct3 == 2) continue;
+          push_reserved(stream, raw(enc_opve(6'b101001, 1, 1, 2, 8, 3'(funct3))), 32, 0, 16);
+        end
+      end
+    endcase
+    stream.push_back(gen.set_vtype(16, 32, 0));
+    stream.push_back(vcrypto("vaesef.vs", 8, 1));
+    stream.push_back(vse(32, 8, CryptoStorePage));
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Performance
+  // ---------------------------------------------------------------------------
+
+  // Raw write port of the lanes, taken by the cross-lane units
+  bit crypto_probe = 1'b0;
+  longint unsigned crypto_write_cycles = 0;
+  longint unsigned crypto_write_first = 0;
+  longint unsigned crypto_write_last = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && crypto_probe && u_vpu.lane_xln_wr_valid) begin
+      crypto_write_cycles++;
+      if (crypto_write_first == 0) crypto_write_first = cycle;
+      crypto_write_last = cycle;
+    end
+  end
+
+  function automatic void clear_crypto_probe();
+    crypto_write_cycles = 0;
+    crypto_write_first = 0;
+    crypto_write_last = 0;
+  endfunction
+
+  // vaesem.vs at LMUL 8 writes its 16 destination EGs at one per cycle
+  task automatic test_perf_crypto_aesem();
+    tb_program_t stream;
+    longint unsigned span;
+    setup_perf_env();
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(stream);
+    load_crypto_registers(stream);
+    stream.push_back(gen.set_vtype(4, 32, 0));
+    stream.push_back(vle(32, 1, CryptoPage + 2048));
+    stream.push_back(gen.set_vtype(128, 32, 3));
+    run_program(stream, 1'b0);
+
+    // Measure one instruction alone
+    stream.delete();
+    clear_crypto_probe();
+    crypto_probe = 1'b1;
+    stream.push_back(vcrypto("vaesem.vs", 16, 1));
+    run_program(stream, 1'b0);
+    crypto_probe = 1'b0;
+    stream.delete();
+    add_dump(stream);
+    run_program(stream);
+    span = (crypto_write_cycles > 0) ? crypto_write_last - crypto_write_first + 1 : 0;
+    $display("  %0d raw write cycles from cycle %0d to %0d for 16 EGs", crypto_write_cycles,
+             crypto_write_first, crypto_write_last);
+    if (crypto_write_cycles != 16) mismatch($sformatf("%0d raw write cycles, expected 16", crypto_write_cycles));
+    report_perf("crypto_vaesem_vs_lmul8_eg_per_cycle", span > 0 ? 100.0 * 16.0 / real'(span) : 0.0,
+                90.0, "% of cycles");
+  endtask
+
+  // Whole-stream cycles of a measured program, from the first issue to the last report
+  task automatic run_measured(tb_program_t stream, output longint unsigned cycles);
+    longint unsigned start;
+    start = u_core.cycle;
+    run_program(stream, 1'b0);
+    cycles = u_core.last_report_cycle - start;
+  endtask
+
+  // AES-128 counter mode at LMUL 8, 32 blocks per pass
+  task automatic test_perf_crypto_aes_ctr();
+    tb_program_t stream;
+    longint unsigned cycles;
+    setup_perf_env();
+    preload_crypto_page(CryptoPage, 4);
+    add_prologue(stream);
+    stream.push_back(gen.set_vtype(4, 32, 0));
+    for (int round = 0; round <= 10; round++) stream.push_back(vle(32, round + 1, CryptoPage + 16 * round));
+    run_program(stream, 1'b0);
+    stream.delete();
+    for (int pass = 0; pass < 8; pass++) begin
+      stream.push_back(gen.set_vtype(128, 32, 3));
+      stream.push_back(vle(32, 16, CryptoPage + 4096 + (pass % 4) * 512));
+      stream.push_back(vcrypto("vaesz.vs", 16, 1));
+      for (int round = 1; round < 10; round++) stream.push_back(vcrypto("vaesem.vs", 16, round + 1));
+      stream.push_back(vcrypto("vaesef.vs", 16, 11));
+      stream.push_back(vle(32, 24, CryptoPage + 2 * 4096 + (pass % 4) * 512));
+      stream.push_back(v_op("vxor.vv", 16, 16, 24));
+      stream.push_back(vse(32, 16, CryptoStorePage + pass * 512));
+    end
+    run_measured(stream, cycles);
+    stream.delete();
+    add_dump(stream);
+    run_program(stream);
+    $display("  %0d cycles for 256 blocks", cycles);
+    report_perf("crypto_aes128_ctr_lmul8", real'(cycles) / 256.0, -1.0, "cycles per block");
+  endtask
+
+  // SHA-256 compression with the message schedule, one 64-byte block per pass at vl 4
+  task automatic test_perf_crypto_sha256();
+    tb_program_t stream;
+    longint unsigned cycles;
+    setup_perf_env();
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(stream);
+    stream.push_back(gen.set_vtype(4, 32, 0));
+    stream.push_back(vle(32, 22, CryptoPage));
+    stream.push_back(vle(32, 24, CryptoPage + 16));
+    stream.push_back(vmv_s_x(0, 64'h1));
+    run_program(stream, 1'b0);
+    stream.delete();
+    for (int block = 0; block < 8; block++) begin
+      stream.push_back(gen.set_vtype(4, 32, 0));
+      for (int quad = 0; quad < 4; quad++) stream.push_back(vle(32, 10 + quad, CryptoPage + 1024 + 64 * block + 16 * quad));
+      for (int quad = 0; quad < 16; quad++) begin
+        stream.push_back(vle(32, 14, CryptoPage + 2048 + 16 * quad));
+        stream.push_back(v_op("vadd.vv", 14, 14, 10 + quad % 4));
+        stream.push_back(vcrypto("vsha2cl.vv", 24, 22, 14));
+        stream.push_back(vcrypto("vsha2ch.vv", 22, 24, 14));
+        if (quad < 12) begin
+          stream.push_back(v_op("vmerge.vvm", 15, 10 + (quad + 2) % 4, 10 + (quad + 1) % 4));
+          stream.push_back(vcrypto("vsha2ms.vv", 10 + quad % 4, 15, 10 + (quad + 3) % 4));
+        end
+      end
+    end
+    run_measured(stream, cycles);
+    stream.delete();
+    add_dump(stream);
+    run_program(stream);
+    $display("  %0d cycles for 8 blocks", cycles);
+    report_perf("crypto_sha256", real'(cycles) / 8.0, -1.0, "cycles per 64-byte block");
+  endtask
+
+  // GHASH of a serial chain, one vghsh.vv per 16-byte block
+  task automatic test_perf_crypto_ghash();
+    tb_program_t stream;
+    longint unsigned cycles;
+    setup_perf_env();
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(stream);
+    load_crypto_registers(stream);
+    stream.push_back(gen.set_vtype(4, 32, 0));
+    run_program(stream, 1'b0);
+    stream.delete();
+    for (int block = 0; block < 64; block++) stream.push_back(vcrypto("vghsh.vv", 2, 4, 8 + block % 24));
+    stream.push_back(vse(32, 2, CryptoStorePage));
+    run_measured(stream, cycles);
+    stream.delete();
+    add_dump(stream);
+    run_program(stream);
+    $display("  %0d cycles for 64 blocks", cycles);
+    report_perf("crypto_ghash", real'(cycles) / 64.0, -1.0, "cycles per block");
+  endtask
+
+  task automatic run_crypto_test(string name, output bit found);
+    found = 1'b1;
+    gen = new(seed, DataBase, DataPages);
+    case (name)
+      "crypto_kat_aes": test_crypto_kat_aes();
+      "crypto_kat_sha256": test_crypto_kat_hash("sha256");
+      "crypto_kat_sha512": test_crypto_kat_hash("sha512");
+      "crypto_kat_sm3": test_crypto_kat_hash("sm3");
+      "crypto_kat_sm4": test_crypto_kat_sm4();
+      "crypto_kat_gcm": test_crypto_kat_gcm();
+      "dr19_crypto_key_load": test_dr19_crypto_key_load();
+      "dr20_crypto_key_unaligned": test_dr20_crypto_key_unaligned();
+      "crypto_lmul8": test_crypto_lmul8();
+      "crypto_fractional": test_crypto_fractional();
+      "crypto_vd_source": test_crypto_vd_source();
+      "crypto_key_vle8": test_crypto_key_vle8();
+      "crypto_round_range": test_crypto_round_range();
+      "crypto_sha_mixed": test_crypto_sha_mixed();
+      "crypto_vl0": test_crypto_vl0();
+      "crypto_vstart": test_crypto_vstart();
+      "crypto_trap_window": test_crypto_trap_window();
+      "crypto_reset_mid": test_crypto_reset_mid();
+      "crypto_illegal_vm0": test_crypto_illegal("vm0");
+      "crypto_illegal_sew": test_crypto_illegal("sew");
+      "crypto_illegal_sha_sew": test_crypto_illegal("sha_sew");
+      "crypto_illegal_vl_egs": test_crypto_illegal("vl_egs");
+      "crypto_illegal_vstart_egs": test_crypto_illegal("vstart_egs");
+      "crypto_illegal_vs_overlap": test_crypto_illegal("vs_overlap");
+      "crypto_illegal_sha2_overlap": test_crypto_illegal("sha2_overlap");
+      "crypto_illegal_sm3_overlap": test_crypto_illegal("sm3_overlap");
+      "crypto_illegal_unused": test_crypto_illegal("unused");
+      "perf_crypto_aesem": test_perf_crypto_aesem();
+      "perf_crypto_aes_ctr": test_perf_crypto_aes_ctr();
+      "perf_crypto_sha256": test_perf_crypto_sha256();
+      "perf_crypto_ghash": test_perf_crypto_ghash();
+      default: found = 1'b0;
+    endcase
+  endtask
