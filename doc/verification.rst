@@ -361,8 +361,9 @@ The block executes every instruction class of the specification, and
 every test below is in the list. The random streams of the first classes
 are in ``dv/tb/spw_top_tests.svh``, those of divide and conversion,
 multiply and fixed point, permute and the element-wise accesses in
-``dv/tb/spw_class_tests.svh``, and the directed element-wise tests in
-``dv/tb/spw_elem_tests.svh``. A status of "run" means that the test passed
+``dv/tb/spw_class_tests.svh``, the directed element-wise tests in
+``dv/tb/spw_elem_tests.svh``, and the vector crypto tests in
+``dv/tb/spw_crypto_tests.svh``. A status of "run" means that the test passed
 in the last run given under Results.
 
 The random generator draws every configuration change over all SEW and
@@ -674,6 +675,70 @@ legality rule.
      - The BF16 SGEMM loop (see Measurements) and the BF16 Spike program
      - budget, whole program
      - run
+   * - ``crypto_kat_aes``
+     - The known-answer programs of the crypto model test for AES-128, AES-192 and AES-256: encryption and decryption in ``.vv`` and ``.vs`` form, and counter mode at LMUL 1 to 8 (see Crypto known answers)
+     - Zvkned, whole algorithms
+     - seed 701
+   * - ``crypto_kat_sha256``, ``crypto_kat_sha512``, ``crypto_kat_sm3``
+     - Every generated message hashed with ``vsha2ms``, ``vsha2ch`` and ``vsha2cl`` at e32 and e64, or with ``vsm3me`` and ``vsm3c``
+     - Zvknhb, Zvksh, whole algorithms
+     - seeds 702 to 704
+   * - ``crypto_kat_sm4``, ``crypto_kat_gcm``
+     - SM4 with ``vsm4k`` key expansion, encryption with ``vsm4r.vs`` and decryption with ``vsm4r.vv``. An AES-128-GCM ciphertext and tag with ``vghsh`` and ``vgmul``, under random latency and backpressure
+     - Zvksed, Zvkg, whole algorithms
+     - seeds 705 and 706
+   * - ``dr19_crypto_key_load``
+     - ``vl1re8.v v2`` then ``vaesz.vs v8,v2`` in the next issue cycle at e32 m4, with ``vaesem.vs`` and ``vsm4r.vs`` keys loaded the same way, then once more under random memory latency
+     - DR-19
+     - seed 707
+   * - ``dr20_crypto_key_unaligned``
+     - ``vaesem.vs v16,v1`` and the other ``.vs`` forms with keys in odd registers (v1 to v31) at LMUL 4 and 8
+     - DR-20
+     - seed 708
+   * - ``crypto_lmul8``, ``crypto_fractional``
+     - Every element-group form at e32 m8 (and the SHA-2 forms at e64 m8), and every form at e32 mf2 with ``vl`` of one and two element groups
+     - register group sizes
+     - seeds 709 and 710
+   * - ``crypto_vd_source``
+     - ``vd`` equal to ``vs2`` in each ``vaes*.vv``, ``vsm4r.vv``, ``vgmul.vv``, ``vaeskf1``, ``vaeskf2`` and ``vsm4k``, and equal to ``vs1`` or to both sources in ``vghsh.vv`` and to ``vs1`` in ``vsm3me.vv``, at LMUL 1 and 2
+     - destination as a source
+     - seed 711
+   * - ``crypto_key_vle8``
+     - ``.vs`` keys last written by ``vle8.v``, ``vle16.v`` and ``vle64.v``, so their layout tag is not EEW 32
+     - key reshuffle
+     - seed 712
+   * - ``crypto_round_range``
+     - ``vaeskf1``, ``vaeskf2``, ``vsm4k`` and ``vsm3c`` at round numbers 0, 1, 10, 11, 14, 15, 16 and 31
+     - out-of-range round numbers
+     - seed 713
+   * - ``crypto_sha_mixed``
+     - SHA-512 at e64 m2 and SHA-256 at e32 m1 alternating on neighbouring registers
+     - both SHA-2 widths
+     - seed 714
+   * - ``crypto_vl0``
+     - Every form at ``vl`` = 0, one with ``vstart`` = 4, and ``vsha2ch`` at e64
+     - ``vl`` = 0
+     - seed 715
+   * - ``crypto_vstart``
+     - Crypto consumers behind a ``vle32.v`` that faults at element 16 and is resumed, then every form at e32 m8 started at a random nonzero multiple of EGS
+     - ``vstart`` resume next to a trapping load
+     - seeds 716 and 717
+   * - ``crypto_trap_window``
+     - Four loads that take page or access faults, each followed by 24 crypto instructions issued back to back, which are discarded and issued again
+     - trap and discard with crypto work in the window
+     - seeds 718 and 719
+   * - ``crypto_reset_mid``
+     - Reset while the lanes' raw write port carries a crypto result, then a clean crypto stream presented from reset
+     - reset in the middle of a crypto instruction
+     - seeds 720 and 721
+   * - ``crypto_illegal_vm0``, ``crypto_illegal_sew``, ``crypto_illegal_sha_sew``, ``crypto_illegal_vl_egs``, ``crypto_illegal_vstart_egs``, ``crypto_illegal_vs_overlap``, ``crypto_illegal_sha2_overlap``, ``crypto_illegal_sm3_overlap``, ``crypto_illegal_unused``
+     - One reserved case each, for every form it applies to: ``vm`` = 0, SEW 8, 16 and 64 outside SHA-2, SEW 8 and 16 for SHA-2, ``vl`` and ``vstart`` not a multiple of EGS, a ``.vs`` key inside the ``vd`` group, ``vsha2*`` with ``vd`` on ``vs1`` or ``vs2``, ``vsm3*`` with ``vd`` on ``vs2``, and unused OP-VE encodings (unused ``funct6``, unused ``vs1`` codes of the ``vaes*`` space, ``vaesz`` in the ``.vv`` space, ``vgmul`` in the ``.vs`` space, other ``funct3``). The test fails if the crypto model finds one of its words legal
+     - every reserved case raises illegal instruction
+     - seeds 722 to 730
+   * - ``perf_crypto_aesem``, ``perf_crypto_aes_ctr``, ``perf_crypto_sha256``, ``perf_crypto_ghash``
+     - Crypto rates (see Measurements)
+     - crypto performance target
+     - seeds 731 to 734
    * - ``issue_ready_window_full``
      - 40 independent ``vfadd.vv`` at e32 m8 issued back to back with ``issue_valid_i`` held across every fall of ``issue_ready_o``, then random e32 m8 FP and integer streams that fill the window again and again. The test fails if the stream never met a full block
      - DR-14
@@ -693,6 +758,25 @@ legality rule.
 
 Every top-level test also checks that each accepted tag is reported exactly
 once and in program order, with no report for a tag that was never accepted.
+
+Crypto known answers
+~~~~~~~~~~~~~~~~~~~~
+
+The known-answer tests reuse the programs of the crypto model test
+(``dv/unit/ref_crypto/ref_crypto_kat_tb.sv``), which is instantiated in
+``tb_top``. ``run_top.sh`` runs ``dv/tests/cases/crypto/gen_crypto_kat.py``
+with seed 1 into ``build/tb/kat`` before the tests and passes the folder with
+``+kat_dir``. Each program runs three times:
+
+1. On the model test's own model, where its words and starting memory are
+   captured and its outputs compared with the generator's files.
+2. Through the core model into the block, from the captured memory, with the
+   usual report checking and register and memory comparison against
+   ``tb_top``'s model.
+3. On the model test again, which now takes the block's memory instead of
+   running and compares it with the generator's files.
+
+A missing or unreadable known-answer file fails the test.
 
 Robustness stream
 ~~~~~~~~~~~~~~~~~
@@ -874,6 +958,38 @@ target (``perf_sgemm_single`` and ``dr12_lmul8_banks``) are only reported.
      - e32, LMUL=8, 64 pairs of ``vle32`` and ``vse32`` through v8
      - Bytes written over 32 times the cycles from the first AR handshake to the last W handshake
      - at least 80%
+
+The crypto rate tests use the same setting. ``perf_crypto_aesem`` loads
+every register at e32 so that no reshuffle runs, then issues one
+``vaesem.vs v16,v1`` at e32 m8. It counts the cycles in which
+``lane_xln_wr_valid`` is high. The instruction must write 16 EGs, and the
+figure is 16 over the cycles from the first to the last of those writes. The
+other three are measured from the issue of the first instruction of the
+stream to the last report, divided by the number of blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stream
+     - Figure
+     - Target
+   * - ``perf_crypto_aesem``
+     - One ``vaesem.vs`` at e32 m8, ``vl`` = 128
+     - Destination EGs per cycle from the first to the last raw write
+     - at least 90%
+   * - ``perf_crypto_aes_ctr``
+     - Eight passes at e32 m8 of ``vle32``, ``vaesz.vs``, nine ``vaesem.vs``, ``vaesef.vs``, ``vle32``, ``vxor.vv`` and ``vse32`` (256 blocks)
+     - AES-128 counter mode, cycles per block
+     - none
+   * - ``perf_crypto_sha256``
+     - Eight blocks at e32 m1 with 16 ``vsha2cl``, 16 ``vsha2ch`` and 12 ``vsha2ms`` each, and the constant loads, adds and merges between them
+     - SHA-256, cycles per 64-byte block
+     - none
+   * - ``perf_crypto_ghash``
+     - 64 dependent ``vghsh.vv`` at e32 m1
+     - GHASH, cycles per block
+     - none
 
 The four access-rate tests give each of 128 elements at e32 and LMUL 8 its
 own 64-byte stride, so every element is one AXI beat, and run eight such
