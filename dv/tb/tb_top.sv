@@ -922,6 +922,7 @@ module tb_top;
     GroupTiming,
     GroupBf16,
     GroupZvbb,
+    GroupCrypto,
     GroupNamed,
     GroupClass,
     GroupElem,
@@ -1022,6 +1023,15 @@ module tb_top;
     take_turn(GroupTiming);
     found = is_timing_test(test_name);
     if (found) run_timing_test(test_name);
+    pass_turn(found);
+  end
+
+  // Vector crypto tests
+  `include "spw_crypto_tests.svh"
+  initial begin
+    bit found;
+    take_turn(GroupCrypto);
+    run_crypto_test(test_name, found);
     pass_turn(found);
   end
 
