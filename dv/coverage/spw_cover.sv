@@ -828,38 +828,6 @@ module spw_cover
     lmul: coverpoint vlmul {
       bins mf8 = {3'b101};
       bins mf4 = {3'b110};
-  covergroup crypto_ops with function sample (logic [6:0] operation, logic [1:0] sew_code,
-                                              logic [2:0] vlmul, bit vl_zero, bit resumed);
-    crypto_instruction: coverpoint operation {
-      bins vaesef_vv = {XLN_AESEF_VV};
-      bins vaesef_vs = {XLN_AESEF_VS};
-      bins vaesem_vv = {XLN_AESEM_VV};
-      bins vaesem_vs = {XLN_AESEM_VS};
-      bins vaesdf_vv = {XLN_AESDF_VV};
-      bins vaesdf_vs = {XLN_AESDF_VS};
-      bins vaesdm_vv = {XLN_AESDM_VV};
-      bins vaesdm_vs = {XLN_AESDM_VS};
-      bins vaesz_vs = {XLN_AESZ_VS};
-      bins vaeskf1_vi = {XLN_AESKF1};
-      bins vaeskf2_vi = {XLN_AESKF2};
-      bins vsha2ms_vv = {XLN_SHA2MS};
-      bins vsha2ch_vv = {XLN_SHA2CH};
-      bins vsha2cl_vv = {XLN_SHA2CL};
-      bins vghsh_vv = {XLN_GHSH};
-      bins vgmul_vv = {XLN_GMUL};
-      bins vsm4k_vi = {XLN_SM4K};
-      bins vsm4r_vv = {XLN_SM4R_VV};
-      bins vsm4r_vs = {XLN_SM4R_VS};
-      bins vsm3me_vv = {XLN_SM3ME};
-      bins vsm3c_vi = {XLN_SM3C};
-    }
-    sha2_instruction: coverpoint operation {
-      bins vsha2ms_vv = {XLN_SHA2MS};
-      bins vsha2ch_vv = {XLN_SHA2CH};
-      bins vsha2cl_vv = {XLN_SHA2CL};
-    }
-    sew: coverpoint sew_code {bins e32 = {2}; bins e64 = {3};}
-    lmul: coverpoint vlmul {
       bins mf2 = {3'b111};
       bins m1 = {3'b000};
       bins m2 = {3'b001};
@@ -901,6 +869,44 @@ module spw_cover
       bins masked_v0_destination = {8};
       bins vill = {9};
     }
+  endgroup
+
+  covergroup crypto_ops with function sample (logic [6:0] operation, logic [1:0] sew_code,
+                                              logic [2:0] vlmul, bit vl_zero, bit resumed);
+    crypto_instruction: coverpoint operation {
+      bins vaesef_vv = {XLN_AESEF_VV};
+      bins vaesef_vs = {XLN_AESEF_VS};
+      bins vaesem_vv = {XLN_AESEM_VV};
+      bins vaesem_vs = {XLN_AESEM_VS};
+      bins vaesdf_vv = {XLN_AESDF_VV};
+      bins vaesdf_vs = {XLN_AESDF_VS};
+      bins vaesdm_vv = {XLN_AESDM_VV};
+      bins vaesdm_vs = {XLN_AESDM_VS};
+      bins vaesz_vs = {XLN_AESZ_VS};
+      bins vaeskf1_vi = {XLN_AESKF1};
+      bins vaeskf2_vi = {XLN_AESKF2};
+      bins vsha2ms_vv = {XLN_SHA2MS};
+      bins vsha2ch_vv = {XLN_SHA2CH};
+      bins vsha2cl_vv = {XLN_SHA2CL};
+      bins vghsh_vv = {XLN_GHSH};
+      bins vgmul_vv = {XLN_GMUL};
+      bins vsm4k_vi = {XLN_SM4K};
+      bins vsm4r_vv = {XLN_SM4R_VV};
+      bins vsm4r_vs = {XLN_SM4R_VS};
+      bins vsm3me_vv = {XLN_SM3ME};
+      bins vsm3c_vi = {XLN_SM3C};
+    }
+    sha2_instruction: coverpoint operation {
+      bins vsha2ms_vv = {XLN_SHA2MS};
+      bins vsha2ch_vv = {XLN_SHA2CH};
+      bins vsha2cl_vv = {XLN_SHA2CL};
+    }
+    sew: coverpoint sew_code {bins e32 = {2}; bins e64 = {3};}
+    lmul: coverpoint vlmul {
+      bins mf2 = {3'b111};
+      bins m1 = {3'b000};
+      bins m2 = {3'b001};
+      bins m4 = {3'b010};
       bins m8 = {3'b011};
     }
     empty: coverpoint vl_zero {bins vl_zero = {1};}
