@@ -1347,16 +1347,18 @@ Known issues
 
 Each line of ``dv/tests/cases/known_failures.txt`` names a test that fails
 against the current design and why. ``make test-top`` prints these as known
-failures and does not fail on them. It holds one test.
+failures and does not fail on them. The list is empty.
 
-``random_mixed`` seed 9143 came from the soak of the current tree. A
-``vlm.v v14`` from the unaligned address ``0x100049ab`` at ``vstart`` 5
-leaves bytes 5 to 7 of ``v14`` different from the reference model, and the
-first mismatch is reported in cycle 8,021 at the third register dump. The
-run repeats exactly, on the soak build and on the coverage build. With
-``+locate`` the first difference is found right after that ``vlm.v``, whose
-``vstart`` of 5 was written by ``csrrwi`` two instructions before it.
-Whether the design or the model is wrong has not been decided.
+``random_mixed`` seed 9143 came from the soak and failed until dispatch gave
+the destination of ``vlm.v`` and ``vsm.v`` an EEW of 8. Before that, the
+operand took SEW as its EEW, so the sequencer counted the element groups of a
+mask access in elements of SEW while the LSU counted them in bytes. With
+``vstart`` at or past one element group of SEW (four elements at e64), the
+sequencer started its grants at a later group than the one holding
+``vstart``, and the bytes of the first group were never written or stored.
+The failing ``vlm.v v14`` ran at e64 with ``vl`` 64 and ``vstart`` 5, so its
+only group was skipped. ``mask_access_vstart`` repeats the case with loads
+at e64, e32 and e16, in the e8 and the mask layout, and a store at e64.
 
 Watchdogs
 ~~~~~~~~~

@@ -732,6 +732,31 @@
     run_program(stream);
   endtask
 
+  task automatic test_mask_access_vstart();
+    tb_program_t stream;
+    $display("  vlm.v and vsm.v resumed past the first element group of SEW");
+    add_prologue(stream);
+
+    // Byte layout at e64 and e32, from unaligned bases
+    stream.push_back(gen.set_vtype(64, 64, 3));
+    stream.push_back(csr_write(CsrVstart, 5));
+    stream.push_back(vlm(14, DataBase + 4096 + 12'h9ab));
+    stream.push_back(csr_write(CsrVstart, 5));
+    stream.push_back(vsm(6, DataBase + 2 * 4096 + 3));
+    stream.push_back(gen.set_vtype(128, 32, 3));
+    stream.push_back(csr_write(CsrVstart, 13));
+    stream.push_back(vlm(22, DataBase + 3 * 4096 + 1));
+
+    // Mask layout at e16, with every boundary on a multiple of four bytes
+    stream.push_back(gen.set_vtype(256, 16, 3));
+    stream.push_back(csr_write(CsrVstart, 20));
+    stream.push_back(vlm(9, DataBase + 4 * 4096 + 12'h100));
+    stream.push_back(csr_write(CsrVstart, 36));
+    stream.push_back(vsm(9, DataBase + 5 * 4096 + 12'h200));
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
   task automatic test_dr13();
     tb_program_t stream;
     int unsigned accepted;
@@ -1220,6 +1245,7 @@
       "dr06_slow_translation": test_dr06();
       "dr07_flush": test_dr07();
       "dr08_effective_length": test_dr08();
+      "mask_access_vstart": test_mask_access_vstart();
       "dr12_lmul8_banks": test_dr12();
       "perf_fmacc_vv": test_perf_fmacc_vv();
       "dr13_unreported": test_dr13();

@@ -88,9 +88,11 @@ module spw_legality
         emul = 5'(lmul) + 5'sd1;
         eew  = 5'(sew) + 5'd1;
       end
+      // Mask loads and stores move bytes, so the sequencer counts their groups at EEW 8
       SHAPE_MASK: begin
         opnd.mask = 1'b1;
         emul = '0;
+        eew  = shape_i.is_mem ? 5'(shape_i.mem_eew) : 5'(sew);
       end
       SHAPE_ELEM0: emul = '0;
       SHAPE_WIDE_ELEM0: begin

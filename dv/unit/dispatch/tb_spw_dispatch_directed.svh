@@ -489,6 +489,21 @@
           && sent_log[index - 1].insn.src_layout == LAYOUT_MASK
           && sent_log[index - 1].insn.dst_layout == LAYOUT_E8,
           "vlm.v resumed at byte 1 reshuffles v8 and loads in the e8 layout");
+
+    // Mask accesses count their groups in bytes whatever SEW is
+    setvl(64, 64, 3, vl);
+    csr_write(CSR_VSTART, 5);
+    run1(vmem(1'b0, 3'd0, 1'b0, 2'b00, 1'b1, 5'b01011, 5'd10, 3'b000, 5'd14), result);
+    index = sent_log.size() - 1;
+    check(sent_log[index].has_mem && sent_log[index].mem.mode == MEM_MASK
+          && sent_log[index].mem.vstart == 5 && sent_log[index].mem.evl == 8
+          && sent_log[index].insn.vd.eew == EW8, "vlm.v at e64 from byte 5 has EEW 8 in the sequencer");
+    setvl(64, 64, 3, vl);
+    csr_write(CSR_VSTART, 5);
+    run1(vmem(1'b1, 3'd0, 1'b0, 2'b00, 1'b1, 5'b01011, 5'd10, 3'b000, 5'd14), result);
+    index = sent_log.size() - 1;
+    check(sent_log[index].has_mem && sent_log[index].mem.mode == MEM_MASK
+          && sent_log[index].insn.vd.eew == EW8, "vsm.v at e64 has EEW 8 in the sequencer");
   endtask
 
   // Memory trap, discard of younger instructions and the vstart record

@@ -222,7 +222,7 @@ coroutine, compiled alone at `-O0`. The split build has been measured with
 Outside CI, `make soak SOAK_BASE=8000 SOAK_COUNT=20 SOAK_STRESS_COUNT=3`
 ran 265 top-level runs on fresh seeds of the release 1.0 tree with none
 failed. On the current tree, three soaks from `SOAK_BASE` 9000 up ran
-1,149 runs, and one failed (`random_mixed` seed 9143, under Known issues).
+1,149 runs, and one failed (`random_mixed` seed 9143, since fixed in dispatch).
 See doc/verification.rst, Soak results.
 
 ### Performance
@@ -324,12 +324,7 @@ No valid, ready or control output of the eight netlists was X after reset.
 
 ## Known issues
 
-One test is known to fail (`dv/tests/cases/known_failures.txt`):
-
-- `random_mixed` seed 9143, found by the soak of the current tree. A
-  `vlm.v` from an unaligned address at `vstart` 5 leaves bytes 5 to 7 of its
-  destination different from the reference model. Whether the design or the
-  model is wrong has not been decided.
+No test is known to fail (`dv/tests/cases/known_failures.txt` is empty).
 
 Missed budgets and targets:
 
