@@ -1,7 +1,8 @@
 # Sparwood-VPU
 
-Sparwood-VPU is a RISC-V Vector 1.0 unit with Zvfh, Zvfbfmin, Zvfbfwma, Zvbb
-and Zvbc that sits beside one scalar core. VLEN is 512 bits and ELEN 64, the datapath is four 64-bit lanes, and
+Sparwood-VPU is a RISC-V Vector 1.0 unit with Zvfh, Zvfbfmin, Zvfbfwma and
+the vector cryptography extensions Zvbb, Zvbc, Zvkg, Zvkned, Zvknhb, Zvksed
+and Zvksh that sits beside one scalar core. VLEN is 512 bits and ELEN 64, the datapath is four 64-bit lanes, and
 memory traffic leaves through one 256-bit AXI4 manager port towards the
 coherent L2. It is written in SystemVerilog for 400 MHz on ASAP7 and has one
 configuration (`spw_pkg::SpwDefaultCfg`). This page describes release 1.0.
@@ -91,6 +92,15 @@ struct fields, the handshakes and the ordering rules, and
   odd, `vfrec7` and `vfrsqrt7`, pipelined in three cycles (doc/fcvt.rst).
   BF16 instructions are legal at SEW 16 only, use the EEW-16 layout, and a
   `.vf` scalar that is not NaN-boxed becomes the BF16 canonical NaN 0x7FC0.
+- The element-group instructions of Zvkned (`vaesef`, `vaesem`, `vaesdf`,
+  `vaesdm` in `.vv` and `.vs` form, `vaesz.vs`, `vaeskf1`, `vaeskf2`),
+  Zvknhb (`vsha2ms`, `vsha2ch`, `vsha2cl` at SEW 32 and 64), Zvkg (`vghsh`,
+  `vgmul`), Zvksed (`vsm4k`, `vsm4r`) and Zvksh (`vsm3me`, `vsm3c`), from
+  the OP-VE major opcode, in `spw_crypto_unit` on the cross-lane stream. Its
+  five algorithm cores run at fixed latencies of three to five cycles and
+  write one destination element group per cycle for the forms with one
+  vector source. Every reserved case raises illegal instruction, and the
+  `vs2` of a `.vs` form is one register at any LMUL (doc/crypto.rst).
 - Slides, `vslide1*` and `vfslide1*`, `vrgather`, `vrgatherei16`,
   `vcompress`, `viota`, `vcpop.m`, `vfirst.m`, `vmsbf`, `vmsif` and `vmsof`
   in the permute unit (doc/permute.rst).
@@ -276,10 +286,27 @@ times the paths between units from their real registers.
 | `spw_permute_unit` with `spw_reduce_unit` | 123,686 | +552.4 ps | +1397.9 ps |
 | `spw_vpu`, stitched | 2,114,290 | +269.2 ps | +938.8 ps |
 
-`spw_permute_unit` with `spw_crypto_unit` added, synthesized alone with
-`make flow-finish FLOW_DESIGN=spw_permute_unit FLOW_STEPS=synth FLOW_STAGE=1_synth`,
-takes 214,101 cells at +571.2 ps WC and +1,372.0 ps BC setup slack. The
-stitched design was not synthesized again with it (doc/crypto.rst).
+The table is of the release 1.0 RTL. The vector crypto and Zvbb additions
+change four blocks, each synthesized again alone with its own make target
+(`make synth-unit-spw_lane`, and `make flow-finish FLOW_DESIGN=<unit>
+FLOW_STEPS=synth FLOW_STAGE=1_synth` for the others):
+
+| Block | Cells | WC setup slack | BC setup slack |
+|---|---|---|---|
+| `spw_lane` with Zvbb and the carry-less multiplier | 379,843 | +699.3 ps | +1604.0 ps |
+| `spw_int_unit` alone, with Zvbb and Zvbc | 70,991 | +222.8 ps | +994.3 ps |
+| `spw_dispatch` with the Zvbb and Zvbc decode | 51,568 | +398.3 ps | +760.8 ps |
+| `spw_permute_unit` with `spw_reduce_unit` and `spw_crypto_unit` | 214,101 | +571.2 ps | +1372.0 ps |
+| `spw_crypto_unit` alone, with its five cores | 94,301 | +797.7 ps | +875.3 ps |
+
+The lane and the permute unit were synthesized with the current port
+constraints, the integer unit, dispatch and the crypto unit before them. Dispatch was not
+synthesized again after the element-group decode and the mask-access EEW
+fix, and the stitched design was not synthesized again with any of the
+additions. Inside the lane, the integer unit meets the 250 ps aim. Alone,
+14 of its endpoints miss it (+222.8 ps), all from `op_i` into the
+multiplier's first row register, a path the release RTL already missed at
++150.6 ps (doc/int_unit.rst).
 
 Every setup endpoint of the stitched design has at least the 250 ps of WC
 slack that the design aims for before placement. The worst path runs inside
@@ -287,7 +314,7 @@ the LSU's store unit, from `rec_send_q` into `bursts_q`. The stitched design
 is timed with ideal clocks and no hold check, so hold is checked only in the
 unit layouts.
 
-These figures predate the 30 ps of skew between units that the port delays
+The release figures predate the 30 ps of skew between units that the port delays
 now carry. Synthesized again with it, `spw_trap_ctrl` has +866.6 ps at WC
 and +878.8 ps at BC (`make flow-finish FLOW_DESIGN=spw_trap_ctrl
 FLOW_STEPS=synth FLOW_STAGE=1_synth`), and the other units were not run
