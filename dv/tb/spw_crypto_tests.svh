@@ -233,18 +233,46 @@
   // Known-answer tests
   // ---------------------------------------------------------------------------
 
-  task automatic test_crypto_kat_aes();
+  // Known-answer programs wait in a queue and run from one call, because every call of
+  // run_kat_program is inlined with both model runs and made the test group's C++ very large
+  typedef struct {
+    kat_kind_e kind;
+    int first;
+    int second;
+    int third;
+  } kat_job_t;
+
+  kat_job_t kat_jobs[$];
+
+  function automatic void add_kat_job(kat_kind_e kind, int first = 0, int second = 0,
+                                      int third = 0);
+    kat_job_t job;
+    job.kind = kind;
+    job.first = first;
+    job.second = second;
+    job.third = third;
+    kat_jobs.push_back(job);
+  endfunction
+
+  task automatic run_kat_jobs();
+    foreach (kat_jobs[i]) begin
+      run_kat_program(kat_jobs[i].kind, kat_jobs[i].first, kat_jobs[i].second, kat_jobs[i].third);
+    end
+    kat_jobs.delete();
+  endtask
+
+  function automatic void test_crypto_kat_aes();
     int key_bits[3] = '{128, 192, 256};
     $display("  AES-128/192/256 encryption and decryption in .vv and .vs, counter mode at LMUL 1 to 8");
     foreach (key_bits[k]) begin
       for (int decrypt = 0; decrypt < 2; decrypt++) begin
-        for (int scalar = 0; scalar < 2; scalar++) run_kat_program(KatAesEcb, key_bits[k], decrypt, scalar);
+        for (int scalar = 0; scalar < 2; scalar++) add_kat_job(KatAesEcb, key_bits[k], decrypt, scalar);
       end
-      for (int lmul = 0; lmul <= 3; lmul++) run_kat_program(KatAesCtr, key_bits[k], lmul);
+      for (int lmul = 0; lmul <= 3; lmul++) add_kat_job(KatAesCtr, key_bits[k], lmul);
     end
-  endtask
+  endfunction
 
-  task automatic test_crypto_kat_hash(string name);
+  function automatic void test_crypto_kat_hash(string name);
     int count;
     $display("  %s of every generated message", name);
     load_known_answers();
@@ -252,23 +280,23 @@
     if (count == 0) mismatch($sformatf("no %s message to run", name));
     for (int message = 0; message < count; message++) begin
       case (name)
-        "sha256": run_kat_program(KatSha256, message);
-        "sha512": run_kat_program(KatSha512, message);
-        default: run_kat_program(KatSm3, message);
+        "sha256": add_kat_job(KatSha256, message);
+        "sha512": add_kat_job(KatSha512, message);
+        default: add_kat_job(KatSm3, message);
       endcase
     end
-  endtask
+  endfunction
 
-  task automatic test_crypto_kat_sm4();
+  function automatic void test_crypto_kat_sm4();
     $display("  SM4 key expansion with vsm4k, encryption with vsm4r.vs and decryption with vsm4r.vv");
-    run_kat_program(KatSm4Encrypt);
-    run_kat_program(KatSm4Decrypt);
-  endtask
+    add_kat_job(KatSm4Encrypt);
+    add_kat_job(KatSm4Decrypt);
+  endfunction
 
   task automatic test_crypto_kat_gcm();
     $display("  AES-128-GCM ciphertext and tag with vghsh and vgmul");
     setup_random_env();
-    run_kat_program(KatGcm);
+    add_kat_job(KatGcm);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -880,4 +908,5 @@
       "perf_crypto_ghash": test_perf_crypto_ghash();
       default: found = 1'b0;
     endcase
+    run_kat_jobs();
   endtask
