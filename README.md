@@ -413,11 +413,30 @@ Missed budgets and targets:
   LSU netlist, Icarus needs about 21 GB to compile it (doc/physical.rst,
   Reset from X).
 
-Features not yet built:
+Features not yet built or not yet checked:
 
-- The element-group crypto instructions have no top-level test of their
-  own yet, and neither `spw_crypto_unit` nor any crypto core has been laid
-  out.
+- No crypto core and no part of `spw_crypto_unit` has been laid out, and
+  the integer unit was not laid out by its sub-units after Zvbb and Zvbc
+  (design review DR-21 and DR-23). The stitched design was not synthesized
+  again with either addition.
+- Alone, `spw_int_unit` misses the 250 ps aim at 14 endpoints (+222.8 ps,
+  `make flow-finish FLOW_DESIGN=spw_int_unit FLOW_STEPS=synth
+  FLOW_STAGE=1_synth`), all from `op_i` into the multiplier's first row
+  register. The release RTL missed on the same path (+150.6 ps). Inside the
+  lane the unit meets the aim.
+- The element-group instructions do not run in the Spike comparison flow
+  (`test-sw`). gcc accepts their extensions in `-march`, but no random
+  program of them was written.
+- Zvkt is met by fixed latencies and checked in `test-crypto_unit` (every
+  crypto operation run twice with different data, with every write in the
+  same cycle) and in `test-int` (every result in the cycle `int_latency()`
+  gives). No top-level test compares two runs of one stream cycle by cycle.
+- No mutant row is drawn over the crypto unit's control, the element-group
+  decode or the permute unit's crypto route. The five cores and the Zvbb and
+  Zvbc lines have theirs.
+- `spw_decode.sv` has 775 lines, past the 600 lines of logic at
+  which the house style splits a file. It was left whole because the proof
+  of mutant M09 names the dispatch files.
 
 Mutants and coverage:
 
