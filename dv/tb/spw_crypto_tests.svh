@@ -766,6 +766,10 @@
     crypto_probe = 1'b1;
     stream.push_back(vcrypto("vaesem.vs", 16, 1));
     run_program(stream, 1'b0);
+
+    // Wait for the writes, because a cross-lane instruction reports before it writes
+    for (int waited = 0; waited < 2000 && crypto_write_cycles < 16; waited++) @(posedge clk);
+    repeat (8) @(posedge clk);
     crypto_probe = 1'b0;
     stream.delete();
     add_dump(stream);
