@@ -208,21 +208,21 @@ test was then in the known-failure list.
 | Target | Result |
 |---|---|
 | `make lint`, `make elab` | passed |
-| `make test`: `test-dispatch` | 646,413 passed, 0 failed |
+| `make test`: `test-dispatch` | 646,849 passed, 0 failed |
 | `test-sequencer` | 21 passed, 0 failed |
 | `test-lsu` | 62 passed, 0 failed |
 | `test-fp_add`, `test-fma` | 141,027 and 156,699 passed, 0 failed |
 | `test-fdiv`, `test-fcvt` | 58,528 and 166,628 passed, 0 failed |
-| `test-int`, `test-lane` | 28,324 and 25,689 passed, 0 failed |
+| `test-int`, `test-lane` | 33,244 and 24,324 passed, 0 failed |
 | `test-permute` | 2,842 passed, 0 failed (28 cases reset in mid-instruction, 131 skipped because they need one register in two layouts, doc/permute.rst) |
 | `test-crypto` | 41,591 passed, 0 failed (the five crypto cores against the crypto reference package, doc/crypto.rst) |
 | `test-crypto_unit` | 1,059 passed, 0 failed (the crypto unit against the crypto reference package, doc/crypto.rst) |
-| `test-ref_fp`, `test-ref_mem` | 300 and 3,367 passed, 0 failed |
+| `test-ref_fp`, `test-ref_mem` | 432 and 3,367 passed, 0 failed |
 | `test-ref_crypto` | 248 passed, 0 failed |
-| `test-sw` | 7 passed, 0 failed |
-| `test-top` | 137 passed, 0 failed (136 tests and the BFM self-test) |
+| `test-sw` | 9 passed, 0 failed |
+| `test-top` | 183 passed, 0 failed (182 tests and the BFM self-test, 125 s on eight jobs after a 1,166 s `make -j8 tb-top`) |
 | `make formal` | passed (`abc pdr`, unbounded) |
-| `make coverage` | 97.7% of lines, 95.3% of branches, 110 of 110 cover points, with the crypto unit connected and no top-level crypto test yet (doc/coverage.rst) |
+| `make coverage` | 99.7% of lines, 98.0% of branches, 142 of 144 cover points, the two misses listed in `dv/coverage/known_misses.txt` (doc/coverage.rst) |
 | `make mutants` | `58 killed, 7 proved, 2 waived, 0 open, 0 failed, 13 outside this run` (the 13 are the top-level rows of `make mutants-top`), before M81 moved to `test-sequencer` and M35 and M100 left the table. The whole target was not run again. Of the rows that changed since, M81, M103 and M104 are killed (dv/mutants/README.rst) |
 
 | Step of `.ci/run` | Time |
@@ -265,6 +265,11 @@ cycles and the core model keeping up to 32 instructions unreported.
 | LMUL=8 `vfmacc.vv` with two accumulators, FMA busy at e16, e32 and e64 (`perf_fmacc_vv`) | 100% at each SEW | at least 90% | yes |
 | Strided and indexed loads at e32, elements per cycle (`perf_strided_load`, `perf_indexed_load`) | 0.918 | about 1 (test threshold 0.85) | yes |
 | Strided and indexed stores at e32, elements per cycle (`perf_strided_store`, `perf_indexed_store`) | 0.463 | about 0.5 (test threshold 0.45) | yes |
+| LMUL=8 `vaesem.vs`, destination EGs per cycle from the first to the last EG write, in the crypto unit testbench (`test-crypto_unit`) | 16 EGs in 16 cycles, 100% | at least 90% | yes |
+| Same at the top level (`perf_crypto_aesem`) | 16 EGs in 16 cycles, 100% | at least 90% | yes |
+| AES-128 counter mode, LMUL 8 (`perf_crypto_aes_ctr`) | 11.1 cycles per block | none | reported |
+| SHA-256 (`perf_crypto_sha256`) | 1,083.6 cycles per 64-byte block | none | reported |
+| GHASH (`perf_crypto_ghash`) | 11.7 cycles per block | none | reported |
 
 ### Synthesis and timing
 
