@@ -202,8 +202,11 @@ Every figure below is of the current tree unless its row says otherwise.
 ### Tests
 
 A clean-clone `.ci/run` with an empty HOME passed in 28.0 minutes on the
-8-core development machine, while a synthesis of `spw_lane` shared it. No
-test was then in the known-failure list.
+8-core development machine before the vector crypto and Zvbb additions. On
+the current tree a clean-clone run passed `make -j8 tb-top` (1,166 s) and
+`make -j8 lint elab test formal` (491 s), and `make coverage` then stopped on
+two crypto cover misses, which are now listed as known misses, so the run
+was not repeated to its end and `make mutants` was not completed in it.
 
 | Target | Result |
 |---|---|
