@@ -150,11 +150,28 @@ def compiler_cache(work):
                                  "CCACHE_NOHASHDIR": "true"}
 
 
-def run_one(row, work, timeout, proof_timeout):
+def shrink(root):
+    # Keep only the logs of a finished copy: a full run of the table otherwise leaves tens of
+    # gigabytes of copies and simulator builds behind
+    for path in root.iterdir():
+        if path.is_dir():
+            shutil.rmtree(path)
+        elif path.suffix != ".log":
+            path.unlink()
+
+
+def run_one(row, work, timeout, proof_timeout, keep):
     root = work / row["id"]
     if not prepare(root, row):
         return row, "line gone", "", 0.0
+    try:
+        return decide(row, root, work, timeout, proof_timeout)
+    finally:
+        if not keep:
+            shrink(root)
 
+
+def decide(row, root, work, timeout, proof_timeout):
     start = time.monotonic()
     cache_args, cache_env = compiler_cache(work)
     command = ["make", row["test"]] + MAKE_ARGS + cache_args
@@ -191,6 +208,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--proof-timeout", type=int, default=3600,
                         help="wall-clock limit of one eqy or sby proof")
+    parser.add_argument("--keep", action="store_true",
+                        help="keep each copy with its builds, to repeat a run or a proof by hand")
     parser.add_argument("--no-baseline", action="store_true",
                         help="skip the runs of the unmutated tree")
     args = parser.parse_args()
@@ -242,7 +261,8 @@ def main():
     outcomes = {}
     start = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = [pool.submit(run_one, row, work, args.timeout, args.proof_timeout) for row in jobs]
+        runs = [pool.submit(run_one, row, work, args.timeout, args.proof_timeout,
+                            args.keep) for row in jobs]
         for run in as_completed(runs):
             row, outcome, evidence, elapsed = run.result()
             outcomes[row["id"]] = (outcome, evidence)
