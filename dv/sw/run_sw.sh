@@ -8,7 +8,7 @@ programs_dir=dv/tests/cases/programs
 known=dv/tests/cases/known_failures.txt
 verilator=${VERILATOR:-verilator}
 cc=${RISCV_CC:-riscv64-unknown-elf-gcc}
-cflags=(-march=rv64gcv_zvfh_zvbb_zvbc -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles -T dv/sw/link.ld)
+cflags=(-march=rv64gcv_zvfh_zvbb_zvbc_zvkg_zvkned_zvknhb_zvksed_zvksh_zvkt -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles -T dv/sw/link.ld)
 sim_args=(+verilator+rand+reset+2 +verilator+seed+5)
 tb_top=${TB_TOP:-build/tb/obj/Vtb_top}
 
@@ -88,7 +88,7 @@ if [ $sweep_ok = 1 ]; then
   echo "test-sw: building and running the sweep program on Spike"
   "$cc" -O2 "${cflags[@]}" -DSWEEP_INPUTS="\"$build/sweep/inputs.bin\"" dv/sw/start.S \
     dv/sw/estimate_sweep.c dv/sw/sweep_data.S -o "$build/sweep/sweep.elf" &&
-    "$spike" --isa=rv64gcv_zvfh_zvbb_zvbc_zvl512b +signature="$build/sweep/signature.txt" \
+    "$spike" --isa=rv64gcv_zvfh_zvbb_zvbc_zvkg_zvkned_zvknhb_zvksed_zvksh_zvkt_zvl512b +signature="$build/sweep/signature.txt" \
       +signature-granularity=16 "$build/sweep/sweep.elf" &&
     python3 dv/sw/estimate_sweep.py vectors --inputs "$build/sweep/inputs.bin" \
       --signature "$build/sweep/signature.txt" --out "$build/sweep/vectors.txt" || sweep_ok=0

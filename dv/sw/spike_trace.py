@@ -13,15 +13,16 @@ COMMIT = re.compile(r"^core\s+\d+:\s+\d+\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(.*)
 VECTOR_CONFIG = re.compile(r"^(e\d+|mf?\d+|l\d+)$")
 CSR_NAME = re.compile(r"^c(\d+)_\w+$")
 MAX_INSTRUCTIONS = 200000
+ISA = "rv64gcv_zvfh_zvfbfmin_zvfbfwma_zvbb_zvbc_zvkg_zvkned_zvknhb_zvksed_zvksh_zvkt_zvl512b"
 
 
 def is_vector(insn):
-    """Vector instruction, or a CSR instruction on a forwarded CSR."""
+    """Vector instruction (OP-V, OP-VE or a vector access), or a CSR instruction on a forwarded CSR."""
     if insn & 0x3 != 0x3:
         return False
     opcode = insn & 0x7F
     width = (insn >> 12) & 0x7
-    if opcode == 0x57:
+    if opcode in (0x57, 0x77):
         return True
     if opcode in (0x07, 0x27) and width in (0, 5, 6, 7):
         return True
@@ -93,7 +94,7 @@ def main():
     # Run the program
     log_path = args.out + ".spike.log"
     with open(log_path, "w") as log:
-        result = subprocess.run([args.spike, "--isa=rv64gcv_zvfh_zvfbfmin_zvfbfwma_zvbb_zvbc_zvl512b", "--log-commits",
+        result = subprocess.run([args.spike, f"--isa={ISA}", "--log-commits",
                                  f"--instructions={MAX_INSTRUCTIONS}", args.elf],
                                 stdout=subprocess.DEVNULL, stderr=log, timeout=60)
     if result.returncode != 0:
