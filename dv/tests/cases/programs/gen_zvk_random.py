@@ -84,6 +84,8 @@ class Program:
         self.unaligned_keys = 0
         self.same_register = 0
         self.zvbb = 0
+        self.chained = 0
+        self.last_result = None
         self.vtype = ""
 
     def emit(self, text):
@@ -206,11 +208,11 @@ class Program:
         form = kind["form"]
         vs1 = None
         same = self.rng.randrange(3) == 0
+
+        # Draw registers, with vd equal to a source where that is legal
         if form == "vs":
             vd = self.group()
             vs2 = self.single(exclude=((vd, regs),))
-            if vs2 % regs:
-                self.unaligned_keys += 1
         elif form == "vvv":
             vd = self.group()
             vs2 = self.group(exclude=((vd, regs),) if "vs2" in kind["apart"] else ())
@@ -226,8 +228,28 @@ class Program:
             vs2 = self.group(exclude=((vd, regs),) if "vs2" in kind["apart"] else ())
             if same and "vs2" not in kind["apart"]:
                 vs2 = vd
+
+        # Read the previous result in a third of the instructions, so that the two chain
+        last = self.last_result
+        if last is not None and self.rng.randrange(3) == 0:
+            if form == "vs":
+                key = last + self.rng.randrange(regs)
+                if not overlaps(key, 1, vd, regs):
+                    vs2 = key
+                    self.chained += 1
+            else:
+                slots = ["vs2"] + (["vs1"] if vs1 is not None else [])
+                slot = self.rng.choice(slots)
+                if slot not in kind["apart"] or last != vd:
+                    if slot == "vs2":
+                        vs2 = last
+                    else:
+                        vs1 = last
+                    self.chained += 1
         if vd in (vs2, vs1):
             self.same_register += 1
+        if form == "vs" and vs2 % regs:
+            self.unaligned_keys += 1
 
         # Store the old value of vd, then give one source another layout
         self.overwrite(vd, regs)
@@ -247,6 +269,7 @@ class Program:
             self.emit(f"{name} v{vd}, v{vs2}")
         self.counts[name] += 1
         self.written(vd, regs)
+        self.last_result = vd
 
     def bitmanip(self):
         op = self.rng.choice(ZVBB_OPS)
@@ -275,6 +298,7 @@ class Program:
         self.sew, self.lmul, self.regs, self.vl = sew, lmul, group_regs(lmul), vl
         self.block_vtype = f"e{sew}, {lmul_name(lmul)}, {policy}"
         self.comment(f"e{sew} {lmul_name(lmul)} vl {vl} {policy.split(',')[0]}")
+        self.last_result = None
         self.fill()
         self.emit(f"li t0, {vl}")
         self.vtype = ""
@@ -384,7 +408,8 @@ def main():
         print(f"  {name:12} {number}")
     print(f"  {program.reshuffles} sources rewritten at another EEW, {program.key_loads} keys by "
           f"whole-register load, {program.unaligned_keys} keys not aligned to LMUL, "
-          f"{program.same_register} with vd equal to a source, {program.zvbb} Zvbb and Zvbc ops, "
+          f"{program.same_register} with vd equal to a source, {program.chained} reading the "
+          f"previous result, {program.zvbb} Zvbb and Zvbc ops, "
           f"{program.stored_bytes} result bytes stored")
     return 0
 

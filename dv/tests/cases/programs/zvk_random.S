@@ -24,132 +24,125 @@ main:
   li t0, 8
   vsetvli t1, t0, e32, mf2, tu, mu
   vaesz.vs v14, v22
-  vsm4k.vi v23, v23, 1
-  vsm4k.vi v7, v25, 23
+  li t5, 1792
+  add t5, t2, t5
+  vl1re16.v v23, (t5)
+  vsm4k.vi v23, v23, 22
   vrol.vv v4, v14, v18
   vse32.v v14, (a6)
   addi a6, a6, 64
   vs1r.v v23, (a6)
   addi a6, a6, 64
-  vs1r.v v7, (a6)
-  addi a6, a6, 64
   vs1r.v v4, (a6)
   addi a6, a6, 64
-  li t5, 3616
-  add t5, t2, t5
-  vl1re8.v v27, (t5)
-  vaesem.vs v30, v27
-  vse32.v v30, (a6)
-  addi a6, a6, 64
-  vsm3c.vi v24, v21, 12
-  vbrev8.v v22, v26
-  vs1r.v v24, (a6)
-  addi a6, a6, 64
-  vs1r.v v22, (a6)
-  addi a6, a6, 64
+  vsm4k.vi v30, v23, 31
+  vandn.vv v28, v6, v5
+  vaesem.vs v21, v12
   vsetvli t1, zero, e8, mf2, tu, mu
-  li t5, 4600
+  li t5, 6816
   add t5, t2, t5
-  vle8.v v23, (t5)
+  vle8.v v15, (t5)
   vsetvli t1, t0, e32, mf2, tu, mu
-  vsha2cl.vv v8, v23, v23
-  vsm4k.vi v18, v18, 15
-  vs1r.v v8, (a6)
+  vsm3c.vi v13, v15, 9
+  vsha2cl.vv v18, v6, v13
+  vsm4k.vi v22, v1, 25
+  vse32.v v21, (a6)
   addi a6, a6, 64
-  vs1r.v v18, (a6)
+  vghsh.vv v21, v4, v22
+  vs1r.v v30, (a6)
   addi a6, a6, 64
-  vghsh.vv v21, v22, v22
-  vsm3c.vi v22, v21, 28
-  vaesdm.vv v23, v12
-  vs1r.v v21, (a6)
-  addi a6, a6, 64
-  vs1r.v v22, (a6)
-  addi a6, a6, 64
-  vse32.v v23, (a6)
-  addi a6, a6, 64
-  vaeskf2.vi v8, v26, 29
-  vaesef.vs v19, v25
-  li t5, 472
-  add t5, t2, t5
-  vl1re8.v v26, (t5)
-  vaesdf.vv v26, v26
-  li t5, 176
-  add t5, t2, t5
-  vl1re64.v v13, (t5)
-  vgmul.vv v13, v8
-  vaesdm.vs v12, v2
-  vaeskf2.vi v10, v8, 27
-  vs1r.v v19, (a6)
-  addi a6, a6, 64
-  vsetvli t1, zero, e8, mf2, tu, mu
-  vbrev8.v v19, v19
-  vsetvli t1, t0, e32, mf2, tu, mu
-  vaeskf1.vi v4, v19, 4
-  vse32.v v8, (a6)
-  addi a6, a6, 64
-  vs1r.v v26, (a6)
+  vs1r.v v28, (a6)
   addi a6, a6, 64
   vs1r.v v13, (a6)
   addi a6, a6, 64
-  vs1r.v v12, (a6)
+  vs1r.v v18, (a6)
+  addi a6, a6, 64
+  vs1r.v v22, (a6)
+  addi a6, a6, 64
+  vs1r.v v21, (a6)
+  addi a6, a6, 64
+  li t5, 4576
+  add t5, t2, t5
+  vl1re16.v v21, (t5)
+  vsm3c.vi v3, v21, 1
+  li t5, 4920
+  add t5, t2, t5
+  vl1re64.v v8, (t5)
+  vaesdm.vv v8, v3
+  vaeskf2.vi v6, v22, 25
+  vaesef.vs v2, v17
+  vaesdf.vv v10, v8
+  li t5, 4040
+  add t5, t2, t5
+  vl1re8.v v19, (t5)
+  vgmul.vv v19, v19
+  vs1r.v v6, (a6)
+  addi a6, a6, 64
+  vaesdm.vs v6, v19
+  vse32.v v3, (a6)
+  addi a6, a6, 64
+  vse32.v v8, (a6)
+  addi a6, a6, 64
+  vse32.v v2, (a6)
   addi a6, a6, 64
   vs1r.v v10, (a6)
   addi a6, a6, 64
   vs1r.v v19, (a6)
   addi a6, a6, 64
-  vse32.v v4, (a6)
-  addi a6, a6, 64
-  vaeskf1.vi v6, v7, 24
-  li t5, 5352
-  add t5, t2, t5
-  vl1re8.v v10, (t5)
-  vaesdf.vs v10, v26
-  vandn.vv v18, v18, v27
-  li t5, 5704
-  add t5, t2, t5
-  vl1re64.v v1, (t5)
-  vaeskf2.vi v1, v9, 28
   vs1r.v v6, (a6)
   addi a6, a6, 64
-  vaesem.vv v6, v6
-  vsm4r.vv v5, v28
+  li t5, 7048
+  add t5, t2, t5
+  vl1re8.v v6, (t5)
+  vaeskf2.vi v8, v6, 8
+  vrev8.v v7, v3
   vsetvli t1, zero, e16, mf2, tu, mu
+  vrev8.v v6, v6
+  vsetvli t1, t0, e32, mf2, tu, mu
+  vaeskf1.vi v2, v6, 26
   li t5, 2104
   add t5, t2, t5
-  vle16.v v19, (t5)
-  vsetvli t1, t0, e32, mf2, tu, mu
-  vsm3c.vi v20, v19, 10
-  vaeskf2.vi v8, v27, 13
-  vse32.v v6, (a6)
+  vl1re16.v v22, (t5)
+  vaeskf1.vi v22, v22, 3
+  vs1r.v v8, (a6)
   addi a6, a6, 64
-  vsm4r.vs v6, v26
-  vror.vi v12, v0, 5
-  vsm3c.vi v15, v5, 23
-  vs1r.v v18, (a6)
-  addi a6, a6, 64
-  vsm4k.vi v18, v7, 21
-  vsha2ms.vv v27, v4, v26
-  vandn.vv v30, v7, v15
-  vaeskf1.vi v19, v19, 22
-  vsm3me.vv v4, v12, v4
-  li t5, 5728
+  li t5, 7832
   add t5, t2, t5
-  vl1re16.v v16, (t5)
-  vaeskf1.vi v29, v16, 3
-  vs1r.v v15, (a6)
+  vl1re8.v v27, (t5)
+  vaesdf.vs v8, v27
+  vror.vi v12, v0, 5
+  vaeskf2.vi v15, v5, 13
+  vaesem.vv v18, v7
+  vsm4r.vv v27, v4
+  vs1r.v v27, (a6)
   addi a6, a6, 64
-  vsha2ch.vv v15, v29, v29
-  vse32.v v10, (a6)
+  li t5, 1448
+  add t5, t2, t5
+  vl1re16.v v30, (t5)
+  vsm3c.vi v27, v30, 3
+  li t5, 4240
+  add t5, t2, t5
+  vl1re16.v v13, (t5)
+  vaeskf2.vi v13, v27, 10
+  vsm4r.vs v1, v13
+  vse32.v v15, (a6)
   addi a6, a6, 64
-  vse32.v v1, (a6)
+  vsm3c.vi v15, v28, 28
+  vs1r.v v1, (a6)
   addi a6, a6, 64
-  vs1r.v v5, (a6)
-  addi a6, a6, 64
-  vs1r.v v20, (a6)
-  addi a6, a6, 64
-  vse32.v v8, (a6)
+  li t5, 2552
+  add t5, t2, t5
+  vl1re64.v v1, (t5)
+  vsm4k.vi v1, v1, 15
+  vs1r.v v7, (a6)
   addi a6, a6, 64
   vs1r.v v6, (a6)
+  addi a6, a6, 64
+  vs1r.v v2, (a6)
+  addi a6, a6, 64
+  vs1r.v v22, (a6)
+  addi a6, a6, 64
+  vs1r.v v8, (a6)
   addi a6, a6, 64
   vs1r.v v12, (a6)
   addi a6, a6, 64
@@ -157,3202 +150,3263 @@ main:
   addi a6, a6, 64
   vs1r.v v27, (a6)
   addi a6, a6, 64
-  vs1r.v v30, (a6)
-  addi a6, a6, 64
-  vs1r.v v19, (a6)
-  addi a6, a6, 64
-  vse32.v v4, (a6)
-  addi a6, a6, 64
-  vs1r.v v29, (a6)
+  vs1r.v v13, (a6)
   addi a6, a6, 64
   vs1r.v v15, (a6)
   addi a6, a6, 64
-  vaesef.vv v30, v18
-  vs1r.v v30, (a6)
-  addi a6, a6, 64
-
-  # e32 mf2 vl 4 ta
-  li t5, 5888
-  add t5, t2, t5
-  vl8re16.v v0, (t5)
-  li t5, 1072
-  add t5, t2, t5
-  vl8re8.v v8, (t5)
-  li t5, 128
-  add t5, t2, t5
-  vl8re16.v v16, (t5)
-  li t5, 7024
-  add t5, t2, t5
-  vl8re16.v v24, (t5)
-  li t0, 4
-  vsetvli t1, t0, e32, mf2, ta, ma
-  vaesdm.vv v7, v7
-  li t5, 2120
-  add t5, t2, t5
-  vl1re8.v v16, (t5)
-  vaesem.vv v16, v10
-  vaeskf1.vi v24, v7, 23
-  vs1r.v v7, (a6)
-  addi a6, a6, 64
-  vs1r.v v16, (a6)
-  addi a6, a6, 64
-  vs1r.v v24, (a6)
-  addi a6, a6, 64
-  li t5, 5440
-  add t5, t2, t5
-  vl1re64.v v18, (t5)
-  vaesz.vs v18, v9
-  vs1r.v v18, (a6)
-  addi a6, a6, 64
-  vsm4r.vv v28, v29
-  vaesdf.vv v14, v14
-  vaesdm.vs v29, v0
-  vaesdm.vv v2, v13
-  li t5, 5952
-  add t5, t2, t5
-  vl1re64.v v7, (t5)
-  vaesdf.vs v7, v16
-  vaesef.vv v22, v15
-  vsha2ms.vv v31, v1, v28
-  vaeskf1.vi v23, v4, 9
-  vsha2ch.vv v26, v21, v23
-  vgmul.vv v13, v13
-  vghsh.vv v17, v12, v17
-  vs1r.v v26, (a6)
-  addi a6, a6, 64
-  vsm4r.vs v26, v10
-  li t5, 6920
-  add t5, t2, t5
-  vl1re8.v v3, (t5)
-  vaesem.vs v16, v3
-  vs1r.v v28, (a6)
-  addi a6, a6, 64
-  vs1r.v v14, (a6)
-  addi a6, a6, 64
-  vs1r.v v29, (a6)
-  addi a6, a6, 64
-  vs1r.v v2, (a6)
-  addi a6, a6, 64
-  vs1r.v v7, (a6)
-  addi a6, a6, 64
-  vs1r.v v22, (a6)
-  addi a6, a6, 64
-  vs1r.v v31, (a6)
-  addi a6, a6, 64
-  vs1r.v v23, (a6)
-  addi a6, a6, 64
-  vs1r.v v13, (a6)
-  addi a6, a6, 64
-  vs1r.v v17, (a6)
-  addi a6, a6, 64
-  vs1r.v v26, (a6)
-  addi a6, a6, 64
-  vs1r.v v16, (a6)
-  addi a6, a6, 64
-  vaeskf2.vi v25, v8, 21
-  li t5, 4408
-  add t5, t2, t5
-  vl1re8.v v23, (t5)
-  vsha2cl.vv v12, v28, v23
-  vaeskf1.vi v13, v19, 14
-  vse32.v v25, (a6)
-  addi a6, a6, 64
-  vs1r.v v12, (a6)
-  addi a6, a6, 64
-  vs1r.v v13, (a6)
-  addi a6, a6, 64
-  li t5, 5736
-  add t5, t2, t5
-  vl1re16.v v19, (t5)
-  vaesef.vs v14, v19
-  vs1r.v v14, (a6)
-  addi a6, a6, 64
-  vsm4k.vi v14, v14, 26
-  vsetvli t1, zero, e16, mf2, tu, mu
-  li t5, 448
-  add t5, t2, t5
-  vle16.v v27, (t5)
-  vsetvli t1, t0, e32, mf2, ta, ma
-  vaeskf2.vi v24, v27, 1
-  vs1r.v v14, (a6)
-  addi a6, a6, 64
-  vs1r.v v24, (a6)
-  addi a6, a6, 64
-  vaesz.vs v11, v30
-  vs1r.v v11, (a6)
-  addi a6, a6, 64
-  vsm4k.vi v1, v10, 16
-  vsm4k.vi v0, v27, 29
-  vse32.v v0, (a6)
-  addi a6, a6, 64
-  vsm4k.vi v0, v0, 9
   vs1r.v v1, (a6)
   addi a6, a6, 64
-  vs1r.v v0, (a6)
-  addi a6, a6, 64
-  vaeskf2.vi v3, v14, 8
-  vaeskf1.vi v30, v27, 7
-  vaeskf2.vi v7, v7, 3
-  vse32.v v3, (a6)
-  addi a6, a6, 64
-  vse32.v v30, (a6)
-  addi a6, a6, 64
-  vs1r.v v7, (a6)
-  addi a6, a6, 64
-
-  # e32 mf2 vl 0 tu
-  li t5, 6968
+  vsetvli t1, zero, e16, mf2, tu, mu
+  li t5, 6440
   add t5, t2, t5
-  vl8re64.v v0, (t5)
-  li t5, 2840
-  add t5, t2, t5
-  vl8re64.v v8, (t5)
-  li t5, 7656
-  add t5, t2, t5
-  vl8re64.v v16, (t5)
-  li t5, 6584
-  add t5, t2, t5
-  vl8re64.v v24, (t5)
-  li t0, 0
+  vle16.v v1, (t5)
   vsetvli t1, t0, e32, mf2, tu, mu
-  vsm4r.vs v9, v15
-  li t5, 2680
-  add t5, t2, t5
-  vl1re8.v v26, (t5)
-  vsm4r.vv v28, v26
-  vs1r.v v28, (a6)
+  vsha2ms.vv v6, v13, v1
+  vaeskf1.vi v26, v9, 8
+  vsm3me.vv v1, v26, v12
+  vaeskf1.vi v25, v1, 14
+  vsha2ch.vv v28, v31, v6
+  vaesef.vv v3, v28
+  vse32.v v6, (a6)
   addi a6, a6, 64
-  li t5, 1528
-  add t5, t2, t5
-  vl1re8.v v28, (t5)
-  vgmul.vv v28, v5
-  vsetvli t1, zero, e8, mf2, tu, mu
-  vbrev8.v v0, v0
-  vsetvli t1, t0, e32, mf2, tu, mu
-  vsm3c.vi v12, v0, 19
-  vsm3me.vv v11, v31, v11
-  vsha2cl.vv v13, v15, v15
-  vs1r.v v28, (a6)
+  vs1r.v v26, (a6)
   addi a6, a6, 64
-  vaesdm.vs v28, v3
-  vsm4k.vi v20, v22, 7
-  vaesdf.vv v5, v28
-  vaeskf2.vi v21, v9, 4
-  li t5, 88
-  add t5, t2, t5
-  vl1re8.v v31, (t5)
-  vaesdm.vv v31, v31
-  vs1r.v v12, (a6)
-  addi a6, a6, 64
-  vs1r.v v0, (a6)
-  addi a6, a6, 64
-  li t5, 2816
-  add t5, t2, t5
-  vl1re8.v v0, (t5)
-  vsha2ch.vv v12, v11, v0
-  vaesz.vs v3, v14
-  vaesef.vs v25, v6
-  vaesdf.vs v14, v4
-  vghsh.vv v22, v24, v24
-  vs1r.v v9, (a6)
-  addi a6, a6, 64
-  vs1r.v v11, (a6)
-  addi a6, a6, 64
-  vs1r.v v13, (a6)
-  addi a6, a6, 64
-  vs1r.v v28, (a6)
-  addi a6, a6, 64
-  vs1r.v v20, (a6)
-  addi a6, a6, 64
-  vs1r.v v5, (a6)
-  addi a6, a6, 64
-  vs1r.v v21, (a6)
-  addi a6, a6, 64
-  vs1r.v v31, (a6)
-  addi a6, a6, 64
-  vs1r.v v12, (a6)
-  addi a6, a6, 64
-  vs1r.v v3, (a6)
+  vs1r.v v1, (a6)
   addi a6, a6, 64
   vs1r.v v25, (a6)
   addi a6, a6, 64
-  vs1r.v v14, (a6)
+  vs1r.v v28, (a6)
   addi a6, a6, 64
-  vs1r.v v22, (a6)
-  addi a6, a6, 64
-  vaesem.vv v23, v23
-  vs1r.v v23, (a6)
-  addi a6, a6, 64
-  li t5, 8016
-  add t5, t2, t5
-  vl1re8.v v10, (t5)
-  vsha2ms.vv v10, v26, v9
-  vaesem.vs v9, v23
-  vaesef.vv v18, v5
-  vaeskf1.vi v19, v19, 27
-  vs1r.v v10, (a6)
-  addi a6, a6, 64
-  vs1r.v v9, (a6)
-  addi a6, a6, 64
-  vs1r.v v18, (a6)
-  addi a6, a6, 64
-  vs1r.v v19, (a6)
+  vs1r.v v3, (a6)
   addi a6, a6, 64
 
-  # e32 m1 vl 16 tu
-  li t5, 2552
+  # e32 mf2 vl 4 ta
+  li t5, 1968
   add t5, t2, t5
-  vl8re16.v v0, (t5)
-  li t5, 128
+  vl8re8.v v0, (t5)
+  li t5, 3672
   add t5, t2, t5
-  vl8re8.v v8, (t5)
-  li t5, 240
+  vl8re32.v v8, (t5)
+  li t5, 3256
   add t5, t2, t5
-  vl8re8.v v16, (t5)
-  li t5, 2160
+  vl8re64.v v16, (t5)
+  li t5, 1536
   add t5, t2, t5
-  vl8re16.v v24, (t5)
-  li t0, 16
-  vsetvli t1, t0, e32, m1, tu, mu
-  li t5, 144
+  vl8re32.v v24, (t5)
+  li t0, 4
+  vsetvli t1, t0, e32, mf2, ta, ma
+  vaesdf.vv v21, v17
+  vaeskf1.vi v4, v9, 7
+  li t5, 5880
   add t5, t2, t5
-  vl1re64.v v5, (t5)
-  vaesef.vs v17, v5
-  vrol.vv v18, v17, v13
-  vse32.v v17, (a6)
+  vl1re16.v v23, (t5)
+  vsm4k.vi v23, v23, 5
+  vaeskf1.vi v17, v23, 20
+  vs1r.v v17, (a6)
   addi a6, a6, 64
-  vs1r.v v18, (a6)
-  addi a6, a6, 64
-  vaeskf1.vi v20, v10, 19
-  li t5, 680
+  vsetvli t1, zero, e8, mf2, tu, mu
+  li t5, 3120
   add t5, t2, t5
-  vl1re16.v v27, (t5)
-  vaeskf2.vi v27, v10, 26
-  vaesdf.vv v9, v23
-  li t5, 3280
+  vle8.v v17, (t5)
+  vsetvli t1, t0, e32, mf2, ta, ma
+  vsha2cl.vv v29, v17, v16
+  vsm4r.vs v18, v17
+  li t5, 4528
   add t5, t2, t5
-  vl1re8.v v15, (t5)
-  vaesdf.vs v13, v15
-  vs1r.v v27, (a6)
-  addi a6, a6, 64
-  vsm3c.vi v27, v7, 24
-  vrev8.v v8, v14
-  li t5, 2056
-  add t5, t2, t5
-  vl1re16.v v18, (t5)
-  vaeskf2.vi v18, v18, 30
-  vaeskf2.vi v14, v17, 24
-  vsm3me.vv v1, v12, v12
-  vs1r.v v13, (a6)
-  addi a6, a6, 64
-  vsm4k.vi v13, v13, 11
-  vs1r.v v14, (a6)
-  addi a6, a6, 64
-  vsetvli t1, zero, e64, m1, tu, mu
-  li t5, 3080
-  add t5, t2, t5
-  vle64.v v15, (t5)
-  vsetvli t1, t0, e32, m1, tu, mu
-  vaeskf1.vi v14, v15, 16
-  li t5, 2336
-  add t5, t2, t5
-  vl1re64.v v22, (t5)
-  vsm4r.vv v22, v22
-  vaeskf1.vi v24, v0, 30
-  vs1r.v v20, (a6)
-  addi a6, a6, 64
-  vs1r.v v9, (a6)
-  addi a6, a6, 64
-  vs1r.v v27, (a6)
-  addi a6, a6, 64
-  vs1r.v v8, (a6)
-  addi a6, a6, 64
-  vse32.v v18, (a6)
-  addi a6, a6, 64
-  vs1r.v v1, (a6)
-  addi a6, a6, 64
-  vs1r.v v13, (a6)
-  addi a6, a6, 64
-  vs1r.v v14, (a6)
-  addi a6, a6, 64
-  vs1r.v v22, (a6)
-  addi a6, a6, 64
-  vse32.v v24, (a6)
-  addi a6, a6, 64
-  vgmul.vv v2, v22
-  vsha2cl.vv v13, v12, v7
-  vsha2ch.vv v17, v20, v30
-  li t5, 5464
-  add t5, t2, t5
-  vl1re8.v v10, (t5)
-  vsha2ms.vv v29, v10, v10
-  vrol.vv v19, v5, v22
-  vs1r.v v13, (a6)
-  addi a6, a6, 64
-  vsm4k.vi v13, v22, 25
+  vl1re64.v v25, (t5)
+  vsha2ch.vv v25, v8, v28
+  vgmul.vv v13, v25
   vse32.v v13, (a6)
   addi a6, a6, 64
-  vror.vi v13, v13, 0
-  vsm4k.vi v3, v3, 5
-  li t5, 5888
+  li t5, 7176
   add t5, t2, t5
-  vl1re16.v v9, (t5)
-  vaeskf2.vi v9, v27, 5
-  vaesef.vv v24, v7
-  vaesem.vv v20, v8
-  vaesz.vs v30, v21
-  vaeskf1.vi v12, v12, 2
-  vs1r.v v30, (a6)
+  vl1re16.v v19, (t5)
+  vsm4k.vi v13, v19, 18
+  vse32.v v21, (a6)
   addi a6, a6, 64
-  vsm4r.vs v30, v19
-  li t5, 6248
-  add t5, t2, t5
-  vl1re8.v v14, (t5)
-  vaesdm.vv v14, v21
-  vs1r.v v2, (a6)
+  vs1r.v v4, (a6)
   addi a6, a6, 64
-  vaesem.vs v2, v19
-  vs1r.v v12, (a6)
-  addi a6, a6, 64
-  vrol.vv v12, v26, v24
-  li t5, 3456
-  add t5, t2, t5
-  vl1re8.v v25, (t5)
-  vaesdm.vs v26, v25
-  vror.vi v28, v1, 20
-  vs1r.v v13, (a6)
-  addi a6, a6, 64
-  vs1r.v v2, (a6)
-  addi a6, a6, 64
-  li t5, 96
-  add t5, t2, t5
-  vl1re8.v v2, (t5)
-  vsm3c.vi v13, v2, 26
-  vs1r.v v17, (a6)
+  vs1r.v v23, (a6)
   addi a6, a6, 64
   vs1r.v v29, (a6)
   addi a6, a6, 64
+  vs1r.v v18, (a6)
+  addi a6, a6, 64
+  vs1r.v v25, (a6)
+  addi a6, a6, 64
+  vs1r.v v13, (a6)
+  addi a6, a6, 64
+  vsm4r.vv v30, v30
+  vaeskf1.vi v5, v14, 0
+  vaesem.vs v3, v7
+  vs1r.v v30, (a6)
+  addi a6, a6, 64
+  vs1r.v v5, (a6)
+  addi a6, a6, 64
+  vs1r.v v3, (a6)
+  addi a6, a6, 64
+  li t5, 48
+  add t5, t2, t5
+  vl1re16.v v31, (t5)
+  vaesdm.vs v31, v1
+  vaeskf2.vi v10, v31, 1
+  vs1r.v v31, (a6)
+  addi a6, a6, 64
+  vs1r.v v10, (a6)
+  addi a6, a6, 64
+  vaesef.vs v3, v14
+  li t5, 848
+  add t5, t2, t5
+  vl1re64.v v27, (t5)
+  vaesdm.vv v27, v3
+  vs1r.v v3, (a6)
+  addi a6, a6, 64
+  vs1r.v v27, (a6)
+  addi a6, a6, 64
+  vaeskf2.vi v25, v22, 22
+  vsm4k.vi v1, v10, 29
+  vs1r.v v25, (a6)
+  addi a6, a6, 64
+  vs1r.v v1, (a6)
+  addi a6, a6, 64
+  li t5, 6680
+  add t5, t2, t5
+  vl1re16.v v1, (t5)
+  vaesdf.vs v14, v1
+  vaesem.vv v9, v15
+  vsm4r.vv v26, v9
+  vaeskf2.vi v28, v26, 29
+  vs1r.v v14, (a6)
+  addi a6, a6, 64
+  vs1r.v v9, (a6)
+  addi a6, a6, 64
+  vs1r.v v26, (a6)
+  addi a6, a6, 64
+  vs1r.v v28, (a6)
+  addi a6, a6, 64
+  vsm4k.vi v12, v28, 14
+  vaesdm.vs v11, v12
+  vghsh.vv v26, v13, v11
+  vaesz.vs v3, v26
+  vaeskf2.vi v29, v5, 20
+  vaeskf1.vi v21, v29, 21
+  vsha2ms.vv v1, v23, v21
+  vaesef.vv v0, v1
+  vs1r.v v12, (a6)
+  addi a6, a6, 64
+  vs1r.v v11, (a6)
+  addi a6, a6, 64
+  vs1r.v v26, (a6)
+  addi a6, a6, 64
+  vs1r.v v3, (a6)
+  addi a6, a6, 64
+  vse32.v v29, (a6)
+  addi a6, a6, 64
+  vs1r.v v21, (a6)
+  addi a6, a6, 64
+  vs1r.v v1, (a6)
+  addi a6, a6, 64
+  vs1r.v v0, (a6)
+  addi a6, a6, 64
+
+  # e32 mf2 vl 0 tu
+  li t5, 808
+  add t5, t2, t5
+  vl8re64.v v0, (t5)
+  li t5, 4272
+  add t5, t2, t5
+  vl8re32.v v8, (t5)
+  li t5, 1848
+  add t5, t2, t5
+  vl8re16.v v16, (t5)
+  li t5, 5728
+  add t5, t2, t5
+  vl8re8.v v24, (t5)
+  li t0, 0
+  vsetvli t1, t0, e32, mf2, tu, mu
+  li t5, 2392
+  add t5, t2, t5
+  vl1re64.v v5, (t5)
+  vsm4r.vs v5, v26
+  vs1r.v v5, (a6)
+  addi a6, a6, 64
+  li t5, 864
+  add t5, t2, t5
+  vl1re64.v v24, (t5)
+  vsm4r.vv v24, v6
+  li t5, 3656
+  add t5, t2, t5
+  vl1re64.v v6, (t5)
+  vaesdm.vs v6, v24
+  vghsh.vv v11, v7, v11
+  vs1r.v v24, (a6)
+  addi a6, a6, 64
+  vs1r.v v6, (a6)
+  addi a6, a6, 64
+  vs1r.v v11, (a6)
+  addi a6, a6, 64
+  li t5, 3856
+  add t5, t2, t5
+  vl1re8.v v1, (t5)
+  vaesef.vs v1, v16
+  vs1r.v v1, (a6)
+  addi a6, a6, 64
+  vgmul.vv v29, v1
+  vs1r.v v29, (a6)
+  addi a6, a6, 64
+  vaesz.vs v17, v29
+  li t5, 1592
+  add t5, t2, t5
+  vl1re8.v v1, (t5)
+  vaesdf.vv v1, v1
+  vsha2cl.vv v10, v30, v7
+  vs1r.v v10, (a6)
+  addi a6, a6, 64
+  vaeskf1.vi v10, v7, 15
+  vsm4k.vi v19, v10, 16
+  vsm3c.vi v5, v19, 21
+  vaesef.vv v11, v11
+  vaesem.vv v27, v10
+  vaesdf.vs v3, v27
+  vs1r.v v17, (a6)
+  addi a6, a6, 64
+  vs1r.v v1, (a6)
+  addi a6, a6, 64
+  vs1r.v v10, (a6)
+  addi a6, a6, 64
   vs1r.v v19, (a6)
+  addi a6, a6, 64
+  vs1r.v v5, (a6)
+  addi a6, a6, 64
+  vs1r.v v11, (a6)
+  addi a6, a6, 64
+  vs1r.v v27, (a6)
+  addi a6, a6, 64
+  vs1r.v v3, (a6)
+  addi a6, a6, 64
+  li t5, 3888
+  add t5, t2, t5
+  vl1re8.v v18, (t5)
+  vaesdm.vv v18, v3
+  vsha2ch.vv v17, v24, v1
+  li t5, 7840
+  add t5, t2, t5
+  vl1re64.v v0, (t5)
+  vaeskf2.vi v12, v0, 17
+  vs1r.v v17, (a6)
+  addi a6, a6, 64
+  vsetvli t1, zero, e8, mf2, tu, mu
+  vror.vi v17, v17, 6
+  vsetvli t1, t0, e32, mf2, tu, mu
+  vsm3me.vv v9, v17, v9
+  vsha2ms.vv v3, v20, v9
+  li t5, 1000
+  add t5, t2, t5
+  vl1re16.v v15, (t5)
+  vaesem.vs v15, v3
+  vs1r.v v18, (a6)
+  addi a6, a6, 64
+  vs1r.v v12, (a6)
+  addi a6, a6, 64
+  vs1r.v v17, (a6)
+  addi a6, a6, 64
+  vs1r.v v9, (a6)
+  addi a6, a6, 64
+  vs1r.v v3, (a6)
+  addi a6, a6, 64
+  vs1r.v v15, (a6)
+  addi a6, a6, 64
+
+  # e32 m1 vl 16 tu
+  li t5, 7648
+  add t5, t2, t5
+  vl8re64.v v0, (t5)
+  li t5, 6288
+  add t5, t2, t5
+  vl8re8.v v8, (t5)
+  li t5, 4248
+  add t5, t2, t5
+  vl8re32.v v16, (t5)
+  li t5, 2880
+  add t5, t2, t5
+  vl8re8.v v24, (t5)
+  li t0, 16
+  vsetvli t1, t0, e32, m1, tu, mu
+  vaeskf1.vi v2, v19, 9
+  vaesef.vs v13, v22
+  vse32.v v13, (a6)
+  addi a6, a6, 64
+  vror.vi v13, v13, 0
+  vaeskf1.vi v3, v3, 22
+  li t5, 4928
+  add t5, t2, t5
+  vl1re16.v v9, (t5)
+  vaesem.vs v9, v3
+  vs1r.v v2, (a6)
+  addi a6, a6, 64
+  vs1r.v v13, (a6)
   addi a6, a6, 64
   vs1r.v v3, (a6)
   addi a6, a6, 64
   vs1r.v v9, (a6)
   addi a6, a6, 64
-  vse32.v v24, (a6)
-  addi a6, a6, 64
-  vse32.v v20, (a6)
-  addi a6, a6, 64
-  vs1r.v v30, (a6)
-  addi a6, a6, 64
-  vs1r.v v14, (a6)
+  li t5, 3672
+  add t5, t2, t5
+  vl1re16.v v20, (t5)
+  vaesef.vv v20, v8
+  vaesem.vv v12, v12
+  vaeskf1.vi v19, v20, 16
+  vaesdf.vv v27, v27
+  vror.vi v28, v3, 12
+  vsm3me.vv v21, v24, v8
+  vsha2ms.vv v3, v27, v2
+  vror.vi v29, v31, 13
+  vs1r.v v20, (a6)
   addi a6, a6, 64
   vs1r.v v12, (a6)
   addi a6, a6, 64
-  vs1r.v v26, (a6)
-  addi a6, a6, 64
-  vse32.v v28, (a6)
-  addi a6, a6, 64
-  vse32.v v13, (a6)
-  addi a6, a6, 64
-  vsm4k.vi v21, v31, 18
-  vsm3c.vi v11, v4, 29
-  vsm3c.vi v29, v13, 8
-  vghsh.vv v24, v1, v24
-  vrol.vv v16, v5, v28
-  vs1r.v v21, (a6)
-  addi a6, a6, 64
-  vse32.v v11, (a6)
-  addi a6, a6, 64
-  vs1r.v v29, (a6)
-  addi a6, a6, 64
-  vs1r.v v24, (a6)
-  addi a6, a6, 64
-  vs1r.v v16, (a6)
-  addi a6, a6, 64
-
-  # e32 m1 vl 4 ta
-  li t5, 7112
-  add t5, t2, t5
-  vl8re32.v v0, (t5)
-  li t5, 6808
-  add t5, t2, t5
-  vl8re64.v v8, (t5)
-  li t5, 4728
-  add t5, t2, t5
-  vl8re8.v v16, (t5)
-  li t5, 3064
-  add t5, t2, t5
-  vl8re8.v v24, (t5)
-  li t0, 4
-  vsetvli t1, t0, e32, m1, ta, ma
-  li t5, 5920
-  add t5, t2, t5
-  vl1re16.v v0, (t5)
-  vaesdf.vv v0, v17
-  li t5, 5416
-  add t5, t2, t5
-  vl1re64.v v29, (t5)
-  vaesdm.vs v29, v15
-  vse32.v v0, (a6)
-  addi a6, a6, 64
-  vs1r.v v29, (a6)
-  addi a6, a6, 64
-  li t5, 6568
-  add t5, t2, t5
-  vl1re16.v v13, (t5)
-  vaesem.vs v13, v25
-  vaesz.vs v11, v7
-  vaesdf.vs v22, v1
-  vaesef.vs v30, v21
-  li t5, 1704
-  add t5, t2, t5
-  vl1re8.v v29, (t5)
-  vsha2cl.vv v29, v19, v23
-  li t5, 4104
-  add t5, t2, t5
-  vl1re64.v v28, (t5)
-  vaesem.vv v28, v28
-  vsetvli t1, zero, e8, m1, tu, mu
-  li t5, 2320
-  add t5, t2, t5
-  vle8.v v25, (t5)
-  vsetvli t1, t0, e32, m1, ta, ma
-  vsm4k.vi v14, v25, 14
-  vs1r.v v13, (a6)
-  addi a6, a6, 64
-  vse32.v v11, (a6)
-  addi a6, a6, 64
-  vs1r.v v22, (a6)
-  addi a6, a6, 64
-  vs1r.v v30, (a6)
-  addi a6, a6, 64
-  vs1r.v v29, (a6)
-  addi a6, a6, 64
-  vs1r.v v28, (a6)
-  addi a6, a6, 64
-  vs1r.v v14, (a6)
-  addi a6, a6, 64
-  li t5, 4744
-  add t5, t2, t5
-  vl1re16.v v14, (t5)
-  vaeskf2.vi v14, v14, 14
-  vgmul.vv v31, v31
-  vs1r.v v31, (a6)
-  addi a6, a6, 64
-  vsetvli t1, zero, e16, m1, tu, mu
-  li t5, 2960
-  add t5, t2, t5
-  vle16.v v31, (t5)
-  vsetvli t1, t0, e32, m1, ta, ma
-  vaeskf1.vi v11, v31, 28
-  li t5, 1560
-  add t5, t2, t5
-  vl1re8.v v12, (t5)
-  vsm4r.vv v12, v16
-  vse32.v v14, (a6)
-  addi a6, a6, 64
-  vs1r.v v11, (a6)
-  addi a6, a6, 64
-  vs1r.v v12, (a6)
-  addi a6, a6, 64
-  vaeskf2.vi v18, v16, 17
-  li t5, 4608
-  add t5, t2, t5
-  vl1re16.v v12, (t5)
-  vaeskf2.vi v12, v12, 11
-  vs1r.v v12, (a6)
-  addi a6, a6, 64
-  vaeskf1.vi v12, v13, 29
-  vs1r.v v18, (a6)
-  addi a6, a6, 64
-  vs1r.v v12, (a6)
-  addi a6, a6, 64
-  li t5, 1832
-  add t5, t2, t5
-  vl1re8.v v4, (t5)
-  vsha2ch.vv v4, v22, v27
-  vsm4k.vi v26, v26, 27
-  vaeskf2.vi v18, v18, 18
-  vs1r.v v4, (a6)
-  addi a6, a6, 64
-  vs1r.v v26, (a6)
-  addi a6, a6, 64
-  vs1r.v v18, (a6)
-  addi a6, a6, 64
-  li t5, 4032
-  add t5, t2, t5
-  vl1re8.v v16, (t5)
-  vaesef.vv v2, v16
-  vaeskf1.vi v9, v9, 18
-  vsm4k.vi v13, v3, 30
-  vs1r.v v2, (a6)
-  addi a6, a6, 64
-  vs1r.v v9, (a6)
-  addi a6, a6, 64
-  vs1r.v v13, (a6)
-  addi a6, a6, 64
-  li t5, 1144
-  add t5, t2, t5
-  vl1re16.v v28, (t5)
-  vsha2ms.vv v28, v23, v21
-  li t5, 4384
-  add t5, t2, t5
-  vl1re64.v v23, (t5)
-  vaeskf1.vi v23, v23, 31
-  vse32.v v28, (a6)
-  addi a6, a6, 64
-  vsetvli t1, zero, e16, m1, tu, mu
-  vrev8.v v22, v22
-  vsetvli t1, t0, e32, m1, ta, ma
-  vsha2cl.vv v28, v9, v22
-  li t5, 1208
-  add t5, t2, t5
-  vl1re8.v v4, (t5)
-  vaesdm.vv v4, v4
-  vsm4r.vs v0, v13
-  vs1r.v v0, (a6)
-  addi a6, a6, 64
-  vaesef.vv v0, v0
-  vsm4k.vi v9, v25, 3
-  vse32.v v0, (a6)
-  addi a6, a6, 64
-  vghsh.vv v0, v31, v0
-  vs1r.v v23, (a6)
-  addi a6, a6, 64
-  vs1r.v v22, (a6)
-  addi a6, a6, 64
-  vs1r.v v28, (a6)
-  addi a6, a6, 64
-  vs1r.v v4, (a6)
-  addi a6, a6, 64
-  vs1r.v v9, (a6)
-  addi a6, a6, 64
-  vs1r.v v0, (a6)
-  addi a6, a6, 64
-
-  # e32 m1 vl 0 tu
-  li t5, 1352
-  add t5, t2, t5
-  vl8re16.v v0, (t5)
-  li t5, 2856
-  add t5, t2, t5
-  vl8re64.v v8, (t5)
-  li t5, 4416
-  add t5, t2, t5
-  vl8re8.v v16, (t5)
-  li t5, 3048
-  add t5, t2, t5
-  vl8re32.v v24, (t5)
-  li t0, 0
-  vsetvli t1, t0, e32, m1, tu, mu
-  vaesef.vs v22, v26
-  vs1r.v v22, (a6)
-  addi a6, a6, 64
-  vsm4k.vi v6, v6, 0
-  vaesef.vv v16, v16
-  li t5, 4584
-  add t5, t2, t5
-  vl1re16.v v10, (t5)
-  vsm4r.vv v10, v28
-  vaesdf.vs v27, v31
-  vsetvli t1, zero, e8, m1, tu, mu
-  vror.vi v26, v26, 4
-  vsetvli t1, t0, e32, m1, tu, mu
-  vsha2ms.vv v28, v0, v26
-  vs1r.v v6, (a6)
-  addi a6, a6, 64
-  vaesem.vv v6, v18
-  vs1r.v v16, (a6)
-  addi a6, a6, 64
-  vs1r.v v10, (a6)
+  vs1r.v v19, (a6)
   addi a6, a6, 64
   vs1r.v v27, (a6)
   addi a6, a6, 64
-  vs1r.v v26, (a6)
-  addi a6, a6, 64
   vs1r.v v28, (a6)
   addi a6, a6, 64
-  vs1r.v v6, (a6)
+  vse32.v v21, (a6)
   addi a6, a6, 64
-  vsm3me.vv v15, v22, v22
-  vaesdm.vs v13, v30
+  vse32.v v3, (a6)
+  addi a6, a6, 64
+  vse32.v v29, (a6)
+  addi a6, a6, 64
+  vghsh.vv v19, v16, v19
+  vs1r.v v19, (a6)
+  addi a6, a6, 64
+  vaeskf2.vi v22, v19, 21
   vsetvli t1, zero, e64, m1, tu, mu
-  vclmul.vv v16, v16, v2
+  vclmul.vv v8, v8, v29
   vsetvli t1, t0, e32, m1, tu, mu
-  vaeskf1.vi v22, v16, 21
-  vs1r.v v22, (a6)
-  addi a6, a6, 64
-  vsm3c.vi v22, v13, 13
-  vghsh.vv v5, v2, v15
-  vs1r.v v16, (a6)
-  addi a6, a6, 64
-  li t5, 1640
+  vaeskf2.vi v20, v8, 24
+  li t5, 3632
   add t5, t2, t5
-  vl1re16.v v12, (t5)
-  vsm4r.vs v16, v12
-  vs1r.v v13, (a6)
+  vl1re8.v v11, (t5)
+  vsha2cl.vv v11, v24, v1
+  vsm3c.vi v12, v11, 8
+  vrol.vv v3, v23, v0
+  vsm4r.vs v1, v6
+  vaeskf2.vi v0, v0, 11
+  vs1r.v v3, (a6)
   addi a6, a6, 64
-  vsha2ch.vv v13, v12, v21
-  vaesdm.vv v29, v3
-  vs1r.v v15, (a6)
-  addi a6, a6, 64
-  vs1r.v v22, (a6)
-  addi a6, a6, 64
-  vs1r.v v5, (a6)
-  addi a6, a6, 64
-  vs1r.v v16, (a6)
-  addi a6, a6, 64
-  vs1r.v v13, (a6)
-  addi a6, a6, 64
-  vs1r.v v29, (a6)
-  addi a6, a6, 64
-  li t5, 3200
+  li t5, 7608
   add t5, t2, t5
-  vl1re8.v v10, (t5)
-  vaesem.vs v10, v25
-  li t5, 1312
+  vl1re8.v v3, (t5)
+  vaesz.vs v15, v3
+  vgmul.vv v24, v15
+  vror.vi v6, v28, 10
+  vsm3c.vi v7, v24, 16
+  vs1r.v v7, (a6)
+  addi a6, a6, 64
+  li t5, 4248
   add t5, t2, t5
-  vl1re16.v v11, (t5)
-  vaesz.vs v11, v21
+  vl1re8.v v7, (t5)
+  vaeskf1.vi v3, v7, 19
   vs1r.v v11, (a6)
   addi a6, a6, 64
-  li t5, 2872
+  vsha2ch.vv v11, v7, v22
+  vs1r.v v24, (a6)
+  addi a6, a6, 64
+  vandn.vv v24, v30, v27
+  li t5, 1704
   add t5, t2, t5
-  vl1re64.v v11, (t5)
-  vgmul.vv v11, v11
-  vaesdf.vv v9, v9
-  vs1r.v v10, (a6)
-  addi a6, a6, 64
-  vs1r.v v11, (a6)
-  addi a6, a6, 64
-  vs1r.v v9, (a6)
-  addi a6, a6, 64
-  li t5, 1112
+  vl1re8.v v19, (t5)
+  vaesdm.vs v29, v19
+  li t5, 4616
   add t5, t2, t5
-  vl1re8.v v22, (t5)
-  vsha2cl.vv v15, v22, v22
-  vaeskf2.vi v12, v27, 2
-  vs1r.v v15, (a6)
+  vl1re8.v v4, (t5)
+  vsm3c.vi v4, v11, 22
+  vse32.v v22, (a6)
+  addi a6, a6, 64
+  vs1r.v v8, (a6)
+  addi a6, a6, 64
+  vs1r.v v20, (a6)
   addi a6, a6, 64
   vs1r.v v12, (a6)
   addi a6, a6, 64
-
-  # e32 m2 vl 32 tu
-  li t5, 5312
+  vs1r.v v1, (a6)
+  addi a6, a6, 64
+  vs1r.v v0, (a6)
+  addi a6, a6, 64
+  vs1r.v v15, (a6)
+  addi a6, a6, 64
+  vs1r.v v6, (a6)
+  addi a6, a6, 64
+  vse32.v v3, (a6)
+  addi a6, a6, 64
+  vs1r.v v11, (a6)
+  addi a6, a6, 64
+  vse32.v v24, (a6)
+  addi a6, a6, 64
+  vs1r.v v29, (a6)
+  addi a6, a6, 64
+  vs1r.v v4, (a6)
+  addi a6, a6, 64
+  vsm4k.vi v15, v4, 17
+  li t5, 7696
   add t5, t2, t5
-  vl8re64.v v0, (t5)
-  li t5, 3536
-  add t5, t2, t5
-  vl8re16.v v8, (t5)
-  li t5, 5376
-  add t5, t2, t5
-  vl8re8.v v16, (t5)
-  li t5, 5304
-  add t5, t2, t5
-  vl8re32.v v24, (t5)
-  li t0, 32
-  vsetvli t1, t0, e32, m2, tu, mu
-  vsm3c.vi v24, v30, 6
-  vaesdf.vs v22, v4
-  vs2r.v v24, (a6)
-  addi a6, a6, 128
-  vse32.v v22, (a6)
-  addi a6, a6, 128
-  li t5, 5176
-  add t5, t2, t5
-  vl2re8.v v16, (t5)
-  vaeskf2.vi v16, v16, 31
-  vghsh.vv v28, v14, v28
-  vsm3c.vi v18, v28, 16
-  vs2r.v v16, (a6)
-  addi a6, a6, 128
-  vs2r.v v28, (a6)
-  addi a6, a6, 128
-  vs2r.v v18, (a6)
-  addi a6, a6, 128
-  vsm3c.vi v8, v24, 21
-  vse32.v v8, (a6)
-  addi a6, a6, 128
-  vaesem.vv v8, v12
-  vaeskf1.vi v6, v24, 26
-  vror.vi v16, v24, 5
-  vaeskf2.vi v18, v18, 7
-  vaesdm.vv v0, v0
-  li t5, 600
-  add t5, t2, t5
-  vl2re16.v v20, (t5)
-  vaesz.vs v20, v6
-  vgmul.vv v4, v16
-  vsm4r.vv v12, v12
-  vs2r.v v16, (a6)
-  addi a6, a6, 128
-  vsm4k.vi v16, v16, 22
-  vs2r.v v16, (a6)
-  addi a6, a6, 128
-  vaeskf1.vi v16, v16, 8
-  vs2r.v v8, (a6)
-  addi a6, a6, 128
-  vs2r.v v6, (a6)
-  addi a6, a6, 128
-  vs2r.v v18, (a6)
-  addi a6, a6, 128
-  vs2r.v v0, (a6)
-  addi a6, a6, 128
-  vs2r.v v20, (a6)
-  addi a6, a6, 128
-  vs2r.v v4, (a6)
-  addi a6, a6, 128
-  vs2r.v v12, (a6)
-  addi a6, a6, 128
-  vs2r.v v16, (a6)
-  addi a6, a6, 128
-  vsm4r.vs v6, v18
-  vaeskf1.vi v16, v16, 12
-  vs2r.v v6, (a6)
-  addi a6, a6, 128
-  vs2r.v v16, (a6)
-  addi a6, a6, 128
-  vaesem.vs v12, v29
-  vsm4k.vi v18, v18, 13
-  vsha2ms.vv v6, v14, v14
-  vsha2ch.vv v0, v14, v12
-  vs2r.v v6, (a6)
-  addi a6, a6, 128
-  vsm3c.vi v6, v14, 7
-  li t5, 792
-  add t5, t2, t5
-  vl2re8.v v2, (t5)
-  vaeskf2.vi v2, v0, 20
-  vaesef.vv v30, v30
-  li t5, 4528
-  add t5, t2, t5
-  vl2re8.v v28, (t5)
-  vsha2cl.vv v10, v8, v28
-  vs2r.v v10, (a6)
-  addi a6, a6, 128
-  vsm4k.vi v10, v18, 17
-  vs2r.v v30, (a6)
-  addi a6, a6, 128
-  vsetvli t1, zero, e8, m2, tu, mu
-  li t5, 840
-  add t5, t2, t5
-  vle8.v v14, (t5)
-  vsetvli t1, t0, e32, m2, tu, mu
-  vsm4k.vi v30, v14, 10
-  li t5, 7704
-  add t5, t2, t5
-  vl1re8.v v4, (t5)
-  vaesef.vs v16, v4
-  vs2r.v v12, (a6)
-  addi a6, a6, 128
-  vs2r.v v18, (a6)
-  addi a6, a6, 128
+  vl1re64.v v19, (t5)
+  vaesdm.vv v19, v15
+  vsm4k.vi v9, v19, 21
+  vaesdf.vs v12, v9
+  vsm3c.vi v0, v18, 15
+  vs1r.v v12, (a6)
+  addi a6, a6, 64
+  vaeskf2.vi v12, v0, 5
+  vsm4r.vv v29, v12
+  vsm4k.vi v22, v27, 7
+  vs1r.v v15, (a6)
+  addi a6, a6, 64
+  vs1r.v v19, (a6)
+  addi a6, a6, 64
+  vs1r.v v9, (a6)
+  addi a6, a6, 64
   vse32.v v0, (a6)
-  addi a6, a6, 128
-  vse32.v v6, (a6)
-  addi a6, a6, 128
-  vs2r.v v2, (a6)
-  addi a6, a6, 128
-  vs2r.v v10, (a6)
-  addi a6, a6, 128
-  vs2r.v v30, (a6)
-  addi a6, a6, 128
-  vse32.v v16, (a6)
-  addi a6, a6, 128
-  li t5, 4736
-  add t5, t2, t5
-  vl2re16.v v30, (t5)
-  vaeskf2.vi v30, v30, 22
-  vrol.vv v26, v14, v28
-  vsm3me.vv v0, v12, v0
-  vs2r.v v30, (a6)
-  addi a6, a6, 128
-  vs2r.v v26, (a6)
-  addi a6, a6, 128
-  vs2r.v v0, (a6)
-  addi a6, a6, 128
-  vaeskf1.vi v28, v28, 17
-  vaesdm.vs v8, v22
-  vaesdf.vv v10, v16
-  vse32.v v28, (a6)
-  addi a6, a6, 128
-  vs2r.v v8, (a6)
-  addi a6, a6, 128
-  vs2r.v v10, (a6)
-  addi a6, a6, 128
+  addi a6, a6, 64
+  vs1r.v v12, (a6)
+  addi a6, a6, 64
+  vs1r.v v29, (a6)
+  addi a6, a6, 64
+  vse32.v v22, (a6)
+  addi a6, a6, 64
+  vsetvli t1, zero, e16, m1, tu, mu
+  vror.vi v25, v25, 9
+  vsetvli t1, t0, e32, m1, tu, mu
+  vsm4k.vi v18, v25, 3
+  vs1r.v v25, (a6)
+  addi a6, a6, 64
+  vs1r.v v18, (a6)
+  addi a6, a6, 64
 
-  # e32 m2 vl 8 tu
-  li t5, 5952
+  # e32 m1 vl 12 ta
+  li t5, 1408
   add t5, t2, t5
-  vl8re64.v v0, (t5)
-  li t5, 688
+  vl8re8.v v0, (t5)
+  li t5, 4032
   add t5, t2, t5
-  vl8re32.v v8, (t5)
-  li t5, 4336
-  add t5, t2, t5
-  vl8re16.v v16, (t5)
-  li t5, 1664
-  add t5, t2, t5
-  vl8re16.v v24, (t5)
-  li t0, 8
-  vsetvli t1, t0, e32, m2, tu, mu
-  vaesef.vv v20, v20
-  vsm3c.vi v6, v16, 14
-  li t5, 1728
-  add t5, t2, t5
-  vl2re8.v v2, (t5)
-  vghsh.vv v4, v2, v14
-  li t5, 72
-  add t5, t2, t5
-  vl1re8.v v2, (t5)
-  vsm4r.vs v28, v2
-  vsm3c.vi v14, v24, 0
-  vsm4k.vi v24, v24, 24
-  vsha2ms.vv v30, v4, v4
-  vs2r.v v20, (a6)
-  addi a6, a6, 128
-  vs2r.v v6, (a6)
-  addi a6, a6, 128
-  vse32.v v4, (a6)
-  addi a6, a6, 128
-  vs2r.v v28, (a6)
-  addi a6, a6, 128
-  vs2r.v v14, (a6)
-  addi a6, a6, 128
-  vs2r.v v24, (a6)
-  addi a6, a6, 128
-  vs2r.v v30, (a6)
-  addi a6, a6, 128
-  vsha2cl.vv v22, v12, v8
-  vaeskf2.vi v28, v12, 0
-  li t5, 7616
-  add t5, t2, t5
-  vl2re8.v v10, (t5)
-  vaesz.vs v10, v4
-  vsm4k.vi v12, v0, 28
-  vs2r.v v22, (a6)
-  addi a6, a6, 128
-  vs2r.v v28, (a6)
-  addi a6, a6, 128
-  vs2r.v v10, (a6)
-  addi a6, a6, 128
-  vs2r.v v12, (a6)
-  addi a6, a6, 128
-  vsm4r.vv v10, v20
-  vror.vi v6, v24, 20
-  vs2r.v v6, (a6)
-  addi a6, a6, 128
-  vaesdf.vs v6, v5
-  vaeskf2.vi v12, v18, 25
-  vs2r.v v10, (a6)
-  addi a6, a6, 128
-  vse32.v v6, (a6)
-  addi a6, a6, 128
-  vs2r.v v12, (a6)
-  addi a6, a6, 128
-  vaesem.vs v12, v8
-  vsetvli t1, zero, e64, m2, tu, mu
-  vror.vi v18, v18, 17
-  vsetvli t1, t0, e32, m2, tu, mu
-  vsha2ch.vv v14, v18, v4
-  vs2r.v v18, (a6)
-  addi a6, a6, 128
-  vaesef.vs v18, v2
-  li t5, 7120
-  add t5, t2, t5
-  vl2re8.v v26, (t5)
-  vaesdm.vv v26, v26
-  li t5, 7704
-  add t5, t2, t5
-  vl2re8.v v28, (t5)
-  vsm4k.vi v16, v28, 4
-  vrev8.v v8, v2
-  vs2r.v v26, (a6)
-  addi a6, a6, 128
-  vs2r.v v18, (a6)
-  addi a6, a6, 128
-  vsetvli t1, zero, e16, m2, tu, mu
-  li t5, 1392
-  add t5, t2, t5
-  vle16.v v18, (t5)
-  vsetvli t1, t0, e32, m2, tu, mu
-  vsm3me.vv v26, v18, v16
-  vse32.v v16, (a6)
-  addi a6, a6, 128
-  vsetvli t1, zero, e8, m2, tu, mu
-  li t5, 4584
-  add t5, t2, t5
-  vle8.v v30, (t5)
-  vsetvli t1, t0, e32, m2, tu, mu
-  vgmul.vv v16, v30
-  vaeskf2.vi v6, v18, 23
-  vs2r.v v8, (a6)
-  addi a6, a6, 128
-  vandn.vv v8, v26, v0
-  li t5, 1624
-  add t5, t2, t5
-  vl2re8.v v10, (t5)
-  vsm4k.vi v10, v10, 20
-  vrol.vv v20, v0, v6
-  vs2r.v v20, (a6)
-  addi a6, a6, 128
-  vaesdm.vs v20, v8
-  vbrev8.v v24, v16
-  vsm3c.vi v0, v26, 20
-  vs2r.v v14, (a6)
-  addi a6, a6, 128
-  vsetvli t1, zero, e8, m2, tu, mu
-  vror.vi v14, v14, 5
-  vsetvli t1, t0, e32, m2, tu, mu
-  vsm3c.vi v18, v14, 11
-  vs2r.v v12, (a6)
-  addi a6, a6, 128
-  vs2r.v v26, (a6)
-  addi a6, a6, 128
-  vs2r.v v16, (a6)
-  addi a6, a6, 128
-  vs2r.v v6, (a6)
-  addi a6, a6, 128
-  vs2r.v v8, (a6)
-  addi a6, a6, 128
-  vs2r.v v10, (a6)
-  addi a6, a6, 128
-  vs2r.v v20, (a6)
-  addi a6, a6, 128
-  vs2r.v v24, (a6)
-  addi a6, a6, 128
-  vs2r.v v0, (a6)
-  addi a6, a6, 128
-  vs2r.v v14, (a6)
-  addi a6, a6, 128
-  vse32.v v18, (a6)
-  addi a6, a6, 128
-  vaesem.vv v14, v30
-  vs2r.v v14, (a6)
-  addi a6, a6, 128
-  vaeskf2.vi v28, v28, 19
-  vs2r.v v28, (a6)
-  addi a6, a6, 128
-  vaeskf1.vi v12, v16, 11
-  vse32.v v12, (a6)
-  addi a6, a6, 128
-  vaeskf1.vi v18, v18, 15
-  li t5, 4800
-  add t5, t2, t5
-  vl2re8.v v10, (t5)
-  vaeskf1.vi v4, v10, 25
-  vaeskf1.vi v6, v6, 1
-  vs2r.v v18, (a6)
-  addi a6, a6, 128
-  vaesdf.vv v18, v20
-  vs2r.v v4, (a6)
-  addi a6, a6, 128
-  vs2r.v v6, (a6)
-  addi a6, a6, 128
-  vs2r.v v18, (a6)
-  addi a6, a6, 128
-
-  # e32 m2 vl 20 ta
-  li t5, 6600
-  add t5, t2, t5
-  vl8re64.v v0, (t5)
-  li t5, 792
-  add t5, t2, t5
-  vl8re16.v v8, (t5)
-  li t5, 640
+  vl8re8.v v8, (t5)
+  li t5, 248
   add t5, t2, t5
   vl8re32.v v16, (t5)
-  li t5, 2160
+  li t5, 5680
   add t5, t2, t5
   vl8re16.v v24, (t5)
-  li t0, 20
-  vsetvli t1, t0, e32, m2, ta, ma
-  li t5, 2176
+  li t0, 12
+  vsetvli t1, t0, e32, m1, ta, ma
+  li t5, 1744
   add t5, t2, t5
-  vl2re8.v v16, (t5)
-  vaeskf2.vi v16, v2, 10
-  li t5, 2352
-  add t5, t2, t5
-  vl2re64.v v22, (t5)
-  vsm4r.vv v22, v20
-  vaesem.vs v6, v18
-  vsm4r.vs v18, v6
-  li t5, 1840
-  add t5, t2, t5
-  vl2re8.v v26, (t5)
-  vsha2ms.vv v2, v4, v26
-  li t5, 6552
-  add t5, t2, t5
-  vl2re8.v v14, (t5)
-  vaesdm.vv v20, v14
-  vaesem.vv v8, v6
+  vl1re8.v v16, (t5)
+  vaeskf2.vi v16, v28, 6
+  vsm4k.vi v27, v26, 1
   vse32.v v16, (a6)
+  addi a6, a6, 64
+  vse32.v v27, (a6)
+  addi a6, a6, 64
+  li t5, 7224
+  add t5, t2, t5
+  vl1re16.v v27, (t5)
+  vsm4k.vi v19, v27, 28
+  vaesef.vv v0, v0
+  vaesz.vs v9, v25
+  vse32.v v19, (a6)
+  addi a6, a6, 64
+  vs1r.v v0, (a6)
+  addi a6, a6, 64
+  vs1r.v v9, (a6)
+  addi a6, a6, 64
+  vsha2ch.vv v1, v24, v9
+  vaesef.vs v29, v1
+  vaeskf2.vi v27, v5, 27
+  vaesem.vs v10, v14
+  vs1r.v v10, (a6)
+  addi a6, a6, 64
+  li t5, 5120
+  add t5, t2, t5
+  vl1re16.v v10, (t5)
+  vsm4r.vs v10, v29
+  vse32.v v1, (a6)
+  addi a6, a6, 64
+  vs1r.v v29, (a6)
+  addi a6, a6, 64
+  vse32.v v27, (a6)
+  addi a6, a6, 64
+  vs1r.v v10, (a6)
+  addi a6, a6, 64
+  vaesdm.vs v19, v9
+  li t5, 4584
+  add t5, t2, t5
+  vl1re16.v v26, (t5)
+  vaesdm.vv v26, v10
+  vsm4k.vi v27, v27, 6
+  vsha2cl.vv v0, v26, v28
+  vaesdf.vv v23, v23
+  vsetvli t1, zero, e16, m1, tu, mu
+  vrev8.v v18, v18
+  vsetvli t1, t0, e32, m1, ta, ma
+  vsm4r.vv v6, v18
+  vaeskf1.vi v13, v30, 13
+  vsha2ms.vv v22, v16, v3
+  li t5, 6568
+  add t5, t2, t5
+  vl1re64.v v16, (t5)
+  vaesdf.vv v16, v22
+  vghsh.vv v5, v2, v15
+  li t5, 4120
+  add t5, t2, t5
+  vl1re8.v v12, (t5)
+  vgmul.vv v12, v14
+  vs1r.v v12, (a6)
+  addi a6, a6, 64
+  vaesef.vs v12, v21
+  li t5, 456
+  add t5, t2, t5
+  vl1re16.v v3, (t5)
+  vaeskf1.vi v29, v3, 23
+  vaeskf1.vi v28, v14, 17
+  vaeskf2.vi v11, v28, 23
+  vaeskf2.vi v7, v7, 15
+  vs1r.v v19, (a6)
+  addi a6, a6, 64
+  vs1r.v v26, (a6)
+  addi a6, a6, 64
+  vs1r.v v27, (a6)
+  addi a6, a6, 64
+  vs1r.v v0, (a6)
+  addi a6, a6, 64
+  vs1r.v v23, (a6)
+  addi a6, a6, 64
+  vs1r.v v18, (a6)
+  addi a6, a6, 64
+  vs1r.v v6, (a6)
+  addi a6, a6, 64
+  vse32.v v13, (a6)
+  addi a6, a6, 64
+  vs1r.v v22, (a6)
+  addi a6, a6, 64
+  vs1r.v v16, (a6)
+  addi a6, a6, 64
+  vs1r.v v5, (a6)
+  addi a6, a6, 64
+  vs1r.v v12, (a6)
+  addi a6, a6, 64
+  vse32.v v29, (a6)
+  addi a6, a6, 64
+  vse32.v v28, (a6)
+  addi a6, a6, 64
+  vs1r.v v11, (a6)
+  addi a6, a6, 64
+  vs1r.v v7, (a6)
+  addi a6, a6, 64
+  li t5, 4608
+  add t5, t2, t5
+  vl1re16.v v7, (t5)
+  vaesem.vv v6, v7
+  vaesdf.vs v27, v6
+  vaeskf1.vi v8, v27, 25
+  vse32.v v6, (a6)
+  addi a6, a6, 64
+  vs1r.v v27, (a6)
+  addi a6, a6, 64
+  vs1r.v v8, (a6)
+  addi a6, a6, 64
+  vsetvli t1, zero, e8, m1, tu, mu
+  li t5, 5328
+  add t5, t2, t5
+  vle8.v v1, (t5)
+  vsetvli t1, t0, e32, m1, ta, ma
+  vsm4k.vi v26, v1, 8
+  vs1r.v v26, (a6)
+  addi a6, a6, 64
+
+  # e32 m1 vl 0 tu
+  li t5, 1104
+  add t5, t2, t5
+  vl8re16.v v0, (t5)
+  li t5, 2712
+  add t5, t2, t5
+  vl8re32.v v8, (t5)
+  li t5, 4504
+  add t5, t2, t5
+  vl8re64.v v16, (t5)
+  li t5, 224
+  add t5, t2, t5
+  vl8re16.v v24, (t5)
+  li t0, 0
+  vsetvli t1, t0, e32, m1, tu, mu
+  li t5, 2144
+  add t5, t2, t5
+  vl1re8.v v13, (t5)
+  vaesz.vs v13, v4
+  vs1r.v v13, (a6)
+  addi a6, a6, 64
+  vsm4r.vs v23, v13
+  vsm4r.vv v27, v27
+  vaesef.vv v18, v3
+  vaesdf.vv v8, v24
+  vaesem.vs v17, v8
+  li t5, 696
+  add t5, t2, t5
+  vl1re16.v v6, (t5)
+  vaesem.vv v6, v24
+  vs1r.v v18, (a6)
+  addi a6, a6, 64
+  vsm4k.vi v18, v18, 10
+  vgmul.vv v0, v0
+  vsm3c.vi v7, v0, 17
+  vaeskf2.vi v4, v8, 12
+  vs1r.v v23, (a6)
+  addi a6, a6, 64
+  vs1r.v v27, (a6)
+  addi a6, a6, 64
+  vs1r.v v8, (a6)
+  addi a6, a6, 64
+  vs1r.v v17, (a6)
+  addi a6, a6, 64
+  vs1r.v v6, (a6)
+  addi a6, a6, 64
+  vs1r.v v18, (a6)
+  addi a6, a6, 64
+  vs1r.v v0, (a6)
+  addi a6, a6, 64
+  vs1r.v v7, (a6)
+  addi a6, a6, 64
+  vs1r.v v4, (a6)
+  addi a6, a6, 64
+  li t5, 760
+  add t5, t2, t5
+  vl1re8.v v23, (t5)
+  vsm3me.vv v29, v23, v25
+  vsetvli t1, zero, e16, m1, tu, mu
+  vror.vi v31, v31, 10
+  vsetvli t1, t0, e32, m1, tu, mu
+  vsha2cl.vv v19, v31, v31
+  li t5, 2416
+  add t5, t2, t5
+  vl1re8.v v26, (t5)
+  vaeskf1.vi v26, v26, 2
+  vaesdm.vv v3, v3
+  vsha2ch.vv v15, v30, v9
+  vaesef.vs v17, v11
+  vs1r.v v29, (a6)
+  addi a6, a6, 64
+  vsha2ms.vv v29, v12, v7
+  li t5, 1744
+  add t5, t2, t5
+  vl1re16.v v18, (t5)
+  vghsh.vv v18, v29, v18
+  vaesdf.vs v7, v14
+  vs1r.v v29, (a6)
+  addi a6, a6, 64
+  li t5, 5128
+  add t5, t2, t5
+  vl1re16.v v29, (t5)
+  vaesdm.vs v9, v29
+  vs1r.v v31, (a6)
+  addi a6, a6, 64
+  vs1r.v v19, (a6)
+  addi a6, a6, 64
+  vs1r.v v26, (a6)
+  addi a6, a6, 64
+  vs1r.v v3, (a6)
+  addi a6, a6, 64
+  vs1r.v v15, (a6)
+  addi a6, a6, 64
+  vs1r.v v17, (a6)
+  addi a6, a6, 64
+  vs1r.v v18, (a6)
+  addi a6, a6, 64
+  vs1r.v v7, (a6)
+  addi a6, a6, 64
+  vs1r.v v9, (a6)
+  addi a6, a6, 64
+
+  # e32 m2 vl 32 tu
+  li t5, 1560
+  add t5, t2, t5
+  vl8re64.v v0, (t5)
+  li t5, 5480
+  add t5, t2, t5
+  vl8re64.v v8, (t5)
+  li t5, 2360
+  add t5, t2, t5
+  vl8re8.v v16, (t5)
+  li t5, 6336
+  add t5, t2, t5
+  vl8re8.v v24, (t5)
+  li t0, 32
+  vsetvli t1, t0, e32, m2, tu, mu
+  vsetvli t1, zero, e8, m2, tu, mu
+  li t5, 456
+  add t5, t2, t5
+  vle8.v v2, (t5)
+  vsetvli t1, t0, e32, m2, tu, mu
+  vsm3c.vi v14, v2, 5
+  vrol.vv v10, v24, v4
+  vs2r.v v14, (a6)
   addi a6, a6, 128
-  vs2r.v v22, (a6)
+  vs2r.v v10, (a6)
+  addi a6, a6, 128
+  vaeskf1.vi v8, v8, 30
+  vrol.vv v26, v14, v28
+  vs2r.v v8, (a6)
+  addi a6, a6, 128
+  li t5, 3704
+  add t5, t2, t5
+  vl2re8.v v8, (t5)
+  vaeskf1.vi v0, v8, 5
+  vsm4k.vi v6, v0, 23
+  vaesdf.vs v10, v16
+  vaeskf2.vi v30, v30, 28
+  vs2r.v v26, (a6)
+  addi a6, a6, 128
+  vs2r.v v0, (a6)
   addi a6, a6, 128
   vs2r.v v6, (a6)
   addi a6, a6, 128
-  vs2r.v v18, (a6)
+  vs2r.v v10, (a6)
   addi a6, a6, 128
-  vs2r.v v2, (a6)
+  vs2r.v v30, (a6)
+  addi a6, a6, 128
+  li t5, 2600
+  add t5, t2, t5
+  vl2re8.v v24, (t5)
+  vaeskf2.vi v24, v24, 26
+  vsm3me.vv v6, v8, v24
+  vsha2cl.vv v4, v30, v26
+  vsm3c.vi v28, v4, 23
+  li t5, 7952
+  add t5, t2, t5
+  vl2re8.v v20, (t5)
+  vaesem.vv v20, v0
+  vs2r.v v24, (a6)
+  addi a6, a6, 128
+  vs2r.v v6, (a6)
+  addi a6, a6, 128
+  vs2r.v v4, (a6)
+  addi a6, a6, 128
+  vs2r.v v28, (a6)
+  addi a6, a6, 128
+  vs2r.v v20, (a6)
+  addi a6, a6, 128
+  vaesdf.vv v10, v20
+  vs2r.v v10, (a6)
+  addi a6, a6, 128
+  vsetvli t1, zero, e8, m2, tu, mu
+  vror.vi v14, v14, 2
+  vsetvli t1, t0, e32, m2, tu, mu
+  vsm3c.vi v10, v14, 0
+  vaesz.vs v20, v29
+  li t5, 7896
+  add t5, t2, t5
+  vl1re8.v v0, (t5)
+  vaesdm.vs v4, v0
+  vsm4r.vs v22, v4
+  li t5, 576
+  add t5, t2, t5
+  vl2re8.v v28, (t5)
+  vaeskf2.vi v28, v12, 30
+  vsm4k.vi v12, v28, 20
+  vs2r.v v12, (a6)
+  addi a6, a6, 128
+  vsetvli t1, zero, e8, m2, tu, mu
+  vbrev8.v v12, v12
+  vsetvli t1, t0, e32, m2, tu, mu
+  vaeskf1.vi v24, v12, 18
+  vaesem.vs v6, v5
+  vs2r.v v12, (a6)
+  addi a6, a6, 128
+  vaeskf1.vi v12, v18, 29
+  vs2r.v v14, (a6)
+  addi a6, a6, 128
+  vs2r.v v10, (a6)
   addi a6, a6, 128
   vse32.v v20, (a6)
   addi a6, a6, 128
-  vs2r.v v8, (a6)
+  vs2r.v v4, (a6)
   addi a6, a6, 128
-  vsetvli t1, zero, e64, m2, tu, mu
-  vror.vi v20, v20, 10
-  vsetvli t1, t0, e32, m2, ta, ma
-  vaeskf1.vi v28, v20, 6
-  vs2r.v v28, (a6)
-  addi a6, a6, 128
-  vsetvli t1, zero, e16, m2, tu, mu
-  vrev8.v v28, v28
-  vsetvli t1, t0, e32, m2, ta, ma
-  vaeskf2.vi v12, v28, 12
-  vs2r.v v20, (a6)
+  vse32.v v22, (a6)
   addi a6, a6, 128
   vs2r.v v28, (a6)
+  addi a6, a6, 128
+  vs2r.v v24, (a6)
+  addi a6, a6, 128
+  vs2r.v v6, (a6)
   addi a6, a6, 128
   vs2r.v v12, (a6)
   addi a6, a6, 128
-  vaeskf1.vi v12, v12, 13
-  vaeskf1.vi v2, v26, 5
-  vsha2ch.vv v16, v0, v0
-  vgmul.vv v24, v18
+  li t5, 6408
+  add t5, t2, t5
+  vl2re8.v v14, (t5)
+  vaeskf2.vi v30, v14, 3
+  vgmul.vv v26, v30
+  vsm4r.vv v24, v24
+  vs2r.v v26, (a6)
+  addi a6, a6, 128
+  vaesdm.vv v26, v24
+  vsm4k.vi v22, v22, 24
+  vrev8.v v8, v2
+  vs2r.v v26, (a6)
+  addi a6, a6, 128
+  li t5, 5624
+  add t5, t2, t5
+  vl2re8.v v18, (t5)
+  vaesef.vv v26, v18
+  vsm3c.vi v20, v28, 19
+  vs2r.v v8, (a6)
+  addi a6, a6, 128
+  vrev8.v v8, v16
+  li t5, 3504
+  add t5, t2, t5
+  vl2re64.v v18, (t5)
+  vghsh.vv v18, v6, v18
+  vs2r.v v18, (a6)
+  addi a6, a6, 128
+  li t5, 1624
+  add t5, t2, t5
+  vl2re8.v v18, (t5)
+  vsm4k.vi v16, v18, 27
+  vs2r.v v20, (a6)
+  addi a6, a6, 128
+  vrol.vv v20, v0, v6
+  vs2r.v v20, (a6)
+  addi a6, a6, 128
+  vaesef.vs v20, v8
+  vs2r.v v24, (a6)
+  addi a6, a6, 128
+  vbrev8.v v24, v16
+  vs2r.v v26, (a6)
+  addi a6, a6, 128
+  li t5, 6200
+  add t5, t2, t5
+  vl2re16.v v18, (t5)
+  vsha2ms.vv v26, v18, v24
+  vs2r.v v22, (a6)
+  addi a6, a6, 128
+  vsha2ch.vv v22, v26, v0
+  vs2r.v v30, (a6)
+  addi a6, a6, 128
+  vse32.v v8, (a6)
+  addi a6, a6, 128
+  vs2r.v v16, (a6)
+  addi a6, a6, 128
+  vs2r.v v20, (a6)
+  addi a6, a6, 128
+  vs2r.v v24, (a6)
+  addi a6, a6, 128
+  vs2r.v v26, (a6)
+  addi a6, a6, 128
+  vs2r.v v22, (a6)
+  addi a6, a6, 128
+
+  # e32 m2 vl 8 tu
+  li t5, 608
+  add t5, t2, t5
+  vl8re16.v v0, (t5)
+  li t5, 3752
+  add t5, t2, t5
+  vl8re16.v v8, (t5)
+  li t5, 4984
+  add t5, t2, t5
+  vl8re8.v v16, (t5)
+  li t5, 680
+  add t5, t2, t5
+  vl8re8.v v24, (t5)
+  li t0, 8
+  vsetvli t1, t0, e32, m2, tu, mu
+  li t5, 2080
+  add t5, t2, t5
+  vl2re16.v v12, (t5)
+  vsm3c.vi v12, v6, 27
+  vsetvli t1, zero, e16, m2, tu, mu
+  li t5, 640
+  add t5, t2, t5
+  vle16.v v26, (t5)
+  vsetvli t1, t0, e32, m2, tu, mu
+  vsha2ch.vv v28, v26, v12
+  vsetvli t1, zero, e8, m2, tu, mu
+  li t5, 2776
+  add t5, t2, t5
+  vle8.v v26, (t5)
+  vsetvli t1, t0, e32, m2, tu, mu
+  vsm4k.vi v8, v26, 2
+  vaeskf1.vi v2, v8, 12
+  vaesdm.vs v0, v23
   vse32.v v12, (a6)
   addi a6, a6, 128
+  vs2r.v v28, (a6)
+  addi a6, a6, 128
+  vs2r.v v8, (a6)
+  addi a6, a6, 128
+  vs2r.v v2, (a6)
+  addi a6, a6, 128
+  vs2r.v v0, (a6)
+  addi a6, a6, 128
+  vgmul.vv v2, v0
+  vaeskf1.vi v16, v18, 11
+  vsetvli t1, zero, e8, m2, tu, mu
+  li t5, 520
+  add t5, t2, t5
+  vle8.v v18, (t5)
+  vsetvli t1, t0, e32, m2, tu, mu
+  vsm4k.vi v20, v18, 30
+  li t5, 6552
+  add t5, t2, t5
+  vl2re8.v v6, (t5)
+  vaesdf.vv v6, v20
+  vaesem.vv v4, v4
+  vs2r.v v6, (a6)
+  addi a6, a6, 128
+  vs2r.v v4, (a6)
+  addi a6, a6, 128
+  vsetvli t1, zero, e16, m2, tu, mu
+  vrev8.v v4, v4
+  vsetvli t1, t0, e32, m2, tu, mu
+  vaeskf1.vi v6, v4, 1
+  vsm3c.vi v30, v6, 11
+  vaeskf2.vi v8, v8, 2
   vs2r.v v2, (a6)
   addi a6, a6, 128
   vse32.v v16, (a6)
   addi a6, a6, 128
-  vs2r.v v24, (a6)
+  vs2r.v v20, (a6)
   addi a6, a6, 128
-  vghsh.vv v2, v30, v18
-  vaesdf.vs v30, v8
-  vs2r.v v2, (a6)
+  vs2r.v v4, (a6)
   addi a6, a6, 128
-  vse32.v v30, (a6)
+  vse32.v v6, (a6)
   addi a6, a6, 128
-  vsm4k.vi v6, v30, 8
-  li t5, 6824
-  add t5, t2, t5
-  vl2re8.v v18, (t5)
-  vaesef.vv v18, v18
-  vaesz.vs v10, v17
-  vsetvli t1, zero, e64, m2, tu, mu
-  vrev8.v v16, v16
-  vsetvli t1, t0, e32, m2, ta, ma
-  vaeskf2.vi v4, v16, 16
-  vaesdf.vv v8, v8
-  li t5, 1192
-  add t5, t2, t5
-  vl2re8.v v2, (t5)
-  vsha2cl.vv v12, v10, v2
-  vs2r.v v16, (a6)
+  vs2r.v v30, (a6)
   addi a6, a6, 128
-  li t5, 5272
-  add t5, t2, t5
-  vl2re8.v v16, (t5)
-  vsha2ms.vv v16, v22, v8
   vs2r.v v8, (a6)
   addi a6, a6, 128
-  li t5, 5000
+  vsm3me.vv v2, v26, v30
+  vrev8.v v18, v26
+  li t5, 280
+  add t5, t2, t5
+  vl2re64.v v24, (t5)
+  vsha2cl.vv v24, v30, v2
+  vaesem.vs v30, v19
+  vsetvli t1, zero, e16, m2, tu, mu
+  li t5, 1016
+  add t5, t2, t5
+  vle16.v v28, (t5)
+  vsetvli t1, t0, e32, m2, tu, mu
+  vsha2ms.vv v16, v28, v28
+  li t5, 1352
   add t5, t2, t5
   vl2re8.v v8, (t5)
-  vaesdf.vv v8, v18
+  vsm4r.vv v0, v8
+  vghsh.vv v4, v16, v10
+  vaeskf1.vi v6, v4, 28
+  vbrev8.v v10, v2
+  vaeskf2.vi v28, v6, 0
+  vaesef.vv v8, v2
+  vaesdm.vv v20, v6
+  vs2r.v v2, (a6)
+  addi a6, a6, 128
+  vse32.v v18, (a6)
+  addi a6, a6, 128
+  vs2r.v v24, (a6)
+  addi a6, a6, 128
+  vs2r.v v30, (a6)
+  addi a6, a6, 128
+  vs2r.v v16, (a6)
+  addi a6, a6, 128
+  vs2r.v v0, (a6)
+  addi a6, a6, 128
+  vs2r.v v4, (a6)
+  addi a6, a6, 128
   vs2r.v v6, (a6)
   addi a6, a6, 128
+  vse32.v v10, (a6)
+  addi a6, a6, 128
+  vs2r.v v28, (a6)
+  addi a6, a6, 128
+  vs2r.v v8, (a6)
+  addi a6, a6, 128
+  vs2r.v v20, (a6)
+  addi a6, a6, 128
+  li t5, 6808
+  add t5, t2, t5
+  vl2re8.v v18, (t5)
+  vaesef.vs v18, v15
   vs2r.v v18, (a6)
   addi a6, a6, 128
-  vs2r.v v10, (a6)
-  addi a6, a6, 128
+  vsm3c.vi v4, v2, 13
+  vsm4r.vs v12, v5
+  vrev8.v v26, v22
+  vsm4k.vi v8, v12, 4
+  vaeskf2.vi v20, v20, 19
+  li t5, 6720
+  add t5, t2, t5
+  vl2re16.v v28, (t5)
+  vaesz.vs v28, v20
   vs2r.v v4, (a6)
   addi a6, a6, 128
   vs2r.v v12, (a6)
   addi a6, a6, 128
-  vs2r.v v16, (a6)
-  addi a6, a6, 128
-  vse32.v v8, (a6)
-  addi a6, a6, 128
-  li t5, 6400
-  add t5, t2, t5
-  vl2re16.v v18, (t5)
-  vaesef.vs v18, v25
-  vs2r.v v18, (a6)
-  addi a6, a6, 128
-  vaeskf2.vi v30, v30, 6
-  vse32.v v30, (a6)
-  addi a6, a6, 128
-  vsm4k.vi v26, v26, 6
-  vaesdm.vs v8, v2
-  vsm4k.vi v4, v4, 2
-  vse32.v v8, (a6)
-  addi a6, a6, 128
-  vsm4k.vi v8, v2, 19
-  vaeskf1.vi v24, v2, 0
   vs2r.v v26, (a6)
-  addi a6, a6, 128
-  vs2r.v v4, (a6)
   addi a6, a6, 128
   vs2r.v v8, (a6)
   addi a6, a6, 128
-  vs2r.v v24, (a6)
+  vs2r.v v20, (a6)
   addi a6, a6, 128
-
-  # e32 m2 vl 0 tu
-  li t5, 2880
-  add t5, t2, t5
-  vl8re64.v v0, (t5)
-  li t5, 7328
-  add t5, t2, t5
-  vl8re8.v v8, (t5)
-  li t5, 416
-  add t5, t2, t5
-  vl8re8.v v16, (t5)
-  li t5, 4104
-  add t5, t2, t5
-  vl8re64.v v24, (t5)
-  li t0, 0
-  vsetvli t1, t0, e32, m2, tu, mu
-  vaesem.vv v26, v24
-  vaeskf1.vi v0, v14, 10
-  vaesem.vs v28, v11
+  vs2r.v v28, (a6)
+  addi a6, a6, 128
+  vaesdf.vs v2, v30
+  vs2r.v v2, (a6)
+  addi a6, a6, 128
+  vaeskf2.vi v2, v26, 16
+  vsm3c.vi v14, v30, 18
+  vs2r.v v14, (a6)
+  addi a6, a6, 128
   li t5, 384
   add t5, t2, t5
-  vl2re8.v v10, (t5)
-  vsm4r.vv v10, v10
+  vl2re8.v v14, (t5)
+  vsm4k.vi v10, v14, 12
+  vandn.vv v4, v20, v30
+  vse32.v v2, (a6)
+  addi a6, a6, 128
+  vs2r.v v10, (a6)
+  addi a6, a6, 128
+  vs2r.v v4, (a6)
+  addi a6, a6, 128
+
+  # e32 m2 vl 4 ta
+  li t5, 3536
+  add t5, t2, t5
+  vl8re16.v v0, (t5)
+  li t5, 6656
+  add t5, t2, t5
+  vl8re16.v v8, (t5)
+  li t5, 3592
+  add t5, t2, t5
+  vl8re32.v v16, (t5)
+  li t5, 3200
+  add t5, t2, t5
+  vl8re16.v v24, (t5)
+  li t0, 4
+  vsetvli t1, t0, e32, m2, ta, ma
+  vaeskf1.vi v26, v12, 6
+  vsha2cl.vv v24, v20, v18
+  vaeskf2.vi v4, v18, 4
+  vgmul.vv v16, v0
   vs2r.v v26, (a6)
+  addi a6, a6, 128
+  vs2r.v v24, (a6)
+  addi a6, a6, 128
+  vs2r.v v4, (a6)
+  addi a6, a6, 128
+  vs2r.v v16, (a6)
+  addi a6, a6, 128
+  vsha2ms.vv v18, v16, v14
+  vaesem.vs v26, v23
+  vsm4k.vi v28, v26, 26
+  vse32.v v26, (a6)
+  addi a6, a6, 128
+  vaesef.vs v26, v6
+  vsetvli t1, zero, e16, m2, tu, mu
+  vrev8.v v10, v10
+  vsetvli t1, t0, e32, m2, ta, ma
+  vaesdf.vv v6, v10
+  vaeskf2.vi v4, v0, 14
+  vs2r.v v4, (a6)
+  addi a6, a6, 128
+  li t5, 4872
+  add t5, t2, t5
+  vl2re8.v v4, (t5)
+  vsm4r.vv v16, v4
+  vsm4k.vi v12, v10, 19
+  li t5, 5800
+  add t5, t2, t5
+  vl2re16.v v4, (t5)
+  vaesem.vv v4, v20
+  li t5, 7768
+  add t5, t2, t5
+  vl2re16.v v2, (t5)
+  vsm4r.vs v2, v31
+  vghsh.vv v0, v26, v0
+  vs2r.v v0, (a6)
+  addi a6, a6, 128
+  vsetvli t1, zero, e64, m2, tu, mu
+  vrev8.v v24, v24
+  vsetvli t1, t0, e32, m2, ta, ma
+  vaeskf1.vi v0, v24, 4
+  vs2r.v v6, (a6)
+  addi a6, a6, 128
+  vaeskf1.vi v6, v0, 24
+  vse32.v v4, (a6)
+  addi a6, a6, 128
+  vs2r.v v26, (a6)
+  addi a6, a6, 128
+  vsetvli t1, zero, e16, m2, tu, mu
+  vrev8.v v26, v26
+  vsetvli t1, t0, e32, m2, ta, ma
+  vghsh.vv v4, v26, v14
+  vsetvli t1, zero, e16, m2, tu, mu
+  vrev8.v v14, v14
+  vsetvli t1, t0, e32, m2, ta, ma
+  vaesdm.vv v8, v14
+  vs2r.v v16, (a6)
+  addi a6, a6, 128
+  vaeskf2.vi v16, v12, 7
+  vs2r.v v2, (a6)
+  addi a6, a6, 128
+  vaesef.vv v2, v2
+  vs2r.v v24, (a6)
+  addi a6, a6, 128
+  vsm4k.vi v24, v0, 13
+  vs2r.v v18, (a6)
+  addi a6, a6, 128
+  li t5, 3136
+  add t5, t2, t5
+  vl2re8.v v18, (t5)
+  vaesdf.vs v18, v25
+  vs2r.v v24, (a6)
+  addi a6, a6, 128
+  vaesz.vs v24, v15
+  vsha2ch.vv v22, v24, v30
+  vse32.v v12, (a6)
+  addi a6, a6, 128
+  vaeskf1.vi v12, v8, 27
+  vs2r.v v14, (a6)
+  addi a6, a6, 128
+  li t5, 4368
+  add t5, t2, t5
+  vl2re8.v v14, (t5)
+  vaeskf1.vi v14, v14, 31
+  vs2r.v v26, (a6)
+  addi a6, a6, 128
+  li t5, 4104
+  add t5, t2, t5
+  vl2re64.v v26, (t5)
+  vsm4k.vi v26, v26, 0
+  vs2r.v v10, (a6)
+  addi a6, a6, 128
+  vaesdm.vs v10, v26
+  vse32.v v8, (a6)
+  addi a6, a6, 128
+  vaeskf2.vi v8, v10, 18
+  vs2r.v v28, (a6)
   addi a6, a6, 128
   vs2r.v v0, (a6)
   addi a6, a6, 128
-  vs2r.v v28, (a6)
+  vse32.v v6, (a6)
   addi a6, a6, 128
-  vs2r.v v10, (a6)
-  addi a6, a6, 128
-  vsetvli t1, zero, e8, m2, tu, mu
-  li t5, 3536
-  add t5, t2, t5
-  vle8.v v30, (t5)
-  vsetvli t1, t0, e32, m2, tu, mu
-  vsm3me.vv v4, v30, v30
-  vaesdf.vv v20, v28
-  vaesdm.vv v18, v28
-  vghsh.vv v24, v12, v12
   vs2r.v v4, (a6)
-  addi a6, a6, 128
-  vs2r.v v20, (a6)
-  addi a6, a6, 128
-  vs2r.v v18, (a6)
-  addi a6, a6, 128
-  vs2r.v v24, (a6)
-  addi a6, a6, 128
-  li t5, 824
-  add t5, t2, t5
-  vl2re8.v v28, (t5)
-  vsm4k.vi v28, v28, 31
-  li t5, 7416
-  add t5, t2, t5
-  vl2re8.v v10, (t5)
-  vgmul.vv v10, v10
-  vsm4r.vs v4, v23
-  vaesef.vs v24, v20
-  vaesdf.vs v18, v4
-  vaesz.vs v16, v1
-  vs2r.v v10, (a6)
-  addi a6, a6, 128
-  vaesdm.vs v10, v25
-  li t5, 7912
-  add t5, t2, t5
-  vl2re8.v v14, (t5)
-  vaeskf2.vi v8, v14, 15
-  vs2r.v v10, (a6)
-  addi a6, a6, 128
-  vaesef.vv v10, v26
-  vs2r.v v28, (a6)
-  addi a6, a6, 128
-  vsha2ms.vv v28, v26, v26
-  vsha2cl.vv v20, v2, v6
-  vs2r.v v20, (a6)
-  addi a6, a6, 128
-  li t5, 80
-  add t5, t2, t5
-  vl2re8.v v20, (t5)
-  vsha2ch.vv v14, v24, v20
-  vsm3c.vi v30, v14, 4
-  vs2r.v v4, (a6)
-  addi a6, a6, 128
-  vs2r.v v24, (a6)
-  addi a6, a6, 128
-  vs2r.v v18, (a6)
   addi a6, a6, 128
   vs2r.v v16, (a6)
   addi a6, a6, 128
-  vs2r.v v8, (a6)
+  vs2r.v v2, (a6)
   addi a6, a6, 128
-  vs2r.v v10, (a6)
+  vs2r.v v18, (a6)
   addi a6, a6, 128
-  vs2r.v v28, (a6)
+  vs2r.v v24, (a6)
+  addi a6, a6, 128
+  vs2r.v v22, (a6)
+  addi a6, a6, 128
+  vs2r.v v12, (a6)
   addi a6, a6, 128
   vs2r.v v14, (a6)
   addi a6, a6, 128
+  vs2r.v v26, (a6)
+  addi a6, a6, 128
+  vse32.v v10, (a6)
+  addi a6, a6, 128
+  vse32.v v8, (a6)
+  addi a6, a6, 128
+
+  # e32 m2 vl 0 tu
+  li t5, 1760
+  add t5, t2, t5
+  vl8re16.v v0, (t5)
+  li t5, 3328
+  add t5, t2, t5
+  vl8re8.v v8, (t5)
+  li t5, 520
+  add t5, t2, t5
+  vl8re32.v v16, (t5)
+  li t5, 2784
+  add t5, t2, t5
+  vl8re32.v v24, (t5)
+  li t0, 0
+  vsetvli t1, t0, e32, m2, tu, mu
+  vaesem.vv v6, v20
+  vsha2ms.vv v2, v28, v6
+  vsm3c.vi v30, v24, 7
+  vs2r.v v6, (a6)
+  addi a6, a6, 128
+  vs2r.v v2, (a6)
+  addi a6, a6, 128
   vs2r.v v30, (a6)
+  addi a6, a6, 128
+  vghsh.vv v20, v10, v10
+  vsetvli t1, zero, e8, m2, tu, mu
+  li t5, 3320
+  add t5, t2, t5
+  vle8.v v18, (t5)
+  vsetvli t1, t0, e32, m2, tu, mu
+  vaesdf.vv v6, v18
+  li t5, 3936
+  add t5, t2, t5
+  vl2re8.v v22, (t5)
+  vsha2ch.vv v22, v30, v26
+  vs2r.v v6, (a6)
+  addi a6, a6, 128
+  vsha2cl.vv v6, v28, v28
+  li t5, 6008
+  add t5, t2, t5
+  vl1re64.v v28, (t5)
+  vaesem.vs v10, v28
+  vaesdm.vs v16, v3
+  vs2r.v v20, (a6)
+  addi a6, a6, 128
+  vs2r.v v22, (a6)
+  addi a6, a6, 128
+  vs2r.v v6, (a6)
+  addi a6, a6, 128
+  vs2r.v v10, (a6)
+  addi a6, a6, 128
+  vs2r.v v16, (a6)
+  addi a6, a6, 128
+  vsm4k.vi v10, v16, 11
+  vs2r.v v10, (a6)
+  addi a6, a6, 128
+  vaeskf1.vi v0, v30, 10
+  vs2r.v v0, (a6)
+  addi a6, a6, 128
+  vaeskf2.vi v8, v0, 31
+  vs2r.v v8, (a6)
+  addi a6, a6, 128
+  li t5, 7656
+  add t5, t2, t5
+  vl2re16.v v8, (t5)
+  vsm3me.vv v8, v22, v8
+  vaesdf.vs v18, v30
+  li t5, 5176
+  add t5, t2, t5
+  vl2re8.v v30, (t5)
+  vaesef.vv v30, v26
+  vs2r.v v8, (a6)
+  addi a6, a6, 128
+  vs2r.v v18, (a6)
+  addi a6, a6, 128
+  vs2r.v v30, (a6)
+  addi a6, a6, 128
+  li t5, 3880
+  add t5, t2, t5
+  vl2re64.v v22, (t5)
+  vaesdm.vv v22, v22
+  vaesef.vs v28, v22
+  vsm4r.vv v0, v2
+  vaesz.vs v24, v31
+  vgmul.vv v8, v8
+  vs2r.v v22, (a6)
+  addi a6, a6, 128
+  vs2r.v v28, (a6)
+  addi a6, a6, 128
+  vs2r.v v0, (a6)
+  addi a6, a6, 128
+  vs2r.v v24, (a6)
+  addi a6, a6, 128
+  vs2r.v v8, (a6)
+  addi a6, a6, 128
+  vsm4r.vs v22, v21
+  vs2r.v v22, (a6)
   addi a6, a6, 128
 
   # e32 m4 vl 64 tu
-  li t5, 272
+  li t5, 4256
   add t5, t2, t5
   vl8re32.v v0, (t5)
-  li t5, 832
+  li t5, 6360
   add t5, t2, t5
-  vl8re32.v v8, (t5)
-  li t5, 7184
+  vl8re64.v v8, (t5)
+  li t5, 3488
   add t5, t2, t5
   vl8re16.v v16, (t5)
-  li t5, 4872
+  li t5, 4976
   add t5, t2, t5
   vl8re8.v v24, (t5)
   li t0, 64
   vsetvli t1, t0, e32, m4, tu, mu
-  vaeskf1.vi v20, v0, 20
-  vs4r.v v20, (a6)
-  addi a6, a6, 256
-  vsha2ch.vv v20, v28, v4
-  vaeskf2.vi v16, v16, 9
-  vs4r.v v20, (a6)
-  addi a6, a6, 256
-  vsetvli t1, zero, e16, m4, tu, mu
-  vrev8.v v20, v20
-  vsetvli t1, t0, e32, m4, tu, mu
-  vghsh.vv v24, v20, v24
-  vsha2ms.vv v12, v28, v28
-  vs4r.v v12, (a6)
-  addi a6, a6, 256
-  vaesef.vv v12, v28
-  vs4r.v v16, (a6)
-  addi a6, a6, 256
-  vs4r.v v20, (a6)
-  addi a6, a6, 256
-  vs4r.v v24, (a6)
-  addi a6, a6, 256
-  vs4r.v v12, (a6)
-  addi a6, a6, 256
-  vsm3c.vi v8, v28, 2
-  vrol.vv v12, v12, v16
-  vaesdm.vv v20, v20
-  vaeskf2.vi v24, v12, 27
-  vs4r.v v8, (a6)
-  addi a6, a6, 256
-  vaesdf.vs v8, v26
-  vsm4r.vv v28, v28
-  vs4r.v v8, (a6)
-  addi a6, a6, 256
-  li t5, 3760
-  add t5, t2, t5
-  vl1re8.v v9, (t5)
-  vaesz.vs v16, v9
-  li t5, 6664
-  add t5, t2, t5
-  vl4re16.v v4, (t5)
-  vgmul.vv v4, v4
-  vse32.v v12, (a6)
-  addi a6, a6, 256
-  li t5, 3328
-  add t5, t2, t5
-  vl1re8.v v2, (t5)
-  vaesef.vs v12, v2
-  vs4r.v v20, (a6)
-  addi a6, a6, 256
-  vs4r.v v24, (a6)
-  addi a6, a6, 256
-  vs4r.v v28, (a6)
-  addi a6, a6, 256
-  vs4r.v v16, (a6)
-  addi a6, a6, 256
+  vaeskf2.vi v20, v20, 9
+  vaesef.vs v4, v27
   vs4r.v v4, (a6)
   addi a6, a6, 256
-  vs4r.v v12, (a6)
+  vs4r.v v20, (a6)
   addi a6, a6, 256
-  vaesdm.vs v4, v0
-  vaesem.vv v16, v28
+  li t5, 2920
+  add t5, t2, t5
+  vl1re16.v v22, (t5)
+  vsm4r.vs v4, v22
+  vror.vi v20, v8, 19
+  vaesem.vv v8, v8
   vs4r.v v4, (a6)
   addi a6, a6, 256
-  vaeskf1.vi v4, v8, 6
-  vse32.v v16, (a6)
+  vs4r.v v20, (a6)
   addi a6, a6, 256
-  vsm4k.vi v16, v16, 12
-  vsm4k.vi v28, v20, 30
-  vaeskf2.vi v24, v28, 22
-  vs4r.v v4, (a6)
+  vse32.v v8, (a6)
   addi a6, a6, 256
-  vror.vi v4, v8, 14
-  vs4r.v v24, (a6)
-  addi a6, a6, 256
-  vsm3c.vi v24, v4, 9
-  vse32.v v28, (a6)
-  addi a6, a6, 256
-  vrol.vv v28, v0, v8
-  vs4r.v v24, (a6)
-  addi a6, a6, 256
-  li t5, 296
-  add t5, t2, t5
-  vl1re64.v v25, (t5)
-  vsm4r.vs v8, v25
-  vaeskf2.vi v12, v16, 12
-  vs4r.v v28, (a6)
-  addi a6, a6, 256
-  li t5, 5176
-  add t5, t2, t5
-  vl4re8.v v24, (t5)
-  vsm4k.vi v28, v24, 13
-  li t5, 3880
+  vaesdm.vs v4, v27
+  li t5, 1160
   add t5, t2, t5
   vl4re64.v v24, (t5)
-  vaesdf.vv v20, v24
-  li t5, 400
+  vsm3me.vv v12, v24, v4
+  vsm3c.vi v24, v12, 4
+  vaesdf.vv v16, v16
+  vaeskf1.vi v0, v12, 4
+  vse32.v v16, (a6)
+  addi a6, a6, 256
+  li t5, 2232
   add t5, t2, t5
-  vl4re8.v v24, (t5)
-  vsm3c.vi v24, v4, 31
-  vse32.v v28, (a6)
-  addi a6, a6, 256
-  vs4r.v v8, (a6)
-  addi a6, a6, 256
-  vsetvli t1, zero, e8, m4, tu, mu
-  li t5, 5904
-  add t5, t2, t5
-  vle8.v v8, (t5)
-  vsetvli t1, t0, e32, m4, tu, mu
-  vsm4k.vi v28, v8, 7
-  vs4r.v v24, (a6)
-  addi a6, a6, 256
-  vsm3me.vv v24, v12, v16
-  vse32.v v12, (a6)
-  addi a6, a6, 256
-  vrol.vv v12, v28, v28
+  vl4re16.v v16, (t5)
+  vsha2ms.vv v16, v0, v28
   vs4r.v v16, (a6)
   addi a6, a6, 256
-  vaeskf1.vi v16, v8, 24
+  li t5, 6792
+  add t5, t2, t5
+  vl4re16.v v16, (t5)
+  vsm4k.vi v28, v16, 9
   vs4r.v v4, (a6)
   addi a6, a6, 256
-  vs4r.v v20, (a6)
+  li t5, 1632
+  add t5, t2, t5
+  vl4re8.v v4, (t5)
+  vsha2ch.vv v8, v4, v20
+  vs4r.v v0, (a6)
   addi a6, a6, 256
-  vs4r.v v28, (a6)
+  vsm4k.vi v0, v28, 0
+  vse32.v v12, (a6)
   addi a6, a6, 256
   vse32.v v24, (a6)
   addi a6, a6, 256
-  vs4r.v v12, (a6)
+  vs4r.v v28, (a6)
   addi a6, a6, 256
+  vs4r.v v8, (a6)
+  addi a6, a6, 256
+  vs4r.v v0, (a6)
+  addi a6, a6, 256
+  li t5, 7752
+  add t5, t2, t5
+  vl4re8.v v4, (t5)
+  vgmul.vv v4, v24
+  vs4r.v v4, (a6)
+  addi a6, a6, 256
+  vsm4r.vv v16, v16
+  li t5, 392
+  add t5, t2, t5
+  vl4re8.v v24, (t5)
+  vaeskf1.vi v24, v24, 25
+  vs4r.v v24, (a6)
+  addi a6, a6, 256
+  li t5, 7528
+  add t5, t2, t5
+  vl4re8.v v24, (t5)
+  vaeskf1.vi v4, v24, 5
   vs4r.v v16, (a6)
   addi a6, a6, 256
-  vaesem.vs v20, v3
-  vs4r.v v20, (a6)
-  addi a6, a6, 256
-  li t5, 2976
-  add t5, t2, t5
-  vl4re8.v v20, (t5)
-  vaeskf1.vi v28, v20, 21
-  vsha2cl.vv v4, v24, v24
   vs4r.v v4, (a6)
   addi a6, a6, 256
-  vsm3c.vi v4, v20, 15
-  vse32.v v28, (a6)
-  addi a6, a6, 256
-  vs4r.v v4, (a6)
-  addi a6, a6, 256
-
-  # e32 m4 vl 40 tu
-  li t5, 2640
-  add t5, t2, t5
-  vl8re16.v v0, (t5)
-  li t5, 6160
-  add t5, t2, t5
-  vl8re32.v v8, (t5)
-  li t5, 2160
-  add t5, t2, t5
-  vl8re8.v v16, (t5)
   li t5, 1520
   add t5, t2, t5
-  vl8re32.v v24, (t5)
-  li t0, 40
-  vsetvli t1, t0, e32, m4, tu, mu
-  vaeskf1.vi v16, v20, 10
-  li t5, 4232
+  vl4re64.v v0, (t5)
+  vsm3c.vi v0, v20, 10
+  vsm3c.vi v24, v0, 26
+  li t5, 6808
   add t5, t2, t5
-  vl4re16.v v4, (t5)
-  vaesdm.vs v4, v13
-  vaeskf2.vi v0, v12, 16
-  vaesef.vs v8, v25
-  vs4r.v v4, (a6)
-  addi a6, a6, 256
-  vaeskf2.vi v4, v16, 20
+  vl4re8.v v16, (t5)
+  vaesdm.vv v20, v16
+  vrev8.v v12, v28
   vs4r.v v0, (a6)
   addi a6, a6, 256
-  vaesem.vv v0, v12
-  vse32.v v4, (a6)
+  vs4r.v v24, (a6)
   addi a6, a6, 256
-  vaeskf1.vi v4, v24, 16
-  vsm3c.vi v28, v20, 1
-  vs4r.v v16, (a6)
-  addi a6, a6, 256
-  vs4r.v v8, (a6)
-  addi a6, a6, 256
-  vs4r.v v0, (a6)
-  addi a6, a6, 256
-  vs4r.v v4, (a6)
-  addi a6, a6, 256
-  vs4r.v v28, (a6)
-  addi a6, a6, 256
-  vsm4k.vi v4, v4, 26
-  vsm4k.vi v20, v28, 16
-  vsm4k.vi v0, v0, 1
-  vghsh.vv v8, v4, v8
-  vs4r.v v8, (a6)
-  addi a6, a6, 256
-  li t5, 7632
-  add t5, t2, t5
-  vl4re64.v v8, (t5)
-  vaesdm.vv v8, v8
-  vandn.vv v28, v0, v28
-  vs4r.v v4, (a6)
-  addi a6, a6, 256
-  vsha2ms.vv v4, v28, v28
-  vsha2ch.vv v12, v0, v8
-  vse32.v v4, (a6)
-  addi a6, a6, 256
-  vsetvli t1, zero, e16, m4, tu, mu
-  vror.vi v4, v4, 2
-  vsetvli t1, t0, e32, m4, tu, mu
-  vsm3c.vi v24, v4, 22
   vs4r.v v20, (a6)
-  addi a6, a6, 256
-  vaeskf2.vi v20, v20, 11
-  vs4r.v v0, (a6)
-  addi a6, a6, 256
-  vs4r.v v8, (a6)
-  addi a6, a6, 256
-  vs4r.v v28, (a6)
   addi a6, a6, 256
   vs4r.v v12, (a6)
   addi a6, a6, 256
-  vs4r.v v4, (a6)
-  addi a6, a6, 256
-  vs4r.v v24, (a6)
+  vaeskf2.vi v28, v28, 27
+  vsm4k.vi v20, v28, 15
+  vaesdf.vs v0, v21
+  vandn.vv v24, v20, v0
+  vse32.v v28, (a6)
   addi a6, a6, 256
   vs4r.v v20, (a6)
   addi a6, a6, 256
-  vsm4r.vs v20, v17
-  vsetvli t1, zero, e8, m4, tu, mu
-  vbrev8.v v4, v4
-  vsetvli t1, t0, e32, m4, tu, mu
-  vsha2cl.vv v0, v4, v4
-  vse32.v v20, (a6)
-  addi a6, a6, 256
-  vsetvli t1, zero, e16, m4, tu, mu
-  li t5, 2520
-  add t5, t2, t5
-  vle16.v v20, (t5)
-  vsetvli t1, t0, e32, m4, tu, mu
-  vsm3c.vi v24, v20, 18
-  vs4r.v v4, (a6)
-  addi a6, a6, 256
-  vror.vi v4, v16, 8
-  vs4r.v v24, (a6)
-  addi a6, a6, 256
-  vaeskf1.vi v24, v24, 17
   vs4r.v v0, (a6)
-  addi a6, a6, 256
-  vaesdf.vv v0, v0
-  vs4r.v v0, (a6)
-  addi a6, a6, 256
-  li t5, 1712
-  add t5, t2, t5
-  vl4re8.v v0, (t5)
-  vaeskf1.vi v0, v0, 3
-  vs4r.v v4, (a6)
   addi a6, a6, 256
   vs4r.v v24, (a6)
   addi a6, a6, 256
-  vs4r.v v0, (a6)
-  addi a6, a6, 256
-  vsm4r.vv v0, v28
-  vaesef.vv v24, v12
-  li t5, 3072
-  add t5, t2, t5
-  vl4re16.v v28, (t5)
-  vsm3c.vi v28, v8, 5
-  vs4r.v v28, (a6)
-  addi a6, a6, 256
-  li t5, 5064
-  add t5, t2, t5
-  vl1re16.v v28, (t5)
-  vaesz.vs v16, v28
-  vgmul.vv v20, v28
-  vs4r.v v16, (a6)
-  addi a6, a6, 256
-  li t5, 80
-  add t5, t2, t5
-  vl4re8.v v16, (t5)
-  vaeskf2.vi v16, v16, 1
-  vs4r.v v0, (a6)
-  addi a6, a6, 256
-  vaesem.vs v0, v28
-  vs4r.v v0, (a6)
-  addi a6, a6, 256
-  vrev8.v v0, v12
-  vs4r.v v20, (a6)
-  addi a6, a6, 256
-  vsm4k.vi v20, v4, 20
-  vs4r.v v0, (a6)
-  addi a6, a6, 256
+  vaesem.vs v20, v5
   li t5, 4960
   add t5, t2, t5
   vl4re16.v v0, (t5)
-  vaesdf.vs v0, v7
-  vsm3me.vv v12, v16, v20
-  vs4r.v v24, (a6)
-  addi a6, a6, 256
-  vs4r.v v16, (a6)
-  addi a6, a6, 256
+  vaesz.vs v0, v7
+  vaeskf2.vi v12, v16, 18
+  vsm4k.vi v24, v28, 5
   vs4r.v v20, (a6)
   addi a6, a6, 256
+  vsetvli t1, zero, e8, m4, tu, mu
+  li t5, 5216
+  add t5, t2, t5
+  vle8.v v20, (t5)
+  vsetvli t1, t0, e32, m4, tu, mu
+  vaeskf1.vi v16, v20, 31
+  vs4r.v v12, (a6)
+  addi a6, a6, 256
+  vghsh.vv v12, v16, v8
+  vaesef.vv v20, v20
   vs4r.v v0, (a6)
   addi a6, a6, 256
-  vs4r.v v12, (a6)
-  addi a6, a6, 256
-
-  # e32 m4 vl 36 ta
-  li t5, 5464
-  add t5, t2, t5
-  vl8re16.v v0, (t5)
-  li t5, 2816
-  add t5, t2, t5
-  vl8re32.v v8, (t5)
-  li t5, 2168
-  add t5, t2, t5
-  vl8re8.v v16, (t5)
-  li t5, 104
-  add t5, t2, t5
-  vl8re32.v v24, (t5)
-  li t0, 36
-  vsetvli t1, t0, e32, m4, ta, ma
-  vsha2cl.vv v24, v4, v16
   vs4r.v v24, (a6)
   addi a6, a6, 256
-  vsm4k.vi v24, v24, 0
-  vaesem.vv v12, v12
-  vaeskf2.vi v4, v12, 23
-  vs4r.v v24, (a6)
-  addi a6, a6, 256
-  vs4r.v v12, (a6)
-  addi a6, a6, 256
-  vs4r.v v4, (a6)
-  addi a6, a6, 256
-  vaeskf1.vi v16, v28, 1
-  li t5, 4216
-  add t5, t2, t5
-  vl4re64.v v24, (t5)
-  vaesef.vs v24, v6
-  vaesef.vv v12, v24
-  vaesdm.vv v20, v20
-  vsha2ch.vv v4, v12, v8
   vse32.v v16, (a6)
   addi a6, a6, 256
-  vsm4r.vv v16, v12
   vse32.v v12, (a6)
   addi a6, a6, 256
-  vsetvli t1, zero, e64, m4, tu, mu
-  vror.vi v0, v0, 14
-  vsetvli t1, t0, e32, m4, ta, ma
-  vsha2cl.vv v12, v0, v0
-  vs4r.v v16, (a6)
-  addi a6, a6, 256
-  li t5, 128
-  add t5, t2, t5
-  vl4re8.v v16, (t5)
-  vaesz.vs v16, v10
-  vs4r.v v24, (a6)
-  addi a6, a6, 256
   vs4r.v v20, (a6)
+  addi a6, a6, 256
+  vsm3c.vi v0, v4, 2
+  vaeskf2.vi v24, v4, 6
+  vs4r.v v0, (a6)
+  addi a6, a6, 256
+  vse32.v v24, (a6)
+  addi a6, a6, 256
+  li t5, 4728
+  add t5, t2, t5
+  vl4re8.v v24, (t5)
+  vsha2cl.vv v0, v24, v20
+  vse32.v v0, (a6)
+  addi a6, a6, 256
+
+  # e32 m4 vl 32 tu
+  li t5, 5080
+  add t5, t2, t5
+  vl8re32.v v0, (t5)
+  li t5, 5776
+  add t5, t2, t5
+  vl8re32.v v8, (t5)
+  li t5, 4728
+  add t5, t2, t5
+  vl8re32.v v16, (t5)
+  li t5, 7344
+  add t5, t2, t5
+  vl8re64.v v24, (t5)
+  li t0, 32
+  vsetvli t1, t0, e32, m4, tu, mu
+  li t5, 4624
+  add t5, t2, t5
+  vl4re8.v v12, (t5)
+  vsm4k.vi v12, v12, 12
+  vrev8.v v0, v0
+  vaesef.vv v20, v12
+  li t5, 4096
+  add t5, t2, t5
+  vl4re64.v v4, (t5)
+  vaesem.vs v4, v20
+  vs4r.v v0, (a6)
   addi a6, a6, 256
   vs4r.v v4, (a6)
   addi a6, a6, 256
-  vs4r.v v0, (a6)
-  addi a6, a6, 256
+  li t5, 4088
+  add t5, t2, t5
+  vl1re8.v v4, (t5)
+  vaesdm.vs v0, v4
   vs4r.v v12, (a6)
   addi a6, a6, 256
-  vs4r.v v16, (a6)
+  li t5, 1072
+  add t5, t2, t5
+  vl4re8.v v4, (t5)
+  vsm3me.vv v12, v4, v4
+  vandn.vv v24, v12, v8
+  vaeskf2.vi v28, v28, 11
+  vse32.v v12, (a6)
   addi a6, a6, 256
-  vsha2ms.vv v20, v16, v8
+  vghsh.vv v12, v28, v28
   vs4r.v v20, (a6)
   addi a6, a6, 256
-  vaeskf1.vi v8, v8, 26
-  vaeskf2.vi v20, v20, 15
-  li t5, 1352
-  add t5, t2, t5
-  vl4re16.v v12, (t5)
-  vgmul.vv v12, v12
-  vs4r.v v8, (a6)
+  vs4r.v v0, (a6)
   addi a6, a6, 256
-  vse32.v v20, (a6)
+  vs4r.v v24, (a6)
+  addi a6, a6, 256
+  vs4r.v v28, (a6)
   addi a6, a6, 256
   vs4r.v v12, (a6)
   addi a6, a6, 256
-  vsm4r.vs v0, v25
-  vaeskf1.vi v8, v8, 25
-  li t5, 3824
-  add t5, t2, t5
-  vl4re16.v v28, (t5)
-  vaesdf.vv v28, v28
-  vaesem.vs v20, v1
-  vs4r.v v8, (a6)
-  addi a6, a6, 256
-  li t5, 1664
-  add t5, t2, t5
-  vl4re16.v v8, (t5)
-  vsm4k.vi v8, v8, 15
-  vs4r.v v28, (a6)
-  addi a6, a6, 256
+  vsm3c.vi v0, v8, 24
   li t5, 960
   add t5, t2, t5
   vl4re8.v v28, (t5)
-  vaesdm.vs v28, v27
-  vaesdf.vs v12, v5
+  vaeskf2.vi v28, v24, 16
+  vsha2ch.vv v12, v4, v0
+  vrol.vv v24, v28, v16
+  vaesz.vs v8, v12
+  vs4r.v v28, (a6)
+  addi a6, a6, 256
+  vbrev8.v v28, v20
+  vs4r.v v8, (a6)
+  addi a6, a6, 256
+  li t5, 7520
+  add t5, t2, t5
+  vl4re8.v v8, (t5)
+  vsm3c.vi v8, v28, 25
+  vs4r.v v28, (a6)
+  addi a6, a6, 256
+  vaesem.vv v28, v8
   vs4r.v v0, (a6)
   addi a6, a6, 256
-  vaeskf2.vi v0, v12, 17
-  vsm4k.vi v24, v24, 6
-  vse32.v v8, (a6)
+  li t5, 2472
+  add t5, t2, t5
+  vl4re8.v v0, (t5)
+  vsha2ms.vv v0, v24, v24
+  vs4r.v v24, (a6)
   addi a6, a6, 256
-  vs4r.v v0, (a6)
+  vrol.vv v24, v28, v24
+  vse32.v v12, (a6)
   addi a6, a6, 256
-  vsetvli t1, zero, e16, m4, tu, mu
-  vror.vi v0, v0, 4
-  vsetvli t1, t0, e32, m4, ta, ma
-  vaeskf1.vi v8, v0, 14
-  vs4r.v v12, (a6)
+  vs4r.v v8, (a6)
   addi a6, a6, 256
   vs4r.v v28, (a6)
   addi a6, a6, 256
-  vsetvli t1, zero, e64, m4, tu, mu
-  li t5, 3632
-  add t5, t2, t5
-  vle64.v v28, (t5)
-  vsetvli t1, t0, e32, m4, ta, ma
-  vsm4k.vi v12, v28, 28
-  vs4r.v v20, (a6)
+  vs4r.v v0, (a6)
   addi a6, a6, 256
   vs4r.v v24, (a6)
+  addi a6, a6, 256
+  vaeskf1.vi v28, v0, 29
+  li t5, 1984
+  add t5, t2, t5
+  vl4re8.v v12, (t5)
+  vaeskf2.vi v24, v12, 26
+  vaesdf.vv v20, v20
+  li t5, 1528
+  add t5, t2, t5
+  vl4re8.v v12, (t5)
+  vsm3c.vi v12, v28, 30
+  vs4r.v v12, (a6)
+  addi a6, a6, 256
+  li t5, 5776
+  add t5, t2, t5
+  vl4re8.v v12, (t5)
+  vaeskf1.vi v4, v12, 12
+  vs4r.v v28, (a6)
+  addi a6, a6, 256
+  vsm4k.vi v28, v28, 24
+  vs4r.v v28, (a6)
+  addi a6, a6, 256
+  vrev8.v v28, v12
+  li t5, 1576
+  add t5, t2, t5
+  vl4re8.v v12, (t5)
+  vaeskf1.vi v12, v12, 13
+  vs4r.v v24, (a6)
+  addi a6, a6, 256
+  vs4r.v v20, (a6)
+  addi a6, a6, 256
+  vs4r.v v4, (a6)
+  addi a6, a6, 256
+  vse32.v v28, (a6)
+  addi a6, a6, 256
+  vs4r.v v12, (a6)
+  addi a6, a6, 256
+  li t5, 2368
+  add t5, t2, t5
+  vl4re16.v v4, (t5)
+  vsm4k.vi v4, v4, 2
+  vsm3c.vi v12, v8, 14
+  vs4r.v v12, (a6)
+  addi a6, a6, 256
+  li t5, 4424
+  add t5, t2, t5
+  vl4re64.v v12, (t5)
+  vsm4r.vv v20, v12
+  vrol.vv v16, v12, v0
+  li t5, 3048
+  add t5, t2, t5
+  vl4re64.v v0, (t5)
+  vaeskf2.vi v0, v20, 20
+  vaesdf.vs v8, v5
+  vs4r.v v4, (a6)
+  addi a6, a6, 256
+  vs4r.v v20, (a6)
+  addi a6, a6, 256
+  vs4r.v v16, (a6)
   addi a6, a6, 256
   vs4r.v v0, (a6)
   addi a6, a6, 256
   vs4r.v v8, (a6)
   addi a6, a6, 256
-  vs4r.v v12, (a6)
+  vaesdm.vv v24, v24
+  li t5, 72
+  add t5, t2, t5
+  vl4re8.v v4, (t5)
+  vsm4k.vi v4, v4, 8
+  vsetvli t1, zero, e64, m4, tu, mu
+  li t5, 6656
+  add t5, t2, t5
+  vle64.v v20, (t5)
+  vsetvli t1, t0, e32, m4, tu, mu
+  vsha2cl.vv v0, v20, v20
+  vrol.vv v8, v12, v24
+  vs4r.v v8, (a6)
   addi a6, a6, 256
-  vsetvli t1, zero, e16, m4, tu, mu
-  li t5, 936
-  add t5, t2, t5
-  vle16.v v24, (t5)
-  vsetvli t1, t0, e32, m4, ta, ma
-  vaeskf1.vi v16, v24, 22
-  li t5, 4448
-  add t5, t2, t5
-  vl4re8.v v0, (t5)
-  vaeskf2.vi v0, v0, 9
-  vghsh.vv v24, v4, v0
-  vse32.v v16, (a6)
+  vaesef.vs v8, v3
+  vaeskf1.vi v20, v8, 9
+  vse32.v v24, (a6)
+  addi a6, a6, 256
+  vs4r.v v4, (a6)
   addi a6, a6, 256
   vs4r.v v0, (a6)
+  addi a6, a6, 256
+  vs4r.v v8, (a6)
+  addi a6, a6, 256
+  vs4r.v v20, (a6)
+  addi a6, a6, 256
+  vgmul.vv v28, v20
+  vsm4r.vs v20, v29
+  vror.vi v24, v28, 31
+  vs4r.v v28, (a6)
+  addi a6, a6, 256
+  vs4r.v v20, (a6)
   addi a6, a6, 256
   vs4r.v v24, (a6)
   addi a6, a6, 256
 
-  # e32 m4 vl 0 tu
-  li t5, 1024
+  # e32 m4 vl 28 ta
+  li t5, 5992
   add t5, t2, t5
   vl8re32.v v0, (t5)
-  li t5, 4368
+  li t5, 2536
   add t5, t2, t5
-  vl8re32.v v8, (t5)
-  li t5, 3280
+  vl8re16.v v8, (t5)
+  li t5, 5320
   add t5, t2, t5
   vl8re8.v v16, (t5)
-  li t5, 5368
+  li t5, 2920
+  add t5, t2, t5
+  vl8re64.v v24, (t5)
+  li t0, 28
+  vsetvli t1, t0, e32, m4, ta, ma
+  vsha2ms.vv v16, v12, v20
+  li t5, 1408
+  add t5, t2, t5
+  vl4re8.v v0, (t5)
+  vaesdm.vv v0, v0
+  vaesef.vs v8, v19
+  vs4r.v v16, (a6)
+  addi a6, a6, 256
+  vs4r.v v0, (a6)
+  addi a6, a6, 256
+  vs4r.v v8, (a6)
+  addi a6, a6, 256
+  vghsh.vv v16, v8, v16
+  vs4r.v v16, (a6)
+  addi a6, a6, 256
+  vsm4k.vi v16, v8, 21
+  vs4r.v v16, (a6)
+  addi a6, a6, 256
+  vaesem.vs v16, v24
+  vaesem.vv v24, v24
+  vs4r.v v24, (a6)
+  addi a6, a6, 256
+  vsetvli t1, zero, e64, m4, tu, mu
+  li t5, 7048
+  add t5, t2, t5
+  vle64.v v24, (t5)
+  vsetvli t1, t0, e32, m4, ta, ma
+  vsm4k.vi v12, v24, 22
+  vaeskf2.vi v8, v12, 5
+  vs4r.v v16, (a6)
+  addi a6, a6, 256
+  vse32.v v8, (a6)
+  addi a6, a6, 256
+  li t5, 5600
+  add t5, t2, t5
+  vl4re8.v v8, (t5)
+  vaesdf.vv v16, v8
+  vaesdf.vs v20, v17
+  vs4r.v v12, (a6)
+  addi a6, a6, 256
+  vs4r.v v16, (a6)
+  addi a6, a6, 256
+  vs4r.v v20, (a6)
+  addi a6, a6, 256
+  vsm4k.vi v24, v8, 16
+  vaesef.vv v16, v28
+  vs4r.v v24, (a6)
+  addi a6, a6, 256
+  vaeskf1.vi v24, v12, 17
+  vs4r.v v16, (a6)
+  addi a6, a6, 256
+  vs4r.v v24, (a6)
+  addi a6, a6, 256
+  vaeskf1.vi v16, v24, 30
+  vs4r.v v16, (a6)
+  addi a6, a6, 256
+  vsetvli t1, zero, e8, m4, tu, mu
+  vbrev8.v v8, v8
+  vsetvli t1, t0, e32, m4, ta, ma
+  vsha2ch.vv v16, v24, v8
+  vse32.v v16, (a6)
+  addi a6, a6, 256
+  li t5, 3864
+  add t5, t2, t5
+  vl4re8.v v16, (t5)
+  vaeskf1.vi v20, v16, 2
+  vs4r.v v20, (a6)
+  addi a6, a6, 256
+  li t5, 3920
+  add t5, t2, t5
+  vl4re8.v v20, (t5)
+  vaesdm.vs v20, v13
+  vaesdm.vs v12, v20
+  vaeskf1.vi v4, v12, 8
+  vs4r.v v8, (a6)
+  addi a6, a6, 256
+  vs4r.v v20, (a6)
+  addi a6, a6, 256
+  vs4r.v v12, (a6)
+  addi a6, a6, 256
+  vs4r.v v4, (a6)
+  addi a6, a6, 256
+  vsm4r.vv v16, v12
+  vs4r.v v16, (a6)
+  addi a6, a6, 256
+  vgmul.vv v16, v16
+  vs4r.v v16, (a6)
+  addi a6, a6, 256
+  vsm4r.vs v16, v3
+  vs4r.v v16, (a6)
+  addi a6, a6, 256
+  vaeskf2.vi v8, v8, 10
+  vsha2cl.vv v4, v16, v16
+  vsm4r.vv v24, v4
+  vaeskf2.vi v12, v24, 2
+  vaesz.vs v20, v13
+  vs4r.v v8, (a6)
+  addi a6, a6, 256
+  vs4r.v v4, (a6)
+  addi a6, a6, 256
+  vs4r.v v24, (a6)
+  addi a6, a6, 256
+  vs4r.v v12, (a6)
+  addi a6, a6, 256
+  vs4r.v v20, (a6)
+  addi a6, a6, 256
+  vsetvli t1, zero, e16, m4, tu, mu
+  vrev8.v v4, v4
+  vsetvli t1, t0, e32, m4, ta, ma
+  vsm4k.vi v12, v4, 19
+  vs4r.v v4, (a6)
+  addi a6, a6, 256
+  vs4r.v v12, (a6)
+  addi a6, a6, 256
+  li t5, 7184
+  add t5, t2, t5
+  vl4re8.v v0, (t5)
+  vaeskf2.vi v20, v0, 15
+  vs4r.v v20, (a6)
+  addi a6, a6, 256
+
+  # e32 m4 vl 0 tu
+  li t5, 1960
+  add t5, t2, t5
+  vl8re32.v v0, (t5)
+  li t5, 2272
+  add t5, t2, t5
+  vl8re64.v v8, (t5)
+  li t5, 5808
+  add t5, t2, t5
+  vl8re64.v v16, (t5)
+  li t5, 5600
   add t5, t2, t5
   vl8re32.v v24, (t5)
   li t0, 0
   vsetvli t1, t0, e32, m4, tu, mu
-  li t5, 3440
-  add t5, t2, t5
-  vl1re64.v v29, (t5)
-  vsm4r.vs v12, v29
-  vaeskf2.vi v16, v16, 25
-  li t5, 7032
-  add t5, t2, t5
-  vl4re8.v v4, (t5)
-  vaesef.vv v4, v4
+  vsha2ch.vv v16, v24, v12
   vs4r.v v16, (a6)
   addi a6, a6, 256
-  vgmul.vv v16, v16
-  vghsh.vv v0, v4, v28
-  vs4r.v v12, (a6)
+  vaesdm.vv v16, v4
+  vaeskf1.vi v20, v12, 10
+  vs4r.v v20, (a6)
   addi a6, a6, 256
-  vs4r.v v4, (a6)
-  addi a6, a6, 256
-  vsetvli t1, zero, e8, m4, tu, mu
-  li t5, 2944
+  li t5, 4944
   add t5, t2, t5
-  vle8.v v4, (t5)
-  vsetvli t1, t0, e32, m4, tu, mu
-  vsha2ch.vv v12, v4, v0
-  vsha2ms.vv v4, v12, v12
-  vaesef.vs v24, v12
-  vsm3me.vv v8, v20, v8
+  vl4re8.v v20, (t5)
+  vaesef.vv v20, v0
+  vaesef.vs v28, v13
+  li t5, 5296
+  add t5, t2, t5
+  vl4re8.v v0, (t5)
+  vgmul.vv v0, v0
   vs4r.v v16, (a6)
   addi a6, a6, 256
+  vaesz.vs v16, v27
   vs4r.v v0, (a6)
   addi a6, a6, 256
-  vs4r.v v12, (a6)
-  addi a6, a6, 256
-  vs4r.v v4, (a6)
-  addi a6, a6, 256
-  vs4r.v v24, (a6)
-  addi a6, a6, 256
+  vaesdf.vv v0, v16
+  vaesem.vv v8, v8
   vs4r.v v8, (a6)
   addi a6, a6, 256
-  vsetvli t1, zero, e8, m4, tu, mu
-  li t5, 456
+  li t5, 968
   add t5, t2, t5
-  vle8.v v28, (t5)
-  vsetvli t1, t0, e32, m4, tu, mu
-  vsm4r.vv v0, v28
-  vs4r.v v0, (a6)
+  vl1re8.v v9, (t5)
+  vsm4r.vs v4, v9
+  vaeskf2.vi v8, v8, 19
+  vsm3c.vi v24, v12, 20
+  vaesdm.vs v12, v25
+  vs4r.v v8, (a6)
   addi a6, a6, 256
-  vaesem.vv v0, v20
-  vaeskf1.vi v28, v20, 7
-  vsm3c.vi v12, v8, 3
-  vs4r.v v0, (a6)
+  vsm4r.vv v8, v12
+  vs4r.v v20, (a6)
   addi a6, a6, 256
   vs4r.v v28, (a6)
   addi a6, a6, 256
-  vs4r.v v12, (a6)
-  addi a6, a6, 256
-  vsm4k.vi v20, v0, 3
-  vaesdf.vv v24, v24
-  vaesdf.vs v0, v7
-  vs4r.v v24, (a6)
-  addi a6, a6, 256
-  li t5, 856
-  add t5, t2, t5
-  vl4re64.v v24, (t5)
-  vaesdm.vv v24, v24
-  vs4r.v v20, (a6)
+  vs4r.v v16, (a6)
   addi a6, a6, 256
   vs4r.v v0, (a6)
   addi a6, a6, 256
+  vs4r.v v4, (a6)
+  addi a6, a6, 256
   vs4r.v v24, (a6)
   addi a6, a6, 256
-  vaesem.vs v20, v4
-  vs4r.v v20, (a6)
-  addi a6, a6, 256
-  vaesz.vs v16, v3
-  vaesdm.vs v8, v15
-  vs4r.v v8, (a6)
-  addi a6, a6, 256
-  vsha2cl.vv v8, v0, v24
-  vs4r.v v16, (a6)
+  vs4r.v v12, (a6)
   addi a6, a6, 256
   vs4r.v v8, (a6)
+  addi a6, a6, 256
+  vaesdf.vs v8, v30
+  li t5, 104
+  add t5, t2, t5
+  vl4re8.v v24, (t5)
+  vaesem.vs v24, v10
+  vsha2cl.vv v28, v4, v0
+  vs4r.v v28, (a6)
+  addi a6, a6, 256
+  vsha2ms.vv v28, v4, v16
+  li t5, 3032
+  add t5, t2, t5
+  vl4re8.v v4, (t5)
+  vsm4k.vi v4, v4, 30
+  vghsh.vv v0, v12, v0
+  vs4r.v v4, (a6)
+  addi a6, a6, 256
+  vs4r.v v28, (a6)
+  addi a6, a6, 256
+  li t5, 5784
+  add t5, t2, t5
+  vl4re8.v v28, (t5)
+  vsm3me.vv v4, v28, v0
+  vs4r.v v8, (a6)
+  addi a6, a6, 256
+  vs4r.v v24, (a6)
+  addi a6, a6, 256
+  vs4r.v v0, (a6)
+  addi a6, a6, 256
+  vs4r.v v4, (a6)
   addi a6, a6, 256
 
   # e32 m8 vl 128 tu
-  li t5, 1520
+  li t5, 5472
   add t5, t2, t5
-  vl8re32.v v0, (t5)
-  li t5, 624
+  vl8re64.v v0, (t5)
+  li t5, 6176
   add t5, t2, t5
-  vl8re32.v v8, (t5)
-  li t5, 320
+  vl8re8.v v8, (t5)
+  li t5, 4592
   add t5, t2, t5
   vl8re8.v v16, (t5)
-  li t5, 5296
+  li t5, 6984
   add t5, t2, t5
-  vl8re64.v v24, (t5)
+  vl8re32.v v24, (t5)
   li t0, 128
   vsetvli t1, t0, e32, m8, tu, mu
-  vaesef.vs v0, v24
-  vaeskf1.vi v24, v24, 23
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vaesz.vs v24, v1
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  li t5, 6064
-  add t5, t2, t5
-  vl8re8.v v8, (t5)
-  vaesem.vv v24, v8
-  vghsh.vv v16, v8, v16
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vsha2ch.vv v16, v0, v8
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vsm3c.vi v0, v16, 30
-  vsm3me.vv v8, v16, v8
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vsm3c.vi v16, v24, 27
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vaesem.vs v16, v0
-  vse32.v v8, (a6)
-  addi a6, a6, 512
-  vaesef.vv v8, v8
-  vse32.v v24, (a6)
-  addi a6, a6, 512
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
+  vaesem.vs v8, v6
+  vsm4k.vi v24, v24, 26
   vs8r.v v8, (a6)
   addi a6, a6, 512
-  vsha2ms.vv v8, v24, v24
-  vsm4k.vi v0, v8, 14
-  vse32.v v8, (a6)
-  addi a6, a6, 512
-  vgmul.vv v8, v8
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  vaesdf.vv v0, v0
-  vsm3c.vi v16, v24, 17
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vaesdm.vv v16, v24
-  vsm4r.vs v24, v15
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vaeskf1.vi v16, v16, 9
   vs8r.v v24, (a6)
   addi a6, a6, 512
-  vrev8.v v24, v8
-  vsha2cl.vv v8, v16, v0
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  li t5, 944
-  add t5, t2, t5
-  vl1re8.v v4, (t5)
-  vaesdf.vs v16, v4
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vsetvli t1, zero, e16, m8, tu, mu
-  li t5, 6160
-  add t5, t2, t5
-  vle16.v v8, (t5)
-  vsetvli t1, t0, e32, m8, tu, mu
-  vaeskf2.vi v16, v8, 5
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vandn.vv v16, v0, v8
-  vse32.v v16, (a6)
-  addi a6, a6, 512
-  vaeskf2.vi v8, v8, 29
-  li t5, 2064
-  add t5, t2, t5
-  vl8re64.v v0, (t5)
-  vsm3c.vi v0, v24, 25
-  vsm4k.vi v24, v16, 18
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vaesdm.vs v16, v3
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vaeskf1.vi v16, v16, 2
-  li t5, 3264
+  li t5, 1696
   add t5, t2, t5
   vl8re8.v v24, (t5)
-  vaeskf2.vi v24, v0, 26
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vsm4k.vi v24, v8, 27
-  vsetvli t1, zero, e64, m8, tu, mu
-  vclmul.vv v8, v8, v16
-  vsetvli t1, t0, e32, m8, tu, mu
-  vsm4r.vv v0, v8
+  vsm3me.vv v16, v24, v24
   vs8r.v v16, (a6)
   addi a6, a6, 512
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  li t5, 1128
+  vsm4k.vi v8, v0, 17
+  li t5, 5024
   add t5, t2, t5
-  vl8re8.v v8, (t5)
-  vaeskf1.vi v24, v8, 15
-  vaeskf2.vi v0, v0, 6
-  li t5, 4064
-  add t5, t2, t5
-  vl8re8.v v8, (t5)
-  vsm4k.vi v8, v8, 25
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-
-  # e32 m8 vl 56 tu
-  li t5, 6320
-  add t5, t2, t5
-  vl8re64.v v0, (t5)
-  li t5, 4680
-  add t5, t2, t5
-  vl8re32.v v8, (t5)
-  li t5, 1312
-  add t5, t2, t5
-  vl8re64.v v16, (t5)
-  li t5, 6048
-  add t5, t2, t5
-  vl8re64.v v24, (t5)
-  li t0, 56
-  vsetvli t1, t0, e32, m8, tu, mu
-  vaesem.vv v16, v8
-  vsha2cl.vv v0, v16, v16
-  li t5, 1424
-  add t5, t2, t5
-  vl8re8.v v8, (t5)
-  vaeskf1.vi v8, v8, 31
+  vl8re8.v v24, (t5)
+  vaesdm.vv v16, v24
+  vrol.vv v0, v8, v8
   vs8r.v v16, (a6)
   addi a6, a6, 512
-  vgmul.vv v16, v16
-  vse32.v v0, (a6)
-  addi a6, a6, 512
-  vse32.v v8, (a6)
-  addi a6, a6, 512
-  vse32.v v16, (a6)
-  addi a6, a6, 512
-  li t5, 2112
-  add t5, t2, t5
-  vl8re64.v v16, (t5)
-  vsm3c.vi v16, v8, 11
-  vaesef.vv v8, v8
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  vaesdm.vs v24, v21
-  li t5, 104
-  add t5, t2, t5
-  vl8re8.v v0, (t5)
-  vaesem.vs v0, v21
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  li t5, 2600
-  add t5, t2, t5
-  vl8re16.v v0, (t5)
-  vsm4r.vv v0, v24
-  vaeskf1.vi v16, v16, 5
-  vse32.v v24, (a6)
-  addi a6, a6, 512
+  vaeskf1.vi v16, v16, 11
   vs8r.v v0, (a6)
   addi a6, a6, 512
   vs8r.v v16, (a6)
   addi a6, a6, 512
-  li t5, 5952
+  li t5, 6288
   add t5, t2, t5
   vl8re8.v v16, (t5)
-  vaeskf2.vi v16, v16, 4
-  vrol.vv v8, v16, v24
-  vsm3c.vi v0, v24, 2
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vse32.v v8, (a6)
-  addi a6, a6, 512
-  vse32.v v0, (a6)
-  addi a6, a6, 512
-  vsha2ms.vv v0, v24, v24
-  vaesz.vs v16, v27
-  vsm4k.vi v24, v24, 19
-  vse32.v v24, (a6)
-  addi a6, a6, 512
-  vsm3c.vi v24, v8, 4
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vghsh.vv v0, v0, v24
-  vaesdm.vv v8, v8
+  vsm4r.vv v0, v16
+  vaeskf2.vi v24, v24, 24
   vs8r.v v24, (a6)
   addi a6, a6, 512
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  vsetvli t1, zero, e8, m8, tu, mu
-  vbrev8.v v8, v8
-  vsetvli t1, t0, e32, m8, tu, mu
-  vsm3me.vv v24, v8, v8
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  vrev8.v v8, v16
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vse32.v v8, (a6)
-  addi a6, a6, 512
-  vsm4k.vi v24, v24, 23
-  vaesdf.vs v0, v10
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vaesef.vs v0, v13
-  vaeskf2.vi v16, v16, 10
-  vsm4r.vs v24, v2
-  vse32.v v0, (a6)
-  addi a6, a6, 512
-  vaesdf.vv v0, v8
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  li t5, 5320
-  add t5, t2, t5
-  vl8re64.v v24, (t5)
-  vsha2ch.vv v24, v8, v0
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vsm4k.vi v16, v16, 12
+  vaesef.vv v24, v24
+  vaesem.vv v16, v16
   vse32.v v16, (a6)
   addi a6, a6, 512
   vror.vi v16, v24, 22
-  vaeskf1.vi v8, v8, 29
-  vs8r.v v8, (a6)
+  vse32.v v8, (a6)
   addi a6, a6, 512
-  vs8r.v v0, (a6)
+  vse32.v v0, (a6)
   addi a6, a6, 512
   vsetvli t1, zero, e16, m8, tu, mu
   vrev8.v v0, v0
   vsetvli t1, t0, e32, m8, tu, mu
-  vaeskf2.vi v8, v0, 31
+  vsha2ms.vv v8, v0, v24
   vs8r.v v16, (a6)
   addi a6, a6, 512
   vandn.vv v16, v0, v16
-  vse32.v v8, (a6)
-  addi a6, a6, 512
-  vsm3c.vi v8, v24, 29
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
   vs8r.v v8, (a6)
   addi a6, a6, 512
-  li t5, 5792
-  add t5, t2, t5
-  vl8re8.v v8, (t5)
-  vaeskf1.vi v24, v8, 0
-  vs8r.v v0, (a6)
+  vghsh.vv v8, v24, v0
+  vs8r.v v8, (a6)
   addi a6, a6, 512
-  vsm4k.vi v0, v16, 9
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vaeskf2.vi v24, v0, 14
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-
-  # e32 m8 vl 124 ta
-  li t5, 4632
-  add t5, t2, t5
-  vl8re64.v v0, (t5)
-  li t5, 5696
-  add t5, t2, t5
-  vl8re32.v v8, (t5)
-  li t5, 3720
-  add t5, t2, t5
-  vl8re8.v v16, (t5)
-  li t5, 6752
-  add t5, t2, t5
-  vl8re8.v v24, (t5)
-  li t0, 124
-  vsetvli t1, t0, e32, m8, ta, ma
-  li t5, 424
-  add t5, t2, t5
-  vl8re8.v v16, (t5)
-  vaeskf1.vi v16, v16, 28
-  li t5, 1648
+  li t5, 1816
   add t5, t2, t5
   vl8re64.v v8, (t5)
-  vaesz.vs v8, v5
-  vs8r.v v16, (a6)
+  vaeskf1.vi v8, v8, 15
+  vs8r.v v24, (a6)
   addi a6, a6, 512
-  li t5, 3488
-  add t5, t2, t5
-  vl1re16.v v17, (t5)
-  vaesem.vs v24, v17
-  vse32.v v8, (a6)
-  addi a6, a6, 512
-  vsetvli t1, zero, e64, m8, tu, mu
-  li t5, 5120
-  add t5, t2, t5
-  vle64.v v16, (t5)
-  vsetvli t1, t0, e32, m8, ta, ma
-  vaeskf2.vi v8, v16, 3
-  vaeskf2.vi v16, v24, 7
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  vsm4k.vi v8, v8, 2
-  vgmul.vv v0, v16
+  vaeskf2.vi v24, v24, 25
   vse32.v v24, (a6)
   addi a6, a6, 512
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vsm4k.vi v0, v0, 29
-  vse32.v v0, (a6)
-  addi a6, a6, 512
-  vaeskf2.vi v0, v0, 8
-  li t5, 1784
-  add t5, t2, t5
-  vl8re16.v v24, (t5)
-  vsm4k.vi v24, v24, 4
-  vsm4k.vi v16, v16, 31
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vsha2ch.vv v16, v0, v8
+  vsm4k.vi v24, v16, 25
   vs8r.v v0, (a6)
   addi a6, a6, 512
   vs8r.v v24, (a6)
   addi a6, a6, 512
-  vse32.v v16, (a6)
+  li t5, 3640
+  add t5, t2, t5
+  vl8re8.v v24, (t5)
+  vsm3c.vi v0, v24, 31
+  vse32.v v8, (a6)
+  addi a6, a6, 512
+  li t5, 2608
+  add t5, t2, t5
+  vl8re16.v v8, (t5)
+  vaeskf2.vi v8, v0, 28
+  vsha2ch.vv v24, v8, v8
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vaeskf1.vi v0, v8, 14
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vaesdf.vs v24, v1
+  vse32.v v8, (a6)
+  addi a6, a6, 512
+  vaesz.vs v8, v27
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  li t5, 6016
+  add t5, t2, t5
+  vl8re16.v v24, (t5)
+  vsm3c.vi v24, v16, 29
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vsm4r.vs v0, v24
+  vse32.v v24, (a6)
+  addi a6, a6, 512
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  li t5, 3464
+  add t5, t2, t5
+  vl8re8.v v0, (t5)
+  vsm4k.vi v24, v0, 14
+  vbrev8.v v0, v16
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  li t5, 6712
+  add t5, t2, t5
+  vl8re8.v v8, (t5)
+  vaeskf2.vi v8, v8, 17
+  vse32.v v8, (a6)
+  addi a6, a6, 512
+  vaesef.vs v8, v19
+  vs8r.v v16, (a6)
   addi a6, a6, 512
   li t5, 3256
   add t5, t2, t5
   vl8re8.v v16, (t5)
-  vsha2ms.vv v0, v16, v24
-  vsm4r.vs v24, v11
-  vaesdm.vs v16, v29
-  li t5, 6392
-  add t5, t2, t5
-  vl8re8.v v8, (t5)
-  vaesef.vv v8, v16
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  li t5, 7304
-  add t5, t2, t5
-  vl8re8.v v16, (t5)
-  vaesef.vs v16, v6
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  vsetvli t1, zero, e8, m8, tu, mu
-  vror.vi v8, v8, 2
-  vsetvli t1, t0, e32, m8, ta, ma
-  vghsh.vv v0, v8, v24
+  vaeskf1.vi v16, v16, 0
   vs8r.v v24, (a6)
   addi a6, a6, 512
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
   vs8r.v v16, (a6)
   addi a6, a6, 512
+  vaesdm.vs v16, v29
+  vaesdf.vv v8, v16
+  vgmul.vv v0, v0
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vsha2cl.vv v16, v0, v8
+  vsm3c.vi v24, v8, 12
   vs8r.v v8, (a6)
   addi a6, a6, 512
   vs8r.v v0, (a6)
   addi a6, a6, 512
-  vaesdf.vs v16, v28
-  vaesdf.vs v24, v18
-  vse32.v v24, (a6)
+  vs8r.v v16, (a6)
   addi a6, a6, 512
-  vaesdf.vv v24, v16
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vsm3c.vi v16, v24, 6
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+
+  # e32 m8 vl 8 tu
+  li t5, 4160
+  add t5, t2, t5
+  vl8re32.v v0, (t5)
+  li t5, 2504
+  add t5, t2, t5
+  vl8re64.v v8, (t5)
+  li t5, 7144
+  add t5, t2, t5
+  vl8re8.v v16, (t5)
+  li t5, 848
+  add t5, t2, t5
+  vl8re32.v v24, (t5)
+  li t0, 8
+  vsetvli t1, t0, e32, m8, tu, mu
+  vghsh.vv v0, v24, v8
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vsetvli t1, zero, e8, m8, tu, mu
+  li t5, 3168
+  add t5, t2, t5
+  vle8.v v16, (t5)
+  vsetvli t1, t0, e32, m8, tu, mu
+  vsm4r.vv v0, v16
+  vsm4k.vi v8, v0, 23
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  li t5, 4496
+  add t5, t2, t5
+  vl8re8.v v8, (t5)
+  vaesdf.vv v8, v8
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vaeskf2.vi v8, v8, 23
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vaesem.vv v16, v16
+  vaeskf1.vi v0, v16, 20
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vaeskf1.vi v16, v16, 3
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  li t5, 4920
+  add t5, t2, t5
+  vl8re8.v v0, (t5)
+  vsm3c.vi v16, v0, 3
+  vsha2ch.vv v24, v8, v8
+  li t5, 2496
+  add t5, t2, t5
+  vl8re16.v v0, (t5)
+  vgmul.vv v0, v0
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vaesem.vs v0, v8
   vse32.v v16, (a6)
   addi a6, a6, 512
   vs8r.v v24, (a6)
   addi a6, a6, 512
-  vaesem.vv v24, v24
-  vs8r.v v24, (a6)
+  vs8r.v v0, (a6)
   addi a6, a6, 512
-  vsetvli t1, zero, e16, m8, tu, mu
-  vror.vi v24, v24, 2
-  vsetvli t1, t0, e32, m8, ta, ma
-  vsha2cl.vv v16, v24, v24
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  li t5, 4432
-  add t5, t2, t5
-  vl8re8.v v16, (t5)
-  vsm4r.vv v16, v16
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vaeskf1.vi v24, v0, 13
-  vaeskf1.vi v0, v8, 8
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vs8r.v v24, (a6)
+  vaesdf.vs v8, v25
+  vaesz.vs v0, v12
+  vs8r.v v8, (a6)
   addi a6, a6, 512
   vs8r.v v0, (a6)
   addi a6, a6, 512
-  vsm4k.vi v0, v8, 5
-  vse32.v v0, (a6)
+  li t5, 3456
+  add t5, t2, t5
+  vl8re16.v v24, (t5)
+  vaesef.vs v24, v13
+  vs8r.v v24, (a6)
   addi a6, a6, 512
-  li t5, 896
+  vaeskf2.vi v24, v16, 29
+  vse32.v v24, (a6)
+  addi a6, a6, 512
+  li t5, 7376
   add t5, t2, t5
   vl8re8.v v24, (t5)
-  vaeskf2.vi v8, v24, 30
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  vaesdm.vv v8, v8
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  li t5, 4240
-  add t5, t2, t5
-  vl8re8.v v8, (t5)
-  vaeskf1.vi v8, v8, 12
-  vse32.v v8, (a6)
-  addi a6, a6, 512
-
-  # e32 m8 vl 0 tu
-  li t5, 5184
-  add t5, t2, t5
-  vl8re32.v v0, (t5)
-  li t5, 4568
-  add t5, t2, t5
-  vl8re32.v v8, (t5)
-  li t5, 3112
-  add t5, t2, t5
-  vl8re32.v v16, (t5)
-  li t5, 4432
-  add t5, t2, t5
-  vl8re8.v v24, (t5)
-  li t0, 0
-  vsetvli t1, t0, e32, m8, tu, mu
-  li t5, 216
-  add t5, t2, t5
-  vl8re8.v v0, (t5)
-  vgmul.vv v0, v0
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vaesz.vs v0, v11
-  vsm4k.vi v8, v8, 10
-  vaesef.vv v24, v24
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
+  vaesdm.vs v24, v4
+  vsm3c.vi v0, v16, 4
   vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vsm3me.vv v24, v16, v24
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vsetvli t1, zero, e64, m8, tu, mu
-  vclmul.vv v24, v24, v0
-  vsetvli t1, t0, e32, m8, tu, mu
-  vsm3c.vi v16, v24, 23
-  vaesdm.vv v0, v0
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vs8r.v v16, (a6)
   addi a6, a6, 512
   vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vaeskf1.vi v16, v16, 4
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  li t5, 952
-  add t5, t2, t5
-  vl1re16.v v2, (t5)
-  vaesdf.vs v16, v2
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vghsh.vv v24, v8, v8
-  vsetvli t1, zero, e64, m8, tu, mu
-  li t5, 6888
-  add t5, t2, t5
-  vle64.v v0, (t5)
-  vsetvli t1, t0, e32, m8, tu, mu
-  vsha2ch.vv v16, v0, v0
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vaesem.vs v16, v7
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vsha2ms.vv v24, v16, v16
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vaesem.vv v24, v24
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vsm4r.vs v24, v19
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vsha2cl.vv v24, v16, v16
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vaeskf2.vi v0, v8, 21
-  li t5, 984
-  add t5, t2, t5
-  vl8re16.v v16, (t5)
-  vaesef.vs v16, v27
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vaesdm.vs v0, v8
-  vs8r.v v16, (a6)
   addi a6, a6, 512
   li t5, 2048
   add t5, t2, t5
-  vl8re8.v v16, (t5)
-  vsm4r.vv v8, v16
+  vl8re8.v v0, (t5)
+  vsm4k.vi v8, v0, 20
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  li t5, 2664
+  add t5, t2, t5
+  vl8re64.v v8, (t5)
+  vaeskf2.vi v8, v8, 22
+  vsm3c.vi v16, v8, 1
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  li t5, 7088
+  add t5, t2, t5
+  vl8re16.v v16, (t5)
+  vsha2ms.vv v0, v24, v16
+  vse32.v v8, (a6)
+  addi a6, a6, 512
+  vsm3me.vv v8, v0, v8
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vsm4k.vi v0, v0, 3
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vaeskf1.vi v8, v0, 18
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  li t5, 7184
+  add t5, t2, t5
+  vl8re8.v v8, (t5)
+  vaeskf2.vi v8, v8, 3
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vsha2cl.vv v8, v24, v16
   vs8r.v v0, (a6)
   addi a6, a6, 512
   vs8r.v v8, (a6)
   addi a6, a6, 512
-  li t5, 6880
+  li t5, 3856
   add t5, t2, t5
-  vl8re64.v v8, (t5)
-  vaesdf.vv v8, v8
+  vl8re8.v v0, (t5)
+  vsm4k.vi v0, v0, 13
+  vse32.v v0, (a6)
+  addi a6, a6, 512
+  li t5, 7064
+  add t5, t2, t5
+  vl8re8.v v8, (t5)
+  vaeskf1.vi v0, v8, 24
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vaesef.vv v0, v0
+  vsetvli t1, zero, e64, m8, tu, mu
+  vror.vi v8, v8, 60
+  vsetvli t1, t0, e32, m8, tu, mu
+  vsm3c.vi v16, v8, 0
+  vse32.v v0, (a6)
+  addi a6, a6, 512
+  vbrev8.v v0, v8
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  li t5, 4368
+  add t5, t2, t5
+  vl1re64.v v24, (t5)
+  vsm4r.vs v16, v24
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vsetvli t1, zero, e64, m8, tu, mu
+  li t5, 520
+  add t5, t2, t5
+  vle64.v v0, (t5)
+  vsetvli t1, t0, e32, m8, tu, mu
+  vaesdm.vv v8, v0
   vs8r.v v8, (a6)
   addi a6, a6, 512
 
-  # e64 m1 vl 8 tu
-  li t5, 5040
+  # e32 m8 vl 76 ta
+  li t5, 6456
   add t5, t2, t5
-  vl8re32.v v0, (t5)
-  li t5, 3504
+  vl8re8.v v0, (t5)
+  li t5, 7592
   add t5, t2, t5
-  vl8re16.v v8, (t5)
-  li t5, 5408
+  vl8re64.v v8, (t5)
+  li t5, 1728
+  add t5, t2, t5
+  vl8re16.v v16, (t5)
+  li t5, 6968
+  add t5, t2, t5
+  vl8re8.v v24, (t5)
+  li t0, 76
+  vsetvli t1, t0, e32, m8, ta, ma
+  vaeskf2.vi v16, v8, 30
+  vsm4k.vi v24, v24, 28
+  vse32.v v16, (a6)
+  addi a6, a6, 512
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  li t5, 4048
   add t5, t2, t5
   vl8re64.v v16, (t5)
-  li t5, 5624
+  vsha2cl.vv v0, v24, v16
+  vsm4k.vi v16, v16, 10
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vsetvli t1, zero, e64, m8, tu, mu
+  li t5, 2864
   add t5, t2, t5
-  vl8re32.v v24, (t5)
+  vle64.v v16, (t5)
+  vsetvli t1, t0, e32, m8, ta, ma
+  vsm4k.vi v24, v16, 31
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vsm4r.vs v8, v28
+  li t5, 2448
+  add t5, t2, t5
+  vl8re8.v v24, (t5)
+  vaesdm.vv v24, v24
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vgmul.vv v24, v16
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vsm4r.vv v24, v24
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vaesem.vs v24, v0
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vaeskf2.vi v24, v8, 8
+  vaeskf1.vi v16, v16, 22
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vsm4k.vi v16, v16, 27
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vaeskf2.vi v0, v8, 4
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vaesem.vs v8, v1
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vaesdf.vv v0, v8
+  vse32.v v0, (a6)
+  addi a6, a6, 512
+  vsha2ms.vv v0, v24, v24
+  vaeskf1.vi v8, v0, 21
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vaesem.vv v8, v8
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vsha2ch.vv v0, v8, v24
+  vghsh.vv v24, v24, v24
+  vaesz.vs v16, v0
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  li t5, 7304
+  add t5, t2, t5
+  vl8re16.v v16, (t5)
+  vaesdm.vs v16, v25
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vaeskf1.vi v8, v24, 6
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vaeskf1.vi v16, v8, 1
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  li t5, 6192
+  add t5, t2, t5
+  vl8re64.v v24, (t5)
+  vaesef.vv v24, v16
+  vse32.v v16, (a6)
+  addi a6, a6, 512
+  li t5, 1000
+  add t5, t2, t5
+  vl8re16.v v16, (t5)
+  vaesdf.vs v16, v28
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vaesef.vs v16, v30
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vaesdm.vs v8, v21
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vaeskf2.vi v0, v0, 7
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vse32.v v0, (a6)
+  addi a6, a6, 512
+
+  # e32 m8 vl 0 tu
+  li t5, 1456
+  add t5, t2, t5
+  vl8re16.v v0, (t5)
+  li t5, 4224
+  add t5, t2, t5
+  vl8re16.v v8, (t5)
+  li t5, 6432
+  add t5, t2, t5
+  vl8re8.v v16, (t5)
+  li t5, 808
+  add t5, t2, t5
+  vl8re16.v v24, (t5)
+  li t0, 0
+  vsetvli t1, t0, e32, m8, tu, mu
+  li t5, 4608
+  add t5, t2, t5
+  vl8re64.v v8, (t5)
+  vsm4r.vv v8, v8
+  vaesdf.vv v24, v24
+  vaesem.vs v0, v31
+  vsm3c.vi v16, v0, 26
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vaesem.vv v24, v8
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vaeskf1.vi v0, v8, 16
+  vgmul.vv v8, v0
+  vaesdf.vs v24, v19
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vaesef.vs v8, v27
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vsm4k.vi v8, v0, 6
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vaesef.vv v8, v16
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vsha2ms.vv v0, v8, v8
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  li t5, 1144
+  add t5, t2, t5
+  vl8re8.v v0, (t5)
+  vaeskf2.vi v16, v0, 12
+  li t5, 3632
+  add t5, t2, t5
+  vl8re64.v v8, (t5)
+  vaesdm.vv v8, v0
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  li t5, 5312
+  add t5, t2, t5
+  vl8re8.v v8, (t5)
+  vsm3me.vv v0, v8, v0
+  vsha2cl.vv v24, v0, v0
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  li t5, 2200
+  add t5, t2, t5
+  vl8re8.v v0, (t5)
+  vaesdm.vs v0, v20
+  vaesz.vs v8, v1
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vsetvli t1, zero, e16, m8, tu, mu
+  vror.vi v24, v24, 7
+  vsetvli t1, t0, e32, m8, tu, mu
+  vsha2ch.vv v16, v8, v24
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  li t5, 5112
+  add t5, t2, t5
+  vl8re8.v v8, (t5)
+  vghsh.vv v16, v8, v16
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vsm4r.vs v24, v19
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+
+  # e64 m1 vl 8 tu
+  li t5, 520
+  add t5, t2, t5
+  vl8re32.v v0, (t5)
+  li t5, 5472
+  add t5, t2, t5
+  vl8re32.v v8, (t5)
+  li t5, 656
+  add t5, t2, t5
+  vl8re16.v v16, (t5)
+  li t5, 88
+  add t5, t2, t5
+  vl8re16.v v24, (t5)
   li t0, 8
   vsetvli t1, t0, e64, m1, tu, mu
-  vsha2ms.vv v12, v19, v26
-  vsha2ms.vv v15, v28, v28
-  li t5, 4264
+  li t5, 1576
   add t5, t2, t5
-  vl1re32.v v5, (t5)
-  vsha2ms.vv v5, v2, v26
-  vsha2ch.vv v23, v8, v11
-  vandn.vv v8, v29, v4
-  vs1r.v v12, (a6)
+  vl1re8.v v25, (t5)
+  vsha2ms.vv v25, v11, v20
+  vsha2ms.vv v0, v20, v30
+  vsha2ms.vv v19, v5, v12
+  vsha2ms.vv v24, v19, v19
+  vsha2cl.vv v8, v10, v30
+  vse64.v v25, (a6)
   addi a6, a6, 64
-  vs1r.v v15, (a6)
-  addi a6, a6, 64
-  vs1r.v v5, (a6)
-  addi a6, a6, 64
-  vs1r.v v23, (a6)
-  addi a6, a6, 64
-  vs1r.v v8, (a6)
-  addi a6, a6, 64
-  vsha2cl.vv v21, v1, v13
-  vs1r.v v21, (a6)
-  addi a6, a6, 64
-  li t5, 3856
-  add t5, t2, t5
-  vl1re8.v v3, (t5)
-  vsha2cl.vv v2, v3, v20
-  li t5, 7064
-  add t5, t2, t5
-  vl1re8.v v17, (t5)
-  vsha2ch.vv v4, v17, v17
-  vs1r.v v4, (a6)
-  addi a6, a6, 64
-  vsha2ch.vv v4, v20, v14
-  vsha2ch.vv v21, v4, v4
-  li t5, 6096
-  add t5, t2, t5
-  vl1re8.v v30, (t5)
-  vsha2ch.vv v19, v30, v1
-  vrol.vv v18, v24, v18
-  vs1r.v v2, (a6)
-  addi a6, a6, 64
-  vs1r.v v4, (a6)
-  addi a6, a6, 64
-  vs1r.v v21, (a6)
+  vs1r.v v0, (a6)
   addi a6, a6, 64
   vse64.v v19, (a6)
   addi a6, a6, 64
-  vs1r.v v18, (a6)
+  vs1r.v v24, (a6)
+  addi a6, a6, 64
+  vs1r.v v8, (a6)
+  addi a6, a6, 64
+  vsetvli t1, zero, e8, m1, tu, mu
+  li t5, 3288
+  add t5, t2, t5
+  vle8.v v11, (t5)
+  vsetvli t1, t0, e64, m1, tu, mu
+  vsha2cl.vv v16, v11, v19
+  vror.vi v22, v12, 10
+  li t5, 4776
+  add t5, t2, t5
+  vl1re8.v v29, (t5)
+  vsha2ch.vv v29, v31, v16
+  li t5, 3072
+  add t5, t2, t5
+  vl1re8.v v14, (t5)
+  vsha2ch.vv v14, v30, v15
+  vsha2cl.vv v5, v9, v14
+  vse64.v v16, (a6)
+  addi a6, a6, 64
+  vse64.v v22, (a6)
+  addi a6, a6, 64
+  vse64.v v29, (a6)
+  addi a6, a6, 64
+  vs1r.v v14, (a6)
+  addi a6, a6, 64
+  vs1r.v v5, (a6)
+  addi a6, a6, 64
+  vsetvli t1, zero, e32, m1, tu, mu
+  vror.vi v17, v17, 1
+  vsetvli t1, t0, e64, m1, tu, mu
+  vsha2ch.vv v10, v17, v17
+  vs1r.v v17, (a6)
+  addi a6, a6, 64
+  vse64.v v10, (a6)
   addi a6, a6, 64
 
   # e64 m1 vl 4 tu
-  li t5, 664
+  li t5, 1816
   add t5, t2, t5
-  vl8re32.v v0, (t5)
-  li t5, 5872
+  vl8re8.v v0, (t5)
+  li t5, 2984
   add t5, t2, t5
-  vl8re16.v v8, (t5)
-  li t5, 6008
+  vl8re8.v v8, (t5)
+  li t5, 2904
   add t5, t2, t5
   vl8re8.v v16, (t5)
-  li t5, 32
+  li t5, 264
   add t5, t2, t5
   vl8re8.v v24, (t5)
   li t0, 4
   vsetvli t1, t0, e64, m1, tu, mu
-  vsha2ch.vv v1, v0, v19
-  vsha2ms.vv v15, v22, v4
-  vsha2ms.vv v12, v21, v21
-  vsha2cl.vv v8, v11, v26
-  vse64.v v1, (a6)
-  addi a6, a6, 64
-  vs1r.v v15, (a6)
-  addi a6, a6, 64
+  vsha2cl.vv v12, v8, v21
+  li t5, 7872
+  add t5, t2, t5
+  vl1re16.v v17, (t5)
+  vsha2ch.vv v31, v6, v17
+  vrev8.v v29, v4
+  vsha2cl.vv v30, v26, v31
+  vandn.vv v25, v9, v1
   vs1r.v v12, (a6)
   addi a6, a6, 64
-  vs1r.v v8, (a6)
-  addi a6, a6, 64
-  vsha2cl.vv v5, v2, v31
-  vs1r.v v5, (a6)
-  addi a6, a6, 64
-  vsha2ms.vv v19, v31, v31
-  vsetvli t1, zero, e16, m1, tu, mu
-  vrev8.v v2, v2
-  vsetvli t1, t0, e64, m1, tu, mu
-  vsha2ch.vv v27, v15, v2
-  vbrev8.v v29, v1
-  vs1r.v v19, (a6)
-  addi a6, a6, 64
-  vsetvli t1, zero, e8, m1, tu, mu
-  vror.vi v28, v28, 7
-  vsetvli t1, t0, e64, m1, tu, mu
-  vsha2cl.vv v19, v28, v28
-  li t5, 7232
-  add t5, t2, t5
-  vl1re16.v v18, (t5)
-  vsha2cl.vv v18, v1, v15
-  vs1r.v v28, (a6)
-  addi a6, a6, 64
-  vsha2ch.vv v28, v31, v31
-  vs1r.v v2, (a6)
-  addi a6, a6, 64
-  vs1r.v v27, (a6)
+  vs1r.v v31, (a6)
   addi a6, a6, 64
   vs1r.v v29, (a6)
   addi a6, a6, 64
+  vs1r.v v30, (a6)
+  addi a6, a6, 64
+  vs1r.v v25, (a6)
+  addi a6, a6, 64
+  vsha2cl.vv v16, v4, v4
+  li t5, 6312
+  add t5, t2, t5
+  vl1re8.v v19, (t5)
+  vsha2ms.vv v19, v17, v29
+  vsha2ms.vv v7, v14, v19
+  vsha2ch.vv v20, v31, v31
+  vsha2cl.vv v17, v11, v11
+  li t5, 72
+  add t5, t2, t5
+  vl1re32.v v22, (t5)
+  vsha2cl.vv v22, v31, v20
+  vs1r.v v16, (a6)
+  addi a6, a6, 64
   vs1r.v v19, (a6)
   addi a6, a6, 64
-  vs1r.v v18, (a6)
+  vs1r.v v7, (a6)
   addi a6, a6, 64
-  vs1r.v v28, (a6)
+  vs1r.v v20, (a6)
+  addi a6, a6, 64
+  vs1r.v v17, (a6)
+  addi a6, a6, 64
+  vs1r.v v22, (a6)
+  addi a6, a6, 64
+  vsha2ch.vv v2, v25, v21
+  vs1r.v v2, (a6)
   addi a6, a6, 64
 
   # e64 m1 vl 0 tu
-  li t5, 2776
+  li t5, 6056
   add t5, t2, t5
-  vl8re16.v v0, (t5)
-  li t5, 3872
+  vl8re32.v v0, (t5)
+  li t5, 2432
   add t5, t2, t5
-  vl8re64.v v8, (t5)
-  li t5, 1840
+  vl8re16.v v8, (t5)
+  li t5, 3208
   add t5, t2, t5
-  vl8re8.v v16, (t5)
-  li t5, 7488
+  vl8re64.v v16, (t5)
+  li t5, 5824
   add t5, t2, t5
   vl8re32.v v24, (t5)
   li t0, 0
   vsetvli t1, t0, e64, m1, tu, mu
-  vsha2ms.vv v2, v27, v27
-  vsha2ch.vv v11, v25, v6
-  li t5, 4032
+  vsetvli t1, zero, e16, m1, tu, mu
+  li t5, 576
   add t5, t2, t5
-  vl1re8.v v1, (t5)
-  vsha2cl.vv v10, v1, v7
+  vle16.v v17, (t5)
+  vsetvli t1, t0, e64, m1, tu, mu
+  vsha2ch.vv v9, v5, v17
+  vs1r.v v9, (a6)
+  addi a6, a6, 64
+  vsha2ms.vv v6, v13, v9
+  vs1r.v v6, (a6)
+  addi a6, a6, 64
+  vsha2cl.vv v2, v19, v4
   vs1r.v v2, (a6)
-  addi a6, a6, 64
-  vs1r.v v11, (a6)
-  addi a6, a6, 64
-  vs1r.v v10, (a6)
   addi a6, a6, 64
 
   # e64 m2 vl 16 tu
-  li t5, 904
-  add t5, t2, t5
-  vl8re16.v v0, (t5)
-  li t5, 4384
-  add t5, t2, t5
-  vl8re8.v v8, (t5)
-  li t5, 3464
-  add t5, t2, t5
-  vl8re64.v v16, (t5)
-  li t5, 144
-  add t5, t2, t5
-  vl8re16.v v24, (t5)
-  li t0, 16
-  vsetvli t1, t0, e64, m2, tu, mu
-  vsha2cl.vv v16, v4, v18
-  vbrev8.v v18, v24
-  vsetvli t1, zero, e8, m2, tu, mu
-  li t5, 5224
-  add t5, t2, t5
-  vle8.v v22, (t5)
-  vsetvli t1, t0, e64, m2, tu, mu
-  vsha2cl.vv v26, v0, v22
-  vsetvli t1, zero, e16, m2, tu, mu
-  vror.vi v20, v20, 8
-  vsetvli t1, t0, e64, m2, tu, mu
-  vsha2ch.vv v22, v20, v24
-  vs2r.v v26, (a6)
-  addi a6, a6, 128
-  vsha2ms.vv v26, v20, v22
-  vse64.v v16, (a6)
-  addi a6, a6, 128
-  vsetvli t1, zero, e32, m2, tu, mu
-  vrev8.v v16, v16
-  vsetvli t1, t0, e64, m2, tu, mu
-  vsha2ch.vv v12, v16, v16
-  vsha2ms.vv v6, v14, v20
-  vs2r.v v16, (a6)
-  addi a6, a6, 128
-  vsha2ms.vv v16, v30, v28
-  vs2r.v v18, (a6)
-  addi a6, a6, 128
-  vs2r.v v20, (a6)
-  addi a6, a6, 128
-  vs2r.v v22, (a6)
-  addi a6, a6, 128
-  vse64.v v26, (a6)
-  addi a6, a6, 128
-  vs2r.v v12, (a6)
-  addi a6, a6, 128
-  vs2r.v v6, (a6)
-  addi a6, a6, 128
-  vs2r.v v16, (a6)
-  addi a6, a6, 128
-  vsha2cl.vv v2, v4, v20
-  vsha2ms.vv v8, v0, v6
-  vsha2cl.vv v26, v12, v0
-  vs2r.v v2, (a6)
-  addi a6, a6, 128
-  vs2r.v v8, (a6)
-  addi a6, a6, 128
-  vse64.v v26, (a6)
-  addi a6, a6, 128
-
-  # e64 m2 vl 12 tu
-  li t5, 5240
+  li t5, 5872
   add t5, t2, t5
   vl8re8.v v0, (t5)
-  li t5, 7280
+  li t5, 2536
   add t5, t2, t5
   vl8re8.v v8, (t5)
-  li t5, 1552
+  li t5, 6976
   add t5, t2, t5
-  vl8re16.v v16, (t5)
-  li t5, 6344
+  vl8re64.v v16, (t5)
+  li t5, 7496
   add t5, t2, t5
-  vl8re32.v v24, (t5)
-  li t0, 12
+  vl8re8.v v24, (t5)
+  li t0, 16
   vsetvli t1, t0, e64, m2, tu, mu
-  vsha2ms.vv v20, v18, v18
-  vs2r.v v20, (a6)
-  addi a6, a6, 128
-  vsha2cl.vv v22, v24, v8
-  li t5, 7128
+  li t5, 2072
   add t5, t2, t5
-  vl2re8.v v30, (t5)
-  vsha2cl.vv v12, v30, v30
-  li t5, 1848
-  add t5, t2, t5
-  vl2re8.v v18, (t5)
-  vsha2ms.vv v30, v18, v16
-  vsha2cl.vv v10, v6, v16
-  vsha2cl.vv v16, v8, v8
-  vs2r.v v10, (a6)
-  addi a6, a6, 128
-  vsha2ch.vv v10, v18, v20
+  vl2re8.v v14, (t5)
+  vsha2ch.vv v22, v10, v14
+  vsha2ch.vv v12, v28, v28
   vs2r.v v22, (a6)
   addi a6, a6, 128
+  vsha2ch.vv v22, v14, v14
   vs2r.v v12, (a6)
+  addi a6, a6, 128
+  vs2r.v v22, (a6)
+  addi a6, a6, 128
+  vsha2cl.vv v24, v22, v16
+  vs2r.v v24, (a6)
+  addi a6, a6, 128
+  vrol.vv v24, v24, v20
+  vsha2cl.vv v0, v4, v4
+  vs2r.v v24, (a6)
+  addi a6, a6, 128
+  vs2r.v v0, (a6)
+  addi a6, a6, 128
+  vsetvli t1, zero, e8, m2, tu, mu
+  li t5, 3392
+  add t5, t2, t5
+  vle8.v v0, (t5)
+  vsetvli t1, t0, e64, m2, tu, mu
+  vsha2cl.vv v28, v26, v0
+  vsha2cl.vv v0, v4, v28
+  vandn.vv v16, v6, v8
+  vsha2ms.vv v22, v6, v6
+  vsha2ms.vv v30, v8, v6
+  vs2r.v v28, (a6)
+  addi a6, a6, 128
+  vs2r.v v0, (a6)
+  addi a6, a6, 128
+  vs2r.v v16, (a6)
+  addi a6, a6, 128
+  vs2r.v v22, (a6)
   addi a6, a6, 128
   vs2r.v v30, (a6)
   addi a6, a6, 128
-  vs2r.v v16, (a6)
-  addi a6, a6, 128
-  vse64.v v10, (a6)
-  addi a6, a6, 128
-  vsha2ms.vv v28, v4, v4
-  vsha2ch.vv v24, v10, v10
+  vsha2ms.vv v28, v30, v10
   vs2r.v v28, (a6)
   addi a6, a6, 128
-  vs2r.v v24, (a6)
+
+  # e64 m2 vl 12 tu
+  li t5, 944
+  add t5, t2, t5
+  vl8re32.v v0, (t5)
+  li t5, 136
+  add t5, t2, t5
+  vl8re64.v v8, (t5)
+  li t5, 3440
+  add t5, t2, t5
+  vl8re8.v v16, (t5)
+  li t5, 48
+  add t5, t2, t5
+  vl8re8.v v24, (t5)
+  li t0, 12
+  vsetvli t1, t0, e64, m2, tu, mu
+  vsha2ch.vv v20, v26, v16
+  li t5, 4368
+  add t5, t2, t5
+  vl2re8.v v22, (t5)
+  vsha2ch.vv v16, v20, v22
+  vsha2cl.vv v2, v30, v30
+  vs2r.v v20, (a6)
   addi a6, a6, 128
-  vsha2ch.vv v6, v28, v12
-  vrol.vv v2, v20, v22
-  vs2r.v v6, (a6)
+  vs2r.v v16, (a6)
+  addi a6, a6, 128
+  vs2r.v v2, (a6)
+  addi a6, a6, 128
+  vsha2ms.vv v14, v8, v8
+  vsha2ch.vv v4, v30, v8
+  vs2r.v v4, (a6)
+  addi a6, a6, 128
+  vsha2ch.vv v4, v2, v18
+  vs2r.v v14, (a6)
+  addi a6, a6, 128
+  vs2r.v v4, (a6)
+  addi a6, a6, 128
+  li t5, 2568
+  add t5, t2, t5
+  vl2re8.v v6, (t5)
+  vsha2ch.vv v6, v14, v8
+  vsha2ms.vv v22, v6, v24
+  vse64.v v22, (a6)
+  addi a6, a6, 128
+  vsha2ch.vv v22, v0, v26
+  vsetvli t1, zero, e32, m2, tu, mu
+  li t5, 7904
+  add t5, t2, t5
+  vle32.v v28, (t5)
+  vsetvli t1, t0, e64, m2, tu, mu
+  vsha2ch.vv v2, v28, v20
+  vse64.v v6, (a6)
+  addi a6, a6, 128
+  vs2r.v v22, (a6)
   addi a6, a6, 128
   vs2r.v v2, (a6)
   addi a6, a6, 128
 
   # e64 m2 vl 0 tu
-  li t5, 6336
+  li t5, 856
   add t5, t2, t5
-  vl8re8.v v0, (t5)
-  li t5, 4584
+  vl8re16.v v0, (t5)
+  li t5, 4088
   add t5, t2, t5
-  vl8re8.v v8, (t5)
-  li t5, 4784
+  vl8re32.v v8, (t5)
+  li t5, 784
   add t5, t2, t5
-  vl8re32.v v16, (t5)
-  li t5, 3808
+  vl8re64.v v16, (t5)
+  li t5, 6344
   add t5, t2, t5
-  vl8re16.v v24, (t5)
+  vl8re8.v v24, (t5)
   li t0, 0
   vsetvli t1, t0, e64, m2, tu, mu
-  li t5, 7024
+  vsha2cl.vv v26, v8, v22
+  vsha2ms.vv v22, v16, v26
+  li t5, 6024
   add t5, t2, t5
-  vl2re8.v v16, (t5)
-  vsha2ms.vv v16, v14, v14
-  vsha2ch.vv v22, v6, v20
-  vsha2cl.vv v8, v14, v14
-  vs2r.v v16, (a6)
+  vl2re16.v v10, (t5)
+  vsha2ch.vv v14, v10, v10
+  vs2r.v v26, (a6)
   addi a6, a6, 128
   vs2r.v v22, (a6)
   addi a6, a6, 128
-  vs2r.v v8, (a6)
+  vs2r.v v14, (a6)
   addi a6, a6, 128
 
   # e64 m4 vl 32 tu
-  li t5, 3640
+  li t5, 6752
   add t5, t2, t5
-  vl8re16.v v0, (t5)
-  li t5, 7560
+  vl8re32.v v0, (t5)
+  li t5, 5424
   add t5, t2, t5
-  vl8re16.v v8, (t5)
-  li t5, 3048
+  vl8re64.v v8, (t5)
+  li t5, 4808
   add t5, t2, t5
   vl8re32.v v16, (t5)
-  li t5, 7024
+  li t5, 4424
   add t5, t2, t5
   vl8re16.v v24, (t5)
   li t0, 32
   vsetvli t1, t0, e64, m4, tu, mu
-  vsha2ch.vv v0, v20, v4
-  vs4r.v v0, (a6)
-  addi a6, a6, 256
-  vsetvli t1, zero, e32, m4, tu, mu
-  vror.vi v12, v12, 25
-  vsetvli t1, t0, e64, m4, tu, mu
-  vsha2ms.vv v4, v12, v20
-  vs4r.v v12, (a6)
-  addi a6, a6, 256
-  vs4r.v v4, (a6)
-  addi a6, a6, 256
-  vsha2ms.vv v8, v4, v24
-  li t5, 2648
-  add t5, t2, t5
-  vl4re8.v v12, (t5)
-  vsha2cl.vv v16, v12, v12
-  vs4r.v v16, (a6)
-  addi a6, a6, 256
-  vsha2cl.vv v16, v4, v4
-  vsha2cl.vv v24, v16, v0
-  vsha2cl.vv v20, v0, v0
-  vsha2cl.vv v0, v16, v8
-  vse64.v v8, (a6)
-  addi a6, a6, 256
-  vs4r.v v16, (a6)
-  addi a6, a6, 256
-  vs4r.v v24, (a6)
-  addi a6, a6, 256
-  vs4r.v v20, (a6)
-  addi a6, a6, 256
-  vs4r.v v0, (a6)
-  addi a6, a6, 256
-  vsha2ms.vv v20, v12, v8
-  li t5, 4776
-  add t5, t2, t5
-  vl4re8.v v28, (t5)
-  vsha2ch.vv v28, v8, v12
-  vs4r.v v20, (a6)
-  addi a6, a6, 256
-  vs4r.v v28, (a6)
-  addi a6, a6, 256
-
-  # e64 m4 vl 16 tu
-  li t5, 1936
-  add t5, t2, t5
-  vl8re64.v v0, (t5)
-  li t5, 4480
-  add t5, t2, t5
-  vl8re32.v v8, (t5)
-  li t5, 4184
-  add t5, t2, t5
-  vl8re8.v v16, (t5)
-  li t5, 1976
-  add t5, t2, t5
-  vl8re64.v v24, (t5)
-  li t0, 16
-  vsetvli t1, t0, e64, m4, tu, mu
-  vsha2ms.vv v24, v12, v8
-  li t5, 2056
+  li t5, 4072
   add t5, t2, t5
   vl4re8.v v20, (t5)
-  vsha2ms.vv v20, v24, v8
-  vrev8.v v12, v0
-  vsha2cl.vv v4, v0, v0
-  vs4r.v v4, (a6)
+  vsha2ms.vv v8, v20, v0
+  vs4r.v v8, (a6)
+  addi a6, a6, 256
+  vsha2ms.vv v8, v12, v12
+  vsetvli t1, zero, e8, m4, tu, mu
+  vbrev8.v v28, v28
+  vsetvli t1, t0, e64, m4, tu, mu
+  vsha2ch.vv v24, v0, v28
+  vs4r.v v8, (a6)
+  addi a6, a6, 256
+  vs4r.v v28, (a6)
+  addi a6, a6, 256
+  vs4r.v v24, (a6)
+  addi a6, a6, 256
+  vsetvli t1, zero, e32, m4, tu, mu
+  vror.vi v28, v28, 22
+  vsetvli t1, t0, e64, m4, tu, mu
+  vsha2ch.vv v8, v28, v28
+  vs4r.v v28, (a6)
+  addi a6, a6, 256
+  vsha2cl.vv v28, v8, v24
+  vrev8.v v12, v4
+  vs4r.v v28, (a6)
+  addi a6, a6, 256
+  li t5, 744
+  add t5, t2, t5
+  vl4re8.v v28, (t5)
+  vsha2ch.vv v0, v28, v28
+  vsha2cl.vv v16, v12, v28
+  vsha2ch.vv v4, v0, v0
+  vsetvli t1, zero, e32, m4, tu, mu
+  vrev8.v v28, v28
+  vsetvli t1, t0, e64, m4, tu, mu
+  vsha2cl.vv v20, v28, v16
+  vs4r.v v0, (a6)
+  addi a6, a6, 256
+  vsha2ms.vv v0, v24, v8
+  vs4r.v v8, (a6)
   addi a6, a6, 256
   vs4r.v v12, (a6)
   addi a6, a6, 256
-  vsetvli t1, zero, e16, m4, tu, mu
-  li t5, 320
-  add t5, t2, t5
-  vle16.v v12, (t5)
-  vsetvli t1, t0, e64, m4, tu, mu
-  vsha2ms.vv v4, v12, v28
-  vse64.v v20, (a6)
-  addi a6, a6, 256
-  vsha2ch.vv v20, v8, v28
-  vs4r.v v24, (a6)
+  vs4r.v v16, (a6)
   addi a6, a6, 256
   vs4r.v v4, (a6)
   addi a6, a6, 256
-  vs4r.v v20, (a6)
-  addi a6, a6, 256
-  vsha2ms.vv v16, v0, v0
-  vs4r.v v16, (a6)
-  addi a6, a6, 256
-  li t5, 4064
-  add t5, t2, t5
-  vl4re8.v v16, (t5)
-  vsha2ch.vv v28, v24, v16
-  vsha2cl.vv v0, v28, v24
-  vsha2ch.vv v4, v20, v28
-  li t5, 4464
-  add t5, t2, t5
-  vl4re8.v v12, (t5)
-  vsha2ch.vv v12, v4, v28
   vs4r.v v28, (a6)
+  addi a6, a6, 256
+  vs4r.v v20, (a6)
   addi a6, a6, 256
   vs4r.v v0, (a6)
   addi a6, a6, 256
-  vs4r.v v4, (a6)
-  addi a6, a6, 256
-  vs4r.v v12, (a6)
-  addi a6, a6, 256
 
-  # e64 m4 vl 28 tu
-  li t5, 5056
+  # e64 m4 vl 8 tu
+  li t5, 6272
   add t5, t2, t5
-  vl8re8.v v0, (t5)
-  li t5, 2600
+  vl8re32.v v0, (t5)
+  li t5, 7304
   add t5, t2, t5
-  vl8re8.v v8, (t5)
-  li t5, 4360
+  vl8re64.v v8, (t5)
+  li t5, 3056
   add t5, t2, t5
-  vl8re16.v v16, (t5)
-  li t5, 7000
+  vl8re8.v v16, (t5)
+  li t5, 7632
   add t5, t2, t5
-  vl8re64.v v24, (t5)
-  li t0, 28
+  vl8re16.v v24, (t5)
+  li t0, 8
   vsetvli t1, t0, e64, m4, tu, mu
-  vsha2cl.vv v4, v20, v28
-  vsha2ch.vv v20, v4, v4
-  vs4r.v v20, (a6)
-  addi a6, a6, 256
-  li t5, 4128
+  vsha2ch.vv v28, v8, v4
+  li t5, 5680
   add t5, t2, t5
-  vl4re16.v v20, (t5)
-  vsha2ms.vv v20, v24, v24
-  vs4r.v v20, (a6)
+  vl4re8.v v16, (t5)
+  vsha2ch.vv v16, v20, v24
+  vs4r.v v16, (a6)
   addi a6, a6, 256
-  vsha2cl.vv v20, v8, v16
-  vs4r.v v4, (a6)
-  addi a6, a6, 256
-  vsha2ms.vv v4, v8, v8
-  vs4r.v v20, (a6)
-  addi a6, a6, 256
-  vs4r.v v4, (a6)
-  addi a6, a6, 256
-  li t5, 56
+  vsha2ms.vv v16, v20, v20
+  vsha2ms.vv v0, v8, v8
+  li t5, 1672
   add t5, t2, t5
-  vl4re16.v v4, (t5)
-  vsha2ch.vv v20, v4, v0
-  vsha2cl.vv v0, v16, v4
-  vs4r.v v20, (a6)
+  vl4re8.v v20, (t5)
+  vsha2ch.vv v4, v20, v0
+  vs4r.v v28, (a6)
+  addi a6, a6, 256
+  vs4r.v v16, (a6)
   addi a6, a6, 256
   vse64.v v0, (a6)
   addi a6, a6, 256
-  vsha2cl.vv v4, v24, v24
-  vrol.vv v24, v4, v16
-  vse64.v v4, (a6)
+  vs4r.v v4, (a6)
+  addi a6, a6, 256
+  vsetvli t1, zero, e32, m4, tu, mu
+  vror.vi v4, v4, 10
+  vsetvli t1, t0, e64, m4, tu, mu
+  vsha2cl.vv v16, v4, v8
+  vsha2cl.vv v8, v16, v0
+  vs4r.v v4, (a6)
+  addi a6, a6, 256
+  vs4r.v v16, (a6)
+  addi a6, a6, 256
+  vs4r.v v8, (a6)
+  addi a6, a6, 256
+  vsha2ch.vv v8, v12, v16
+  vsha2ch.vv v4, v8, v24
+  vs4r.v v4, (a6)
+  addi a6, a6, 256
+  vsha2cl.vv v4, v8, v8
+  vs4r.v v8, (a6)
+  addi a6, a6, 256
+  vs4r.v v4, (a6)
+  addi a6, a6, 256
+
+  # e64 m4 vl 20 tu
+  li t5, 3592
+  add t5, t2, t5
+  vl8re64.v v0, (t5)
+  li t5, 1728
+  add t5, t2, t5
+  vl8re8.v v8, (t5)
+  li t5, 7672
+  add t5, t2, t5
+  vl8re64.v v16, (t5)
+  li t5, 1512
+  add t5, t2, t5
+  vl8re16.v v24, (t5)
+  li t0, 20
+  vsetvli t1, t0, e64, m4, tu, mu
+  li t5, 6232
+  add t5, t2, t5
+  vl4re16.v v24, (t5)
+  vsha2ch.vv v8, v20, v24
+  vs4r.v v8, (a6)
+  addi a6, a6, 256
+  vsha2ms.vv v28, v4, v0
+  vs4r.v v28, (a6)
+  addi a6, a6, 256
+  vsha2ms.vv v28, v4, v4
+  vsha2ms.vv v16, v28, v24
+  vs4r.v v16, (a6)
+  addi a6, a6, 256
+  li t5, 4800
+  add t5, t2, t5
+  vl4re32.v v16, (t5)
+  vsha2cl.vv v24, v16, v16
+  vsha2ch.vv v16, v0, v4
+  vse64.v v24, (a6)
+  addi a6, a6, 256
+  vsha2ms.vv v24, v16, v8
+  vs4r.v v16, (a6)
+  addi a6, a6, 256
+  vse64.v v24, (a6)
+  addi a6, a6, 256
+  vsetvli t1, zero, e32, m4, tu, mu
+  vrev8.v v24, v24
+  vsetvli t1, t0, e64, m4, tu, mu
+  vsha2cl.vv v16, v8, v24
+  vs4r.v v16, (a6)
+  addi a6, a6, 256
+  vsetvli t1, zero, e16, m4, tu, mu
+  li t5, 3656
+  add t5, t2, t5
+  vle16.v v16, (t5)
+  vsetvli t1, t0, e64, m4, tu, mu
+  vsha2ch.vv v0, v16, v4
+  vsha2ch.vv v8, v20, v28
+  vs4r.v v28, (a6)
   addi a6, a6, 256
   vs4r.v v24, (a6)
   addi a6, a6, 256
-  vsha2ch.vv v20, v12, v12
-  vsetvli t1, zero, e8, m4, tu, mu
-  vror.vi v0, v0, 7
-  vsetvli t1, t0, e64, m4, tu, mu
-  vsha2cl.vv v12, v8, v0
-  vs4r.v v20, (a6)
-  addi a6, a6, 256
   vs4r.v v0, (a6)
   addi a6, a6, 256
-  vs4r.v v12, (a6)
+  vs4r.v v8, (a6)
   addi a6, a6, 256
 
   # e64 m4 vl 0 tu
-  li t5, 1416
+  li t5, 176
   add t5, t2, t5
   vl8re16.v v0, (t5)
-  li t5, 1912
+  li t5, 5440
   add t5, t2, t5
   vl8re32.v v8, (t5)
-  li t5, 6592
+  li t5, 552
   add t5, t2, t5
-  vl8re16.v v16, (t5)
-  li t5, 4496
+  vl8re32.v v16, (t5)
+  li t5, 2856
   add t5, t2, t5
   vl8re32.v v24, (t5)
   li t0, 0
   vsetvli t1, t0, e64, m4, tu, mu
-  vsha2ch.vv v24, v16, v4
-  vsha2cl.vv v16, v4, v4
-  vs4r.v v24, (a6)
+  vsha2ch.vv v12, v4, v28
+  vs4r.v v12, (a6)
   addi a6, a6, 256
-  vs4r.v v16, (a6)
-  addi a6, a6, 256
-  li t5, 288
+  li t5, 3504
   add t5, t2, t5
-  vl4re8.v v20, (t5)
-  vsha2ms.vv v24, v20, v20
-  vs4r.v v24, (a6)
+  vl4re32.v v12, (t5)
+  vsha2cl.vv v20, v12, v12
+  vsha2ms.vv v8, v0, v0
+  vs4r.v v20, (a6)
+  addi a6, a6, 256
+  vs4r.v v8, (a6)
   addi a6, a6, 256
 
   # e64 m8 vl 64 tu
-  li t5, 7416
-  add t5, t2, t5
-  vl8re8.v v0, (t5)
-  li t5, 5040
-  add t5, t2, t5
-  vl8re16.v v8, (t5)
-  li t5, 3672
-  add t5, t2, t5
-  vl8re8.v v16, (t5)
-  li t5, 2056
-  add t5, t2, t5
-  vl8re64.v v24, (t5)
-  li t0, 64
-  vsetvli t1, t0, e64, m8, tu, mu
-  vsetvli t1, zero, e32, m8, tu, mu
-  vror.vi v0, v0, 6
-  vsetvli t1, t0, e64, m8, tu, mu
-  vsha2ch.vv v8, v0, v24
-  li t5, 2048
-  add t5, t2, t5
-  vl8re32.v v16, (t5)
-  vsha2ms.vv v16, v8, v24
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
   li t5, 5368
   add t5, t2, t5
-  vl8re8.v v24, (t5)
-  vsha2ch.vv v8, v24, v16
-  li t5, 48
+  vl8re16.v v0, (t5)
+  li t5, 5256
   add t5, t2, t5
-  vl8re8.v v24, (t5)
-  vsha2cl.vv v16, v24, v24
-  vsha2ms.vv v24, v8, v8
+  vl8re64.v v8, (t5)
+  li t5, 4728
+  add t5, t2, t5
+  vl8re16.v v16, (t5)
+  li t5, 5616
+  add t5, t2, t5
+  vl8re16.v v24, (t5)
+  li t0, 64
+  vsetvli t1, t0, e64, m8, tu, mu
+  li t5, 1968
+  add t5, t2, t5
+  vl8re8.v v8, (t5)
+  vsha2cl.vv v8, v24, v24
+  vsha2cl.vv v0, v16, v8
+  vsha2ms.vv v24, v8, v0
   vs8r.v v24, (a6)
   addi a6, a6, 512
-  vsha2ch.vv v24, v8, v8
-  li t5, 1120
+  vsha2ms.vv v24, v0, v8
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vandn.vv v24, v8, v0
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  li t5, 6744
+  add t5, t2, t5
+  vl8re32.v v24, (t5)
+  vsha2ms.vv v24, v8, v0
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vsetvli t1, zero, e32, m8, tu, mu
+  vror.vi v0, v0, 5
+  vsetvli t1, t0, e64, m8, tu, mu
+  vsha2cl.vv v24, v0, v16
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  vs8r.v v24, (a6)
+  addi a6, a6, 512
+  vsha2cl.vv v16, v24, v24
+  li t5, 2080
   add t5, t2, t5
   vl8re16.v v0, (t5)
-  vsha2ch.vv v0, v8, v8
-  vs8r.v v24, (a6)
-  addi a6, a6, 512
-  vandn.vv v24, v0, v24
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vsha2cl.vv v0, v8, v24
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
   vsha2ms.vv v0, v24, v24
-  vse64.v v8, (a6)
-  addi a6, a6, 512
-  vsha2cl.vv v8, v16, v16
   vs8r.v v16, (a6)
   addi a6, a6, 512
-  vs8r.v v24, (a6)
+  vandn.vv v16, v16, v24
+  vsha2cl.vv v8, v16, v24
+  vs8r.v v16, (a6)
   addi a6, a6, 512
+  li t5, 3864
+  add t5, t2, t5
+  vl8re8.v v24, (t5)
+  vsha2ch.vv v16, v8, v24
   vs8r.v v0, (a6)
   addi a6, a6, 512
   vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vs8r.v v16, (a6)
   addi a6, a6, 512
 
   # e64 m8 vl 24 tu
-  li t5, 3032
+  li t5, 2208
   add t5, t2, t5
-  vl8re8.v v0, (t5)
-  li t5, 2848
+  vl8re16.v v0, (t5)
+  li t5, 2856
   add t5, t2, t5
-  vl8re16.v v8, (t5)
-  li t5, 1912
+  vl8re32.v v8, (t5)
+  li t5, 2664
   add t5, t2, t5
   vl8re8.v v16, (t5)
-  li t5, 2464
+  li t5, 3560
   add t5, t2, t5
-  vl8re16.v v24, (t5)
+  vl8re64.v v24, (t5)
   li t0, 24
   vsetvli t1, t0, e64, m8, tu, mu
-  vsha2ms.vv v0, v16, v24
-  vandn.vv v8, v8, v8
-  vs8r.v v0, (a6)
-  addi a6, a6, 512
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  vsha2ch.vv v24, v8, v8
-  vsha2cl.vv v16, v8, v0
-  vse64.v v24, (a6)
-  addi a6, a6, 512
+  vsha2cl.vv v24, v16, v8
+  vsha2ms.vv v0, v16, v16
+  vsha2cl.vv v16, v24, v0
   vs8r.v v16, (a6)
   addi a6, a6, 512
-  vsha2ms.vv v0, v24, v8
-  vsha2ch.vv v16, v24, v24
-  vsha2cl.vv v8, v0, v24
+  vsha2ms.vv v16, v24, v0
+  vsha2ch.vv v8, v0, v0
   vs8r.v v0, (a6)
   addi a6, a6, 512
-  vs8r.v v16, (a6)
+  vsha2cl.vv v0, v16, v16
+  vs8r.v v0, (a6)
   addi a6, a6, 512
-  vs8r.v v8, (a6)
+  vs8r.v v24, (a6)
   addi a6, a6, 512
-  vsha2ch.vv v16, v8, v8
-  vsha2ms.vv v8, v16, v0
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  vse64.v v16, (a6)
-  addi a6, a6, 512
-  li t5, 456
-  add t5, t2, t5
-  vl8re32.v v16, (t5)
-  vsha2cl.vv v8, v16, v16
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-  vsha2ms.vv v8, v0, v24
-  vs8r.v v8, (a6)
-  addi a6, a6, 512
-
-  # e64 m8 vl 28 tu
-  li t5, 5912
-  add t5, t2, t5
-  vl8re16.v v0, (t5)
-  li t5, 2392
-  add t5, t2, t5
-  vl8re8.v v8, (t5)
-  li t5, 1256
-  add t5, t2, t5
-  vl8re64.v v16, (t5)
-  li t5, 4896
+  li t5, 6040
   add t5, t2, t5
   vl8re8.v v24, (t5)
-  li t0, 28
-  vsetvli t1, t0, e64, m8, tu, mu
-  vsha2cl.vv v16, v24, v8
-  li t5, 7200
-  add t5, t2, t5
-  vl8re16.v v0, (t5)
-  vsha2ms.vv v0, v8, v24
-  vror.vi v8, v0, 6
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
+  vsha2ms.vv v0, v24, v24
   vs8r.v v0, (a6)
   addi a6, a6, 512
   vs8r.v v8, (a6)
   addi a6, a6, 512
-  vsha2ch.vv v8, v24, v24
-  vsha2cl.vv v0, v8, v8
-  vsha2cl.vv v24, v0, v8
-  vs8r.v v24, (a6)
+  vsetvli t1, zero, e16, m8, tu, mu
+  li t5, 2448
+  add t5, t2, t5
+  vle16.v v8, (t5)
+  vsetvli t1, t0, e64, m8, tu, mu
+  vsha2ms.vv v0, v8, v8
+  vse64.v v16, (a6)
   addi a6, a6, 512
-  vrev8.v v24, v24
   vs8r.v v0, (a6)
   addi a6, a6, 512
-  vsha2ch.vv v0, v24, v8
+  vsha2cl.vv v16, v24, v0
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vsha2ch.vv v16, v8, v24
+  vse64.v v16, (a6)
+  addi a6, a6, 512
+
+  # e64 m8 vl 60 tu
+  li t5, 2968
+  add t5, t2, t5
+  vl8re32.v v0, (t5)
+  li t5, 7256
+  add t5, t2, t5
+  vl8re8.v v8, (t5)
+  li t5, 1008
+  add t5, t2, t5
+  vl8re8.v v16, (t5)
+  li t5, 6792
+  add t5, t2, t5
+  vl8re8.v v24, (t5)
+  li t0, 60
+  vsetvli t1, t0, e64, m8, tu, mu
+  li t5, 4256
+  add t5, t2, t5
+  vl8re8.v v16, (t5)
+  vsha2ms.vv v24, v0, v16
+  vsha2ch.vv v16, v0, v8
+  vsha2ms.vv v8, v24, v24
   vse64.v v8, (a6)
   addi a6, a6, 512
-  vsha2ms.vv v8, v24, v16
-  vs8r.v v24, (a6)
+  vsha2cl.vv v8, v0, v0
+  vs8r.v v8, (a6)
   addi a6, a6, 512
-  li t5, 5856
+  vsetvli t1, zero, e32, m8, tu, mu
+  li t5, 6152
   add t5, t2, t5
-  vl8re32.v v24, (t5)
-  vsha2ch.vv v24, v8, v8
-  vs8r.v v24, (a6)
+  vle32.v v0, (t5)
+  vsetvli t1, t0, e64, m8, tu, mu
+  vsha2ch.vv v8, v0, v0
+  vs8r.v v8, (a6)
   addi a6, a6, 512
-  li t5, 7168
-  add t5, t2, t5
-  vl8re16.v v24, (t5)
-  vsha2ms.vv v24, v8, v0
-  li t5, 4992
-  add t5, t2, t5
-  vl8re32.v v16, (t5)
-  vsha2ms.vv v16, v0, v0
-  vse64.v v0, (a6)
+  vsha2cl.vv v8, v24, v24
+  vs8r.v v8, (a6)
   addi a6, a6, 512
-  vse64.v v8, (a6)
-  addi a6, a6, 512
+  vrol.vv v8, v8, v24
   vs8r.v v24, (a6)
   addi a6, a6, 512
   vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vse64.v v8, (a6)
+  addi a6, a6, 512
+  vsetvli t1, zero, e8, m8, tu, mu
+  vbrev8.v v8, v8
+  vsetvli t1, t0, e64, m8, tu, mu
+  vsha2cl.vv v0, v8, v8
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vsha2ms.vv v8, v24, v24
+  vs8r.v v0, (a6)
+  addi a6, a6, 512
+  li t5, 2584
+  add t5, t2, t5
+  vl8re8.v v0, (t5)
+  vsha2ms.vv v16, v0, v0
+  vsha2cl.vv v0, v8, v24
+  vs8r.v v8, (a6)
+  addi a6, a6, 512
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  vs8r.v v0, (a6)
   addi a6, a6, 512
 
   # e64 m8 vl 0 tu
-  li t5, 4472
+  li t5, 456
   add t5, t2, t5
-  vl8re32.v v0, (t5)
-  li t5, 2304
+  vl8re16.v v0, (t5)
+  li t5, 7144
   add t5, t2, t5
   vl8re64.v v8, (t5)
-  li t5, 4784
+  li t5, 7456
   add t5, t2, t5
   vl8re64.v v16, (t5)
-  li t5, 6808
-  add t5, t2, t5
-  vl8re8.v v24, (t5)
-  li t0, 0
-  vsetvli t1, t0, e64, m8, tu, mu
-  li t5, 2584
+  li t5, 2960
   add t5, t2, t5
   vl8re32.v v24, (t5)
-  vsha2ch.vv v24, v16, v16
+  li t0, 0
+  vsetvli t1, t0, e64, m8, tu, mu
+  vsha2cl.vv v24, v0, v0
   vs8r.v v24, (a6)
   addi a6, a6, 512
-  li t5, 4952
+  vsha2ch.vv v24, v0, v0
+  li t5, 5736
   add t5, t2, t5
-  vl8re8.v v8, (t5)
-  vsha2cl.vv v24, v8, v8
+  vl8re8.v v0, (t5)
+  vsha2ms.vv v0, v24, v8
   vs8r.v v24, (a6)
   addi a6, a6, 512
-  li t5, 4472
-  add t5, t2, t5
-  vl8re8.v v16, (t5)
-  vsha2ms.vv v24, v16, v8
-  vs8r.v v24, (a6)
+  vs8r.v v0, (a6)
   addi a6, a6, 512
 
   # Key loaded by vl1re8.v just before the round, e32 m4
-  li t5, 6424
+  li t5, 768
   add t5, t2, t5
   vl8re64.v v0, (t5)
-  li t5, 6192
+  li t5, 5080
   add t5, t2, t5
-  vl8re32.v v8, (t5)
-  li t5, 4536
+  vl8re64.v v8, (t5)
+  li t5, 6328
   add t5, t2, t5
-  vl8re16.v v16, (t5)
-  li t5, 1040
+  vl8re64.v v16, (t5)
+  li t5, 6656
   add t5, t2, t5
-  vl8re32.v v24, (t5)
+  vl8re8.v v24, (t5)
   li t0, 64
   vsetvli t1, t0, e32, m4, tu, mu
-  li t5, 1144
+  li t5, 2384
   add t5, t2, t5
-  vl1re8.v v2, (t5)
-  vaesz.vs v16, v2
+  vl1re8.v v9, (t5)
+  vaesz.vs v16, v9
   vs4r.v v16, (a6)
   addi a6, a6, 256
-  li t5, 7600
+  li t5, 3664
   add t5, t2, t5
-  vl1re8.v v31, (t5)
-  vaesem.vs v16, v31
+  vl1re8.v v13, (t5)
+  vaesem.vs v16, v13
   vs4r.v v16, (a6)
   addi a6, a6, 256
-  li t5, 400
+  li t5, 2608
   add t5, t2, t5
-  vl1re8.v v25, (t5)
-  vaesdm.vs v16, v25
+  vl1re8.v v26, (t5)
+  vaesdm.vs v16, v26
   vs4r.v v16, (a6)
   addi a6, a6, 256
-  li t5, 384
+  li t5, 7496
   add t5, t2, t5
-  vl1re8.v v3, (t5)
-  vaesef.vs v16, v3
-  vse32.v v16, (a6)
-  addi a6, a6, 256
-  li t5, 6056
-  add t5, t2, t5
-  vl1re8.v v3, (t5)
-  vaesdf.vs v16, v3
+  vl1re8.v v11, (t5)
+  vaesef.vs v16, v11
   vs4r.v v16, (a6)
   addi a6, a6, 256
-  li t5, 7480
+  li t5, 3432
   add t5, t2, t5
-  vl1re8.v v10, (t5)
-  vsm4r.vs v16, v10
+  vl1re8.v v1, (t5)
+  vaesdf.vs v16, v1
+  vs4r.v v16, (a6)
+  addi a6, a6, 256
+  li t5, 2168
+  add t5, t2, t5
+  vl1re8.v v5, (t5)
+  vsm4r.vs v16, v5
   vs4r.v v16, (a6)
   addi a6, a6, 256
 
   # Key loaded by vl1re8.v just before the round, e32 m8
-  li t5, 5560
+  li t5, 7048
   add t5, t2, t5
   vl8re16.v v0, (t5)
-  li t5, 4208
+  li t5, 4904
   add t5, t2, t5
-  vl8re16.v v8, (t5)
-  li t5, 3776
+  vl8re8.v v8, (t5)
+  li t5, 4008
   add t5, t2, t5
-  vl8re32.v v16, (t5)
-  li t5, 5048
+  vl8re64.v v16, (t5)
+  li t5, 1608
   add t5, t2, t5
-  vl8re32.v v24, (t5)
+  vl8re16.v v24, (t5)
   li t0, 128
   vsetvli t1, t0, e32, m8, tu, mu
-  li t5, 2960
+  li t5, 7128
   add t5, t2, t5
-  vl1re8.v v14, (t5)
-  vaesz.vs v16, v14
-  vse32.v v16, (a6)
-  addi a6, a6, 512
-  li t5, 1416
-  add t5, t2, t5
-  vl1re8.v v13, (t5)
-  vaesem.vs v16, v13
+  vl1re8.v v4, (t5)
+  vaesz.vs v16, v4
   vs8r.v v16, (a6)
   addi a6, a6, 512
-  li t5, 6304
-  add t5, t2, t5
-  vl1re8.v v15, (t5)
-  vaesdm.vs v16, v15
-  vse32.v v16, (a6)
-  addi a6, a6, 512
-  li t5, 2096
-  add t5, t2, t5
-  vl1re8.v v6, (t5)
-  vaesef.vs v16, v6
-  vs8r.v v16, (a6)
-  addi a6, a6, 512
-  li t5, 6312
+  li t5, 768
   add t5, t2, t5
   vl1re8.v v11, (t5)
-  vaesdf.vs v16, v11
+  vaesem.vs v16, v11
   vs8r.v v16, (a6)
   addi a6, a6, 512
-  li t5, 752
+  li t5, 6480
+  add t5, t2, t5
+  vl1re8.v v9, (t5)
+  vaesdm.vs v16, v9
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  li t5, 5624
   add t5, t2, t5
   vl1re8.v v2, (t5)
-  vsm4r.vs v16, v2
+  vaesef.vs v16, v2
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  li t5, 5232
+  add t5, t2, t5
+  vl1re8.v v29, (t5)
+  vaesdf.vs v16, v29
+  vs8r.v v16, (a6)
+  addi a6, a6, 512
+  li t5, 6792
+  add t5, t2, t5
+  vl1re8.v v31, (t5)
+  vsm4r.vs v16, v31
   vse32.v v16, (a6)
   addi a6, a6, 512
 
@@ -3362,389 +3416,6 @@ main:
   .section .data
   .align 6
 data:
-  .dword 0xca4a037a188943d2
-  .dword 0xffffffffffffffff
-  .dword 0x0000000000000008
-  .dword 0x51f524c44e6a0cb9
-  .dword 0x5bd2d4c4bb362f04
-  .dword 0x7c045861d18d28b9
-  .dword 0x1c992262c1d68004
-  .dword 0xefea3dab6666b615
-  .dword 0x2f62962e27768ec7
-  .dword 0xffffffffffffffff
-  .dword 0x7bcb550f085cbefe
-  .dword 0x889216a90287a00b
-  .dword 0xffffffffffffffff
-  .dword 0x85dc034f80c24059
-  .dword 0xffffffffffffffff
-  .dword 0x99c55b7ede62ab3e
-  .dword 0x4ca010a702a9761a
-  .dword 0x9b43b0bc7b7ad207
-  .dword 0x0000000000800000
-  .dword 0x337093556e733b2c
-  .dword 0x0000080000000000
-  .dword 0xc2ca378447c90c30
-  .dword 0x083e92527a604333
-  .dword 0x75521d43580669f2
-  .dword 0xffffffffffffffff
-  .dword 0x0e94a0efbc5a75cd
-  .dword 0x4b86a036a116b068
-  .dword 0xffffffffffffffff
-  .dword 0xffffffffffffffff
-  .dword 0x8c558e3c7817a1d2
-  .dword 0x2c5046e7db11eb41
-  .dword 0xffffffffffffffff
-  .dword 0x3cdb30c9081f1bb0
-  .dword 0x0000000000000000
-  .dword 0xa4ebd05fd1576a21
-  .dword 0x1cd0b8426281c8d5
-  .dword 0x77b53529b1c0e387
-  .dword 0x921402c2dcf923f9
-  .dword 0xc306bd8251f3c3de
-  .dword 0x2f50cc1d89cc2e35
-  .dword 0xa6552bc16f0c1b4f
-  .dword 0x4df6163e44fd838d
-  .dword 0x5da7cebfc1663dfa
-  .dword 0xffffffffffffffff
-  .dword 0xfd5e81f37979c36c
-  .dword 0x0000000004000000
-  .dword 0x41f1a08b727de1b8
-  .dword 0x0000000000000000
-  .dword 0xffffffffffffffff
-  .dword 0x6df01be2b8ac9125
-  .dword 0xc59b4e0242be66a9
-  .dword 0xe90f1689d35ad0c7
-  .dword 0xf8993aa7f9471b14
-  .dword 0xe17972a7450766c1
-  .dword 0x0000000040000000
-  .dword 0x0000000000000000
-  .dword 0x6d2312e167749a2f
-  .dword 0x4c367cf0b03a043d
-  .dword 0x0000000000800000
-  .dword 0x0000000000020000
-  .dword 0x6432ea7fd2057d12
-  .dword 0x0000200000000000
-  .dword 0xffffffffffffffff
-  .dword 0x7231db1efa896c98
-  .dword 0x367cbc2406bab677
-  .dword 0xcf477ba76134373b
-  .dword 0x0000000000000000
-  .dword 0xa187d74798c5a2bf
-  .dword 0xffffffffffffffff
-  .dword 0xffffffffffffffff
-  .dword 0x0000000000000000
-  .dword 0x236874392672ac46
-  .dword 0xe1d800618d3af68a
-  .dword 0x7248c6cf4819b2c0
-  .dword 0x8503ee9057038d00
-  .dword 0x22e5b618cc48fc28
-  .dword 0x78aad1dccc64b58b
-  .dword 0x6947a11a7a27d87a
-  .dword 0xf87090f5368f1123
-  .dword 0xd6c5fb7fc2345dc4
-  .dword 0xab5d84f748b366ee
-  .dword 0x0000000000000004
-  .dword 0xbf6891bfa66ec209
-  .dword 0x518053f0aa215264
-  .dword 0xffffffffffffffff
-  .dword 0x1c93341c595016d7
-  .dword 0xde29374d3b2db24b
-  .dword 0x19c305613c476b8f
-  .dword 0x7851ed0e31c5125f
-  .dword 0xffffffffffffffff
-  .dword 0xe6648525bbf27589
-  .dword 0xae4755955fb9ee19
-  .dword 0xc75aafbeb4131e91
-  .dword 0xe0bd63d306ed0356
-  .dword 0x21463bc022b9876c
-  .dword 0xb4e10402c3724767
-  .dword 0x0040000000000000
-  .dword 0x2cf481ec62e81334
-  .dword 0x0000000000000000
-  .dword 0x0000000000000000
-  .dword 0xe23d170bd4ac2496
-  .dword 0xffffffffffffffff
-  .dword 0x48f3713efd6bb0ce
-  .dword 0x79e664ec48019601
-  .dword 0x2000000000000000
-  .dword 0x24c5f98a93da1870
-  .dword 0x0000000000000400
-  .dword 0xffffffffffffffff
-  .dword 0xffffffffffffffff
-  .dword 0x1b87ce8c86f18f0d
-  .dword 0xaeb3a591e7db20c2
-  .dword 0x11e940384d2deb25
-  .dword 0x77fb0c60525196e7
-  .dword 0x0000000008000000
-  .dword 0xcf489663a61c5570
-  .dword 0x0000000000000000
-  .dword 0x069e831bfc5dedf7
-  .dword 0x0000000000000000
-  .dword 0x3d8dd12d01cff0ec
-  .dword 0xf7276b9b84776f95
-  .dword 0xd6cbce60d2577152
-  .dword 0xffffffffffffffff
-  .dword 0xfeb6e8dff7222431
-  .dword 0xf853e389b05f1fa7
-  .dword 0x7dc2dc95fc33b549
-  .dword 0x680fe7cfa418603e
-  .dword 0x7691c79ecb27eb10
-  .dword 0x0000000000002000
-  .dword 0x8908a7cfcd4524d2
-  .dword 0xe2a6fefc957e7f6f
-  .dword 0xfbaf0945d5b0c622
-  .dword 0xffffffffffffffff
-  .dword 0x0400000000000000
-  .dword 0x0b8fa8b4c4bf0e59
-  .dword 0x22702e4dddec8b27
-  .dword 0xeb0e25a652aeab2e
-  .dword 0x0040000000000000
-  .dword 0x0000000000000000
-  .dword 0xdcc09e4af7141059
-  .dword 0x2206bcd0e6bb1a5f
-  .dword 0xa26dd937bdcf9faa
-  .dword 0xffffffffffffffff
-  .dword 0x6076ab8bf92caedb
-  .dword 0xaedabd9d80256724
-  .dword 0x0000000000001000
-  .dword 0xa817f699cf15a5ca
-  .dword 0x5f761560672dce5b
-  .dword 0xffffffffffffffff
-  .dword 0xc5c8ce8164a1d773
-  .dword 0xaa7a11c88def3020
-  .dword 0x7abb23bcb0e1f79d
-  .dword 0xffffffffffffffff
-  .dword 0xa8c114472af99d14
-  .dword 0x1dc585c526ea2f3e
-  .dword 0x1000000000000000
-  .dword 0x8b131bf0544f0c7e
-  .dword 0xffffffffffffffff
-  .dword 0xfb83588a1590f9b8
-  .dword 0x5183705047f197d9
-  .dword 0x0000000000000000
-  .dword 0x0bb6d0935dc5c71c
-  .dword 0x72b8e60a020cebd2
-  .dword 0xa30e14d6b7b01bfb
-  .dword 0xe61f41764f97cefa
-  .dword 0xffffffffffffffff
-  .dword 0x7493e788fd40fb78
-  .dword 0xffffffffffffffff
-  .dword 0xbc65a55c19fbf656
-  .dword 0x411e8e9145c28d66
-  .dword 0x0000000000000000
-  .dword 0x97539b9eb352ab25
-  .dword 0xfbbf510de001e31e
-  .dword 0xaf46a772bf06f039
-  .dword 0x5164a947ac0268bb
-  .dword 0xe7913e546271a7bb
-  .dword 0x33588c0fb5cd95cd
-  .dword 0xd7f7b21232a3d108
-  .dword 0x0000000010000000
-  .dword 0x285fa0426637bbfb
-  .dword 0x8eea3ab03cebebfb
-  .dword 0xa5179f444547ab65
-  .dword 0xd44cdc337e385226
-  .dword 0xffffffffffffffff
-  .dword 0x0000000000000000
-  .dword 0x0000000400000000
-  .dword 0x0000008000000000
-  .dword 0x0000000000000008
-  .dword 0x916012702c9ded72
-  .dword 0xe4ccb8c78d880f67
-  .dword 0x450c57533afa38c2
-  .dword 0x0765f1ec59754392
-  .dword 0xfbf7214285567eaa
-  .dword 0x0c576f266f512396
-  .dword 0xbd33b6de80a034ca
-  .dword 0xffffffffffffffff
-  .dword 0x0000001000000000
-  .dword 0x767246de7210ddff
-  .dword 0xbdb1b467321aeba9
-  .dword 0x02721949f1dfdf64
-  .dword 0x419b1dc9f0faadfa
-  .dword 0x82a8fd1268d704f9
-  .dword 0x363818e5c6db3ca9
-  .dword 0x143e7d62b7f0fd5c
-  .dword 0xe9284a024bf1fb81
-  .dword 0x0000000000000000
-  .dword 0x13cec6c366bd0773
-  .dword 0x0000000004000000
-  .dword 0xe5f80465afb67add
-  .dword 0xdc19cb1f4f449c96
-  .dword 0xde99bd014fbf0e0d
-  .dword 0x1e651f5cb860cacf
-  .dword 0xcb6e24b806d46dc7
-  .dword 0xf1ed4114b7523131
-  .dword 0x22eaf66ca07adfe8
-  .dword 0xccc6c862a71195bf
-  .dword 0xbf4271d0ed82001f
-  .dword 0xe2af9effc56f2da3
-  .dword 0xc1bb82161602ed4f
-  .dword 0x78718450b46937af
-  .dword 0x43e09a7598cd628f
-  .dword 0xe89508f3f471bb62
-  .dword 0x0000008000000000
-  .dword 0x0000000000000000
-  .dword 0xffffffffffffffff
-  .dword 0x6d480004e07473d9
-  .dword 0x871f453575ffe482
-  .dword 0xcd47a29189129072
-  .dword 0x54fb62211ab55db4
-  .dword 0x74f2d58b77481a4e
-  .dword 0x9da276d64d16c3ef
-  .dword 0xffffffffffffffff
-  .dword 0xb5ac8217c704f48b
-  .dword 0xacb4f0c7965d5a91
-  .dword 0x459160bdc4a5abbc
-  .dword 0xbd0205492cb89810
-  .dword 0x0000000000000000
-  .dword 0x1b43bea282c62961
-  .dword 0x77d1bd168ad893f6
-  .dword 0x0ee0a991b09b973f
-  .dword 0xffffffffffffffff
-  .dword 0xffffffffffffffff
-  .dword 0xb0771ecc7652f596
-  .dword 0x9e12d908156258a0
-  .dword 0x0000000000000020
-  .dword 0x0000000000000000
-  .dword 0xffffffffffffffff
-  .dword 0x0000000000400000
-  .dword 0xffffffffffffffff
-  .dword 0xe39773328900356c
-  .dword 0x4cafb08cc9132fe5
-  .dword 0xd5b1331c5362ec41
-  .dword 0xffffffffffffffff
-  .dword 0x0000000000000000
-  .dword 0x4db5667f523d6eea
-  .dword 0x2af266a80ceaf5e8
-  .dword 0x3db964ac490f01df
-  .dword 0x492cb87b850ad32c
-  .dword 0xbc91afbd3fbad900
-  .dword 0xa4a0677de51baa00
-  .dword 0xc8c92d23776ee503
-  .dword 0xa0e7a6d0f116d4c4
-  .dword 0xcf36484385e13375
-  .dword 0x1d2415e45c20580c
-  .dword 0x00403d555cd45548
-  .dword 0xffffffffffffffff
-  .dword 0xffffffffffffffff
-  .dword 0x0000000000000000
-  .dword 0x137c3425f028e7c6
-  .dword 0xffffffffffffffff
-  .dword 0x0000000400000000
-  .dword 0xb1135317bf23a8bc
-  .dword 0x51439c2c0098a996
-  .dword 0xffffffffffffffff
-  .dword 0xf50fa5e6620ab949
-  .dword 0x0000002000000000
-  .dword 0x90fded9065ebf2d0
-  .dword 0x0000000000000000
-  .dword 0xc69db78d8bc9558c
-  .dword 0xf27c127fa4ba7bf9
-  .dword 0xcf3f4d7d04c74ea4
-  .dword 0x853814f705d92831
-  .dword 0xea6012af347c273f
-  .dword 0x83986680139b6e1c
-  .dword 0x0000000000800000
-  .dword 0xa3bf35a89122dad6
-  .dword 0xffffffffffffffff
-  .dword 0x21574d6f28dae132
-  .dword 0xc6441e7ae74423b1
-  .dword 0x4f25aa1244bbe16a
-  .dword 0x441a9b778c5f5960
-  .dword 0x875aacbb3537b16b
-  .dword 0x88718f4d9639014c
-  .dword 0x0000000000000000
-  .dword 0x0000000000000000
-  .dword 0x7e8d76f41dcceabc
-  .dword 0xffffffffffffffff
-  .dword 0x2e79d0d1b8f25216
-  .dword 0x0000000000000000
-  .dword 0x0000000000000000
-  .dword 0xb6be6963db0c2d6f
-  .dword 0x81341b91d1d0918a
-  .dword 0x0000000000000000
-  .dword 0xde09f47555929b1c
-  .dword 0xc741ed2bf298358b
-  .dword 0x352dba092089e70f
-  .dword 0xc75ecb1bdea817a4
-  .dword 0xaae3d2c22891c2e6
-  .dword 0x0d96412bffa5fd7b
-  .dword 0xc8b941792410f981
-  .dword 0x0002000000000000
-  .dword 0x0000000000000000
-  .dword 0x1971f8a7741a82cf
-  .dword 0x0000000000004000
-  .dword 0xbaec6d373eba4c09
-  .dword 0x2dea62410133f5f9
-  .dword 0x0000000000000020
-  .dword 0x665cefafde94903d
-  .dword 0xffffffffffffffff
-  .dword 0x17cc8cb9591a4ddd
-  .dword 0xffffffffffffffff
-  .dword 0x0000000000100000
-  .dword 0xded878783a718b6d
-  .dword 0x30ed8dc5d36ddc0f
-  .dword 0xd23b0a14a7378d7b
-  .dword 0xafdd6d87aeb64c0a
-  .dword 0x93e5621c73d4ecc0
-  .dword 0x50984c0300321289
-  .dword 0x0000000000000000
-  .dword 0x0d451f2292392001
-  .dword 0x1a63d58ebe0fca37
-  .dword 0x48f90b57164ca19f
-  .dword 0x00b7ca07065d1e49
-  .dword 0xedca59998e34fb4b
-  .dword 0xffffffffffffffff
-  .dword 0x0000000000000000
-  .dword 0x413a6e7889ab2984
-  .dword 0x1093f2b2444717ed
-  .dword 0xa107731ae05f13f4
-  .dword 0x4026eba5eb8e5916
-  .dword 0x0e4e17902a9b94d9
-  .dword 0xdf7b3aba7f490941
-  .dword 0xfbd3e323e90dc7c9
-  .dword 0xfe22f8865cbcfd46
-  .dword 0x0000010000000000
-  .dword 0x0000000000000000
-  .dword 0x9197929c3dee7f6e
-  .dword 0xf9e5ea52d07cfec7
-  .dword 0xbc33647112b12e2e
-  .dword 0xffffffffffffffff
-  .dword 0xaea6ded475d19ce9
-  .dword 0x10b42ea2da2a7c2d
-  .dword 0x62554eb20b979a2e
-  .dword 0x0040000000000000
-  .dword 0x364ac710fd8afe2d
-  .dword 0x0000000000000020
-  .dword 0x950c70bd3844355f
-  .dword 0x869de1d1947761cf
-  .dword 0x9ef1b346dd5c23f6
-  .dword 0x550cc21ac20bfc28
-  .dword 0xffffffffffffffff
-  .dword 0xe467d3eef8438a08
-  .dword 0xf9e8d01d0a915f5c
-  .dword 0x183f3e6a60872b48
-  .dword 0x9eecade07b54cb38
-  .dword 0x0ffc345ec5f40e56
-  .dword 0x4b3cf5d54a807f47
-  .dword 0xf0e9e69f86975241
-  .dword 0x0000010000000000
-  .dword 0xea4babb14ac9e7fe
-  .dword 0x0000000000000000
-  .dword 0x1dd94778c8d3f981
-  .dword 0x9fbe0a5443c339d3
-  .dword 0x8e80db9cdc5a5eeb
-  .dword 0x0000000000000000
-  .dword 0x9bd9a43386aa95d5
-  .dword 0x397d10857d59d0b9
-  .dword 0xdefc17dd1899c935
-  .dword 0x1801ea9bb83065ef
-  .dword 0x7b26a098f9046075
-  .dword 0x0000000000000000
-  .dword 0xc4d22f5fafc143e7
-  .dword 0xa38e48d47d49afe4
-  .dword 0x0000000000000000
   .dword 0xd340c1cf5bff9697
   .dword 0x672459b456d92162
   .dword 0x0000000000000800
@@ -4386,8 +4057,391 @@ data:
   .dword 0x0000000000000000
   .dword 0x0000000000000000
   .dword 0x8000000000000000
+  .dword 0xffffffffffffffff
+  .dword 0xffffffffffffffff
+  .dword 0x0000008000000000
+  .dword 0xffffffffffffffff
+  .dword 0x0000400000000000
+  .dword 0x0000000000000000
+  .dword 0xe6252220b6541ead
+  .dword 0x6f3758ec402ea393
+  .dword 0x0000000000000000
+  .dword 0xb5ed81ea1ab9fb18
+  .dword 0x32ad932cee11aa55
+  .dword 0x78f7697442888986
+  .dword 0x0000000000000000
+  .dword 0x85ba857a22f0f642
+  .dword 0x5ff73dbcd05ce14c
+  .dword 0x05e7c01c5235f7ef
+  .dword 0xf010cf7e4839c826
+  .dword 0x6d972fdaf3ad2369
+  .dword 0x4db352fb940c9537
+  .dword 0xe093a9a1f517ff28
+  .dword 0x261b5e3604078245
+  .dword 0xffffffffffffffff
+  .dword 0x730df38e1831a723
+  .dword 0xb0b3586227bea2db
+  .dword 0x0000000000000000
+  .dword 0x0000000800000000
+  .dword 0x641a88c3c231a669
+  .dword 0xffffffffffffffff
+  .dword 0x563dbcfe118a9248
+  .dword 0x7b4da371340538e8
+  .dword 0x98f8c067b8381c13
+  .dword 0x18eaf50832ec556b
+  .dword 0x0f17a560702e0f8c
+  .dword 0x69fd1e77579414e8
+  .dword 0x48fba26bf58fe80d
+  .dword 0x486751531a8b758d
+  .dword 0xb87294d423dd1f65
+  .dword 0xfda3627c0071cb19
+  .dword 0x0000000000000100
+  .dword 0x723e7bef1644d035
+  .dword 0x25263295c2058b80
+  .dword 0x93d9bd2786ab9a8c
+  .dword 0xfac54f473d33afb8
+  .dword 0xcd6266d4de05f116
+  .dword 0x4223ca15524d7fba
+  .dword 0x9bf2797e0912e7b9
+  .dword 0x0000000000000100
+  .dword 0x34d8ae2a371fd8ae
+  .dword 0xb4a46bdaea1be093
+  .dword 0x0100000000000000
+  .dword 0xffffffffffffffff
+  .dword 0xffffffffffffffff
+  .dword 0x3ddfd6034f205be6
+  .dword 0xdb1889fc4a2b6aa3
+  .dword 0xc089248909299179
+  .dword 0xffffffffffffffff
+  .dword 0xffffffffffffffff
+  .dword 0x7117f91372524948
+  .dword 0x0000000000000000
+  .dword 0x0000000000000000
+  .dword 0x59b95e6ceaf235e3
+  .dword 0x0000000000100000
+  .dword 0x65d9cc44b920c6f4
+  .dword 0xffffffffffffffff
+  .dword 0xffffffffffffffff
+  .dword 0xaa43ae1ecaa7008a
+  .dword 0x0000000000100000
+  .dword 0x45d337b6fd6889d4
+  .dword 0x0000000000000000
+  .dword 0x1f8be771a8796ee1
+  .dword 0x0000000000000002
+  .dword 0xf1156c6cea751b2f
+  .dword 0x50a1afe21ac8c7d7
+  .dword 0xeed7bd5fe1d82a41
+  .dword 0x526c9475f8dbd5f7
+  .dword 0xffffffffffffffff
+  .dword 0x5121f58ebb9dcc81
+  .dword 0x3fc86e818545107b
+  .dword 0xffffffffffffffff
+  .dword 0x71305d79625114cb
+  .dword 0x2f912ef9e1387e98
+  .dword 0xf32be96f85e57633
+  .dword 0xd539376da347c39a
+  .dword 0xde6e32de555245fc
+  .dword 0x23093e2ca04ff6f5
+  .dword 0x4a72bc5bbc14cab1
+  .dword 0x0000000000000002
+  .dword 0x0000000000000000
+  .dword 0x156c733c56b64a6f
+  .dword 0xc6c8c3645598fa41
+  .dword 0x0000000000000000
+  .dword 0x2fec982b01a43d47
+  .dword 0x0f1a2faf1f0731c0
+  .dword 0x282c404d30724b84
+  .dword 0xffffffffffffffff
+  .dword 0x66d59d60a22d48a5
+  .dword 0x2fbc8a9ad5dc5913
+  .dword 0x6bae9a9e045a2276
+  .dword 0x164f8669751cc0ec
+  .dword 0xffffffffffffffff
+  .dword 0xeb7cb09c7c9a6bb4
+  .dword 0x292efbb0ac7adde1
+  .dword 0x1aaa8a4c102e5e10
+  .dword 0xe443f351e0147f3f
+  .dword 0xbe1fa831957de50c
+  .dword 0x1cd49508a2962308
+  .dword 0x59bd2c67681d1f1d
+  .dword 0x0000000000000800
+  .dword 0x0000000000000000
+  .dword 0xffffffffffffffff
+  .dword 0xaef398c820c2c229
+  .dword 0xd3814227c95a3b4d
+  .dword 0x2652e67c3c9d4969
+  .dword 0x2e9e2ce04ddb4165
+  .dword 0x08eeb665d1f635d3
+  .dword 0x1000000000000000
+  .dword 0x8b6843fed1ed8625
+  .dword 0x0c3b0f3cb3727ba4
+  .dword 0xcc7848dad3c73117
+  .dword 0x2504b7e56369f906
+  .dword 0xd1e9263fd5020e76
+  .dword 0xffffffffffffffff
+  .dword 0xe5886598ed5795b8
+  .dword 0xb52250bae732930f
+  .dword 0x0000000000000004
+  .dword 0x48800fb81cd09352
+  .dword 0xf3dac35d127d7272
+  .dword 0xb9e9c0cb5945fa7f
+  .dword 0x3417a286ebfee974
+  .dword 0xb0b0ea8dc78b0cd3
+  .dword 0x0000000000000000
+  .dword 0x1723c2fe9acbd6a7
+  .dword 0x0000000000000000
+  .dword 0xe09b35764ed526f0
+  .dword 0x7e869eb811c5ef9e
+  .dword 0x0000000000000040
+  .dword 0xc6fdb043ce57f6b4
+  .dword 0x0000000000000020
+  .dword 0xffffffffffffffff
+  .dword 0x2000000000000000
+  .dword 0xd99c3617a3e43750
+  .dword 0x2c48d61ec19cd015
+  .dword 0x142e11b79c34073d
+  .dword 0x07c0fb7be5e0438a
+  .dword 0x837a59049499dfae
+  .dword 0xa83bed655db286d4
+  .dword 0x384c4c86d2f7c4f6
+  .dword 0xcdf8d4e07ddc13e7
+  .dword 0x079ad80d3412bbaf
+  .dword 0xffffffffffffffff
+  .dword 0x56ac95d4eb4c5c0a
+  .dword 0x0000000000000040
+  .dword 0x0000000800000000
+  .dword 0xedb88c4a69932b09
+  .dword 0xf0a8f50c0502fc80
+  .dword 0x9bb9d3105e0156e3
+  .dword 0xb36ca07d3066e51b
+  .dword 0x0000000000000000
+  .dword 0xe81172b6a36d6ca7
+  .dword 0xacd27628ba286051
+  .dword 0x3b5b78245159bc02
+  .dword 0x0000000004000000
+  .dword 0x0000800000000000
+  .dword 0x37177e5185db9888
+  .dword 0xdbc82cfd5c120e26
+  .dword 0x15f96939c88ca762
+  .dword 0x0000000000000000
+  .dword 0x0000000000020000
+  .dword 0x865d96814b3b4f9f
+  .dword 0x04919686fbbffd22
+  .dword 0x0000000000000000
+  .dword 0x86354adf46694270
+  .dword 0x0000000000020000
+  .dword 0x0000400000000000
+  .dword 0x06b9345f79abedb6
+  .dword 0xed9a99eaf92d2758
+  .dword 0xffffffffffffffff
+  .dword 0xffffffffffffffff
+  .dword 0x0000000000000000
+  .dword 0xdd3d178ff7946bfe
+  .dword 0x03db76c68cc406a3
+  .dword 0x3e2bb38eb2e47a82
+  .dword 0x3eb1ae55dd3043c1
+  .dword 0xc3f0db88b61f6122
+  .dword 0x8542e1ee15d94350
+  .dword 0xb782fd5b2b41b517
+  .dword 0xffffffffffffffff
+  .dword 0xb06fc025b43cf1b4
+  .dword 0xfd1bc1091170fdaa
+  .dword 0x16fc4e9c17ae4140
+  .dword 0xffffffffffffffff
+  .dword 0x2000000000000000
+  .dword 0x2978f5c626236987
+  .dword 0x0000000000000000
+  .dword 0x9a9c435b2a37f366
+  .dword 0xf1117824b2f5b202
+  .dword 0xec31e012f261b798
+  .dword 0x02c7a0d41aa3b3ce
+  .dword 0xf4f874b93f88f048
+  .dword 0xffffffffffffffff
+  .dword 0xd6051d8d6fa634bf
+  .dword 0x0e3cd9b7a397fd51
+  .dword 0x0080000000000000
+  .dword 0xfdd6d7725e9b699d
+  .dword 0x7fe3a757f8215e64
+  .dword 0xa4c535fcf6e9a8a2
+  .dword 0xa04f2b28fc90a079
+  .dword 0x8d23291c7fe56ca9
+  .dword 0xffffffffffffffff
+  .dword 0xe9c552d3b6d3f0fb
+  .dword 0xee010ff6b363525d
+  .dword 0x31ba9b81ea40ca78
+  .dword 0x6864221e46b7a4c5
+  .dword 0xca9b2b25721ec3bd
+  .dword 0x0000000010000000
+  .dword 0xdb31a52df6d197ad
+  .dword 0x640564a1ad0e400b
+  .dword 0x0000000400000000
+  .dword 0xffffffffffffffff
+  .dword 0xf5f2e024d3102100
+  .dword 0xff90f58be1c0470b
+  .dword 0x0000000000000008
+  .dword 0xffffffffffffffff
+  .dword 0x6beef4345d1d9769
+  .dword 0xa87375f6cc5a89ba
+  .dword 0x8f566f73f6781e99
+  .dword 0x651a76963d11faaf
+  .dword 0xb199cb3740d9eccb
+  .dword 0xbc6b23209f5cd475
+  .dword 0xba940c5d02a402f0
+  .dword 0xf178aef3a0c97030
+  .dword 0x63c35fed30050f29
+  .dword 0xffffffffffffffff
+  .dword 0x7dac3a4ec930baf0
+  .dword 0x0000000000000400
+  .dword 0x949d57b5ac04d4f1
+  .dword 0xffffffffffffffff
+  .dword 0xffffffffffffffff
+  .dword 0x0200000000000000
+  .dword 0x7d42707a92834d02
+  .dword 0xae3eaf49887c261b
+  .dword 0x1d988e91febf2edd
+  .dword 0x202c07690978636c
+  .dword 0x0000080000000000
+  .dword 0x9868106a17b21476
+  .dword 0xa013d5bf2e6433d5
+  .dword 0x80420b1163661cd9
+  .dword 0xffffffffffffffff
+  .dword 0x7064f64f224a696f
+  .dword 0x2640ef04c803f04f
+  .dword 0x2a56c045b0f7d898
+  .dword 0x0000000000000040
+  .dword 0xffffffffffffffff
+  .dword 0xad4391902dda6942
+  .dword 0x30736b840d0db22f
+  .dword 0x54e8e0ac3cfb8986
+  .dword 0xffffffffffffffff
+  .dword 0x0004000000000000
+  .dword 0xbab15e2ba86af7b3
+  .dword 0x297ea1e9ee3d0c88
+  .dword 0x0000000000001000
+  .dword 0xd3fd3e06e44341a8
+  .dword 0x0000000000000002
+  .dword 0x78f6513d27ad0bd9
+  .dword 0x8000000000000000
+  .dword 0x5ea37a7973902092
+  .dword 0x0000000000000040
+  .dword 0x0000000000000040
+  .dword 0x439d022a23a8d178
+  .dword 0x6ee09be1f91e7275
+  .dword 0x0000000000000000
+  .dword 0x0010000000000000
+  .dword 0xd2272b07ce41ecf4
+  .dword 0x0000000100000000
+  .dword 0x63047179f59c6490
+  .dword 0x0000000000000004
+  .dword 0xa0caf394829faeb2
+  .dword 0x0080000000000000
+  .dword 0x0000000000000000
+  .dword 0x0000000000040000
+  .dword 0xffffffffffffffff
+  .dword 0x4c4882b944ef31f3
+  .dword 0x0000000000000000
+  .dword 0x9a2f460d8e4f553d
+  .dword 0x0000000000000000
+  .dword 0xfa5ff45c948872e3
+  .dword 0xb61302fe75c6991c
+  .dword 0x14d7997fc29b1c22
+  .dword 0x0000000000000000
+  .dword 0x0000000000000000
+  .dword 0x0000000000000000
+  .dword 0xd87b87eeaf8f2970
+  .dword 0xa9f2c9fedf04dd4d
+  .dword 0x1e8af4f178e06430
+  .dword 0x9a41a554cbd9d36f
+  .dword 0x09878c2f96398a35
+  .dword 0xadd51f02463316b6
+  .dword 0x1669ebeb2d97817d
+  .dword 0x62948c88aec40327
+  .dword 0xe414ace0681eb0e0
+  .dword 0x0000000000000000
+  .dword 0x058d6f7f5e412581
+  .dword 0x96f9aee95a7830c7
+  .dword 0x8a0a6ae7bf0be118
+  .dword 0x0000000010000000
+  .dword 0x0000000000000000
+  .dword 0x0000000000000000
+  .dword 0x07bd54bc3365fad4
+  .dword 0xffffffffffffffff
+  .dword 0x0000000000000000
+  .dword 0xffffffffffffffff
+  .dword 0x273f252656aeeede
+  .dword 0x0000000000000000
+  .dword 0xd935895ede2f38fa
+  .dword 0x5be2b7a2a28c0e90
+  .dword 0x1ff4d649a57c3a6d
+  .dword 0x0000000000020000
+  .dword 0xd095c725177ce8bd
+  .dword 0x9b45757bdfb1ac28
+  .dword 0xbf7c476e04997f0a
+  .dword 0xffffffffffffffff
+  .dword 0x0000000000000000
+  .dword 0x73c8df42772b3f37
+  .dword 0x55c6624ada6ca5aa
+  .dword 0x0000000000000000
+  .dword 0x3fdbf75587befebf
+  .dword 0x5975f2fa711ec9da
+  .dword 0xc4932f50f871b744
+  .dword 0x11c2493e042285b7
+  .dword 0x5d8886abfab32145
+  .dword 0xaa40de86a7fe06eb
+  .dword 0xffffffffffffffff
+  .dword 0xc508bd7ce3f1a0ca
+  .dword 0xa2523f8e13bcd0ff
+  .dword 0xfdfdc88c95cb72e3
+  .dword 0x39daab4980518a3b
+  .dword 0xffffffffffffffff
+  .dword 0x7943360aa55b84c6
+  .dword 0xffffffffffffffff
+  .dword 0x1a93aff281a29909
+  .dword 0x2e014987b05a4874
+  .dword 0x0000000000000000
+  .dword 0x0000000000000000
+  .dword 0x16f4519b802569a1
+  .dword 0x3718eef3ac8c512b
+  .dword 0xdb240e45f8ec1918
+  .dword 0xcd39b63aeb7c6cee
+  .dword 0xa4398d75b944d592
+  .dword 0xffffffffffffffff
+  .dword 0x8d16fe5bc5c9e434
+  .dword 0x9170181da7647e26
+  .dword 0xdb6037728c760fb0
+  .dword 0xa87d4247c571eb84
+  .dword 0xb3be9e76dadc133d
+  .dword 0x28d9013e65ba8924
+  .dword 0x1254422ee6e679f9
+  .dword 0xffffffffffffffff
+  .dword 0x57285739290fdd2d
+  .dword 0x0000000000000000
+  .dword 0x0004000000000000
+  .dword 0x73fda09755b7f533
+  .dword 0x0000000000000000
+  .dword 0x0000000000000800
+  .dword 0x0000000000000000
+  .dword 0x0000000000000000
+  .dword 0x05f8b9202ccbeb46
+  .dword 0xffffffffffffffff
+  .dword 0x36ebc66e95dc4057
+  .dword 0xd6da1bd20e5b7dc7
+  .dword 0x70ce9eb73cac85f2
+  .dword 0x0000000000000000
+  .dword 0xffffffffffffffff
+  .dword 0xb4eb4c784c9147e1
+  .dword 0xffffffffffffffff
+  .dword 0x798967c3fbdd311f
+  .dword 0xe2f8f0189375da33
+  .dword 0xffffffffffffffff
+  .dword 0x4fe1ee0747e84029
+  .dword 0x28dfb6065d54e4db
+  .dword 0xffffffffffffffff
+  .dword 0xade9f29556c4d8ba
+  .dword 0x071a00f0fea028ac
+  .dword 0x89371af4b3ae9a29
 
   .section .bss
   .align 6
 results:
-  .space 166208
+  .space 165440
