@@ -17,7 +17,7 @@ ISA = "rv64gcv_zvfh_zvfbfmin_zvfbfwma_zvbb_zvbc_zvkg_zvkned_zvknhb_zvksed_zvksh_
 
 
 def is_vector(insn):
-    """Vector instruction (OP-V, OP-VE or a vector access), or a CSR instruction on a forwarded CSR."""
+    """OP-V, OP-VE, a vector access, or a CSR instruction on a forwarded CSR."""
     if insn & 0x3 != 0x3:
         return False
     opcode = insn & 0x7F

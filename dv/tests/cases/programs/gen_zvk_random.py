@@ -158,7 +158,7 @@ class Program:
         widths = [width for width in (8, 16, 32, 64) if width != self.sew]
         pick = self.rng.randrange(4)
 
-        # Whole-register load, always for a key and for vd, which the instruction overwrites
+        # Reload a key or vd by whole-register load, because a computed vd would be lost unstored
         if pick <= 1 or is_key or is_vd:
             eew = self.rng.choice(widths) if pick else 8
             self.data_address("t5", count * VLEN_BYTES, 8)
@@ -167,7 +167,7 @@ class Program:
                 self.key_loads += 1
             return
 
-        # Unit-stride load or a Zvbb or Zvbc result at another SEW, where LMUL allows it
+        # Load or compute the source at another SEW that LMUL allows
         if self.lmul < 0:
             widths = [width for width in widths if width <= 32]
         width = self.rng.choice(widths)
@@ -304,8 +304,9 @@ class Program:
         self.vtype = ""
         self.set_vtype(self.block_vtype)
 
-        # Every instruction legal here at least once, round numbers three more times, then random
-        names = [name for name, kind in KINDS.items() if sew in kind["sews"] and vl % kind["egs"] == 0]
+        # Draw every legal instruction once, round numbers three more times, then random ones
+        names = [name for name, kind in KINDS.items()
+                 if sew in kind["sews"] and vl % kind["egs"] == 0]
         deck = list(names)
         if vl > 0:
             deck += [name for name in ROUND_KINDS if name in names] * 3
@@ -330,10 +331,11 @@ class Program:
             self.emit(f"li t0, {self.vl}")
             self.vtype = ""
             self.set_vtype(self.block_vtype)
-            for name in ("vaesz.vs", "vaesem.vs", "vaesdm.vs", "vaesef.vs", "vaesdf.vs", "vsm4r.vs"):
+            for name in ("vaesz.vs", "vaesem.vs", "vaesdm.vs", "vaesef.vs", "vaesdf.vs",
+                         "vsm4r.vs"):
                 vd = 16
-                key = self.rng.choice([reg for reg in range(32) if not overlaps(reg, 1, vd, self.regs)
-                                       and reg % self.regs])
+                key = self.rng.choice([reg for reg in range(32)
+                                       if not overlaps(reg, 1, vd, self.regs) and reg % self.regs])
                 self.overwrite(vd, self.regs)
                 self.data_address("t5", VLEN_BYTES, 8)
                 self.emit(f"vl1re8.v v{key}, (t5)")
@@ -373,7 +375,7 @@ def build(seed, count):
     blocks = 0
     for sew, lmul in SHAPES:
         for vl in vl_choices(rng, sew, lmul):
-            # Use tail agnostic at one vl below VLMAX, where the tail is left as it was
+            # Run the vl that is not a multiple of 8 with ta, ma at SEW 32
             policy = "ta, ma" if vl % 8 == 4 and sew == 32 else "tu, mu"
             program.block(sew, lmul, vl, policy, count if sew == 32 else count // 3)
             blocks += 1
@@ -403,7 +405,8 @@ def main():
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write(text)
     total = sum(program.counts.values())
-    print(f"gen_zvk_random: {blocks} blocks, {total} element-group instructions, seed {args.seed} -> {args.out}")
+    print(f"gen_zvk_random: {blocks} blocks, {total} element-group instructions, "
+          f"seed {args.seed} -> {args.out}")
     for name, number in program.counts.items():
         print(f"  {name:12} {number}")
     print(f"  {program.reshuffles} sources rewritten at another EEW, {program.key_loads} keys by "
