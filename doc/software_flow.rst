@@ -63,8 +63,8 @@ fails every test. Known failures are read from
 The two reference testbenches are built at the start, and the replay runs on
 the top-level testbench that ``make tb-top`` builds once for ``make
 test-top``, ``make test-sw`` and ``make coverage`` (``build/tb/obj``). With
-``tb_top`` already built and ``JOBS=3`` the whole target took 61 s, and 80 s
-when the two reference testbenches were built from scratch.
+``tb_top`` already built and ``JOBS=3`` the whole target took 61 s to 69 s,
+and 80 s when the two reference testbenches were built from scratch.
 
 Estimate sweep
 --------------
