@@ -595,6 +595,52 @@ written at most eight cycles after its last operand word is popped.
    * - Longest EG without credit stalls
      - 8 cycles from the last operand pop to the write
 
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The top-level crypto tests are in ``dv/tb/spw_crypto_tests.svh`` and are
+listed with their seeds in ``dv/tests/cases/top_tests.txt``. Each issues its
+instructions from the core BFM through the issue port, and the testbench
+compares every report, the register file and memory with the reference
+model. The test plan in the verification document lists them all. Three of
+them check the register group rules and Zvkt.
+
+``crypto_lmul_sweep`` runs every element-group form at e32 with LMUL 1/2, 1,
+2, 4 and 8, and the SHA-2 forms also at e64 with LMUL 1, 2, 4 and 8. Each
+shape runs once at VLMAX and once at a shorter ``vl``, drawn in whole element
+groups, and a whole-register store of the destination group follows every
+instruction, so each result and its tail are compared with the model. A
+probe on the issue and report ports records every word with the OP-VE major
+opcode (1110111) that is accepted and reported done, and the test fails
+unless all 21 forms are among them.
+
+``crypto_not_aligned`` gives every form at e32 with LMUL 2, 4 and 8, and the
+SHA-2 forms at e64, one misaligned operand at a time: ``vd``, ``vs2`` where
+it is a register group (not the key of a ``.vs`` form), and ``vs1`` of
+``vghsh``, ``vsha2*`` and ``vsm3me``. The offset is drawn from 1 to LMUL-1.
+The test first checks that the crypto model finds each word illegal. Every
+word must then be reported illegal with the model's cause, tval and
+``vstart``, and while these words run no lane bank may be written and no AXI
+request may be sent. The registers dumped after them must equal those dumped
+before, byte for byte.
+
+``crypto_zvkt`` runs one stream twice, each time from reset with the
+measurement setting (AXI at a fixed 30 cycles, a two-cycle TLB, no
+backpressure, issue in every cycle). Register contents, memory data, round
+keys and the scalars of data operands differ between the runs, while
+``vtype``, ``vl``, the mask, immediates, gather indices, slide amounts and
+addresses are the same. The stream holds every element-group form (the SHA-2
+forms at e32 and e64), every Zvbb and Zvbc instruction, and from the base
+instructions on the Zvkt list add, logic, shift, multiply, multiply-add,
+widening and narrowing forms, ``vsext``, compares, mask logic, ``vmerge``,
+``vmv``, ``vrgather`` with fixed indices, slides by a fixed amount, and one
+load and one store. For each run the testbench records, in cycles from the
+stream's first issue, every issue handshake, every report (tag, status,
+cause, ``vstart`` and whether a result is returned), every bank write of
+every lane (bank and row), and every AXI AR, AW and W handshake (address, ID
+and length). The two records must be identical event by event, and both runs
+are compared with the model.
+
 Synthesis
 ---------
 

@@ -814,6 +814,18 @@ legality rule.
      - One reserved case each, for every form it applies to: ``vm`` = 0, SEW 8, 16 and 64 outside SHA-2, SEW 8 and 16 for SHA-2, ``vl`` and ``vstart`` not a multiple of EGS, a ``.vs`` key inside the ``vd`` group, ``vsha2*`` with ``vd`` on ``vs1`` or ``vs2``, ``vsm3*`` with ``vd`` on ``vs2``, and unused OP-VE encodings (unused ``funct6``, unused ``vs1`` codes of the ``vaes*`` space, ``vaesz`` in the ``.vv`` space, ``vgmul`` in the ``.vs`` space, other ``funct3``). The test fails if the crypto model finds one of its words legal
      - every reserved case raises illegal instruction
      - seeds 722 to 730
+   * - ``crypto_lmul_sweep``
+     - Every element-group form at e32 with LMUL 1/2, 1, 2, 4 and 8, and the SHA-2 forms also at e64 with LMUL 1 to 8, each at VLMAX and at a shorter ``vl`` in whole element groups, with the whole destination group stored after every instruction. The test fails unless every form is accepted at the issue port with the OP-VE major opcode (1110111) and reported done
+     - every form at every LMUL, DR-22
+     - seed 735
+   * - ``crypto_not_aligned``
+     - ``vd``, ``vs2`` (where it is a group) or ``vs1`` (``vghsh``, ``vsha2*``, ``vsm3me``) off its LMUL alignment, one operand at a time, in every form at e32 LMUL 2, 4 and 8 and in the SHA-2 forms at e64. Every word must be reported illegal, no bank write or AXI request may happen while they run, and the register dumps before and after them must be identical
+     - misaligned register groups raise illegal instruction
+     - seed 736
+   * - ``crypto_zvkt``
+     - One stream run twice from reset in the measurement setting, with other register contents, memory data, round keys and data scalars: every element-group form, every Zvbb and Zvbc instruction, and base instructions of the Zvkt list (add, logic, shift, multiply, compares, mask logic, moves, ``vrgather`` with fixed indices, slides by a fixed amount) with one load and one store. The cycle of every issue, report, lane bank write and AXI AR, AW and W handshake, counted from the first issue, must be the same in both runs (see the crypto document, Top-level tests)
+     - Zvkt
+     - seeds 737 and 738
    * - ``perf_crypto_aesem``, ``perf_crypto_aes_ctr``, ``perf_crypto_sha256``, ``perf_crypto_ghash``
      - Crypto rates (see Measurements)
      - crypto performance target

@@ -724,6 +724,464 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Register group sweep, misaligned groups and Zvkt
+  // ---------------------------------------------------------------------------
+
+  localparam longint unsigned CryptoResultBase = 64'h0000_0000_6000_0000;
+  localparam longint unsigned ZvktMaskPage = DataBase + 8 * 4096;
+  localparam longint unsigned ZvktIndexPage = DataBase + 9 * 4096;
+  localparam longint unsigned ZvktLoadPage = DataBase + 10 * 4096;
+
+  // Element-group operations taken at the issue port as OP-VE words and reported done
+  bit opve_done[int];
+  logic [31:0] opve_issued[int];
+
+  always @(posedge clk) begin
+    if (rst_n && issue_valid && issue_ready) begin
+      if (issue.insn[6:0] == OpcodeVe) opve_issued[int'(issue.tag)] = issue.insn;
+      else opve_issued.delete(int'(issue.tag));
+    end
+    if (rst_n && report_valid && report_ready && opve_issued.exists(int'(report.tag))) begin
+      spw_ref_crypto_pkg::crypto_dec_t decoded;
+      decoded = spw_ref_crypto_pkg::crypto_decode(opve_issued[int'(report.tag)]);
+      if (report.status == RPT_DONE && decoded.valid) opve_done[int'(decoded.op)] = 1'b1;
+      opve_issued.delete(int'(report.tag));
+    end
+  end
+
+  // Check that every form went through the issue port and was executed
+  function automatic void check_opve_done();
+    foreach (crypto_all_forms[i]) begin
+      spw_ref_crypto_pkg::crypto_dec_t decoded;
+      decoded = spw_ref_crypto_pkg::crypto_decode(crypto_legal_form(crypto_all_forms[i], 1).insn);
+      if (!decoded.valid) begin
+        mismatch($sformatf("%s does not decode as an element-group instruction",
+                           crypto_all_forms[i]));
+      end else if (!opve_done.exists(int'(decoded.op))) begin
+        mismatch($sformatf("%s was never taken at the issue port as opcode %07b and reported done",
+                           crypto_all_forms[i], OpcodeVe));
+      end
+    end
+  endfunction
+
+  // Push one form at one shape, then store its whole destination group
+  function automatic void add_sweep_case(ref tb_program_t stream, input string form,
+                                         input int unsigned sew, input int lmul_log2,
+                                         input int unsigned vl, input int unsigned round,
+                                         ref longint unsigned result);
+    tb_insn_t entry;
+    int unsigned regs;
+    regs = (lmul_log2 > 0) ? 1 << lmul_log2 : 1;
+    entry = crypto_legal_form(form, regs, round);
+    if (!spw_ref_crypto_pkg::crypto_legal(entry.insn, 64'(vtypei(sew, lmul_log2)), vl, 0)) begin
+      mismatch($sformatf("test stream: '%s' at e%0d, LMUL 2^%0d, vl %0d is not legal", entry.text,
+                         sew, lmul_log2, vl));
+    end
+    stream.push_back(gen.set_vtype(vl, sew, lmul_log2));
+    stream.push_back(entry);
+    stream.push_back(vsr(regs, int'(entry.insn[11:7]), result));
+    result += regs * VLENB;
+  endfunction
+
+  // Every form at VLMAX and at a shorter vl drawn in whole element groups
+  function automatic void add_sweep_form(ref tb_program_t stream, input string form,
+                                         input int unsigned sew, input int lmul_log2,
+                                         input int unsigned round, ref longint unsigned result);
+    int unsigned vlmax;
+    int unsigned egs;
+    vlmax = gen.vlmax_of(sew, lmul_log2);
+    egs = crypto_is_sm3(form) ? 8 : 4;
+    add_sweep_case(stream, form, sew, lmul_log2, vlmax, round, result);
+    if (vlmax > egs) begin
+      add_sweep_case(stream, form, sew, lmul_log2, egs * (1 + gen.rnd(vlmax / egs - 1)), round,
+                     result);
+    end
+  endfunction
+
+  task automatic test_crypto_lmul_sweep();
+    tb_program_t stream;
+    int lmuls[5] = '{-1, 0, 1, 2, 3};
+    longint unsigned result;
+    $display("  every element-group form at e32 LMUL 1/2 to 8, SHA-2 also at e64 LMUL 1 to 8,");
+    $display("  each at VLMAX and at a shorter vl");
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(stream);
+    load_crypto_registers(stream);
+    opve_done.delete();
+    result = CryptoResultBase;
+    foreach (crypto_all_forms[i]) begin
+      foreach (lmuls[l]) begin
+        add_sweep_form(stream, crypto_all_forms[i], 32, lmuls[l], 1 + gen.rnd(10), result);
+        if (crypto_is_sha2(crypto_all_forms[i]) && lmuls[l] >= 0) begin
+          add_sweep_form(stream, crypto_all_forms[i], 64, lmuls[l], 0, result);
+        end
+      end
+    end
+    add_dump(stream);
+    $display("  %0d instructions, %0d result bytes stored", stream.size(),
+             result - CryptoResultBase);
+    run_program(stream);
+    check_opve_done();
+  endtask
+
+  // Bank writes and AXI requests while only reserved instructions run
+  bit silent_probe = 1'b0;
+  longint unsigned silent_bank_writes = 0;
+  longint unsigned silent_axi_requests = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && silent_probe) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          if (u_order.bank_write[lane][bank]) silent_bank_writes++;
+        end
+      end
+      if (axi_req.ar_valid && axi_resp.ar_ready) silent_axi_requests++;
+      if (axi_req.aw_valid && axi_resp.aw_ready) silent_axi_requests++;
+    end
+  end
+
+  // Misaligned vd, vs2 and vs1 of one form at one shape
+  function automatic int unsigned add_crypto_misaligned(ref tb_program_t stream, input string form,
+                                                 input int unsigned sew, input int lmul_log2);
+    spw_ref_crypto_pkg::crypto_dec_t decoded;
+    tb_insn_t base;
+    int unsigned regs;
+    int unsigned vl;
+    int unsigned vd;
+    int unsigned vs2;
+    int unsigned vs1;
+    int unsigned count;
+    regs = 1 << lmul_log2;
+    vl = gen.vlmax_of(sew, lmul_log2);
+    base = crypto_legal_form(form, regs, 1);
+    decoded = spw_ref_crypto_pkg::crypto_decode(base.insn);
+    vd = int'(decoded.vd);
+    vs2 = int'(decoded.vs2);
+    vs1 = int'(base.insn[19:15]);
+    count = 0;
+    stream.push_back(gen.set_vtype(vl, sew, lmul_log2));
+
+    // Misalign vd
+    push_reserved(stream, vcrypto(form, vd + 1 + gen.rnd(regs - 1), vs2, vs1), sew, lmul_log2, vl);
+    count++;
+
+    // Misalign vs2 where it is a register group
+    if (!decoded.scalar) begin
+      push_reserved(stream, vcrypto(form, vd, vs2 + 1 + gen.rnd(regs - 1), vs1), sew, lmul_log2,
+                    vl);
+      count++;
+    end
+
+    // Misalign vs1 where it names a register group
+    if (decoded.vs1_reg) begin
+      push_reserved(stream, vcrypto(form, vd, vs2, vs1 + 1 + gen.rnd(regs - 1)), sew, lmul_log2,
+                    vl);
+      count++;
+    end
+    return count;
+  endfunction
+
+  // Run reserved words alone and check that they trapped and wrote nothing
+  task automatic run_silent(tb_program_t stream, int unsigned expected_traps);
+    longint unsigned traps_before;
+    traps_before = u_core.trap_count;
+    silent_bank_writes = 0;
+    silent_axi_requests = 0;
+    silent_probe = 1'b1;
+    run_program(stream, 1'b0);
+    repeat (50) @(negedge clk);
+    silent_probe = 1'b0;
+    $display("  %0d illegal reports, %0d bank writes, %0d AXI requests",
+             u_core.trap_count - traps_before, silent_bank_writes, silent_axi_requests);
+    if (u_core.trap_count - traps_before != expected_traps) begin
+      mismatch($sformatf("%0d traps for %0d misaligned words", u_core.trap_count - traps_before,
+                         expected_traps));
+    end
+    if (silent_bank_writes != 0) begin
+      mismatch($sformatf("%0d bank writes after misaligned words", silent_bank_writes));
+    end
+    if (silent_axi_requests != 0) begin
+      mismatch($sformatf("%0d AXI requests after misaligned words", silent_axi_requests));
+    end
+  endtask
+
+  task automatic test_crypto_not_aligned();
+    tb_program_t stream;
+    int unsigned count;
+    longint unsigned first_dump;
+    longint unsigned last_dump;
+    int unsigned changed;
+    $display("  vd, vs2 and vs1 groups off their LMUL alignment in every form at LMUL 2, 4 and 8");
+    preload_crypto_page(CryptoPage, 2);
+    add_prologue(stream);
+    load_crypto_registers(stream);
+    add_dump(stream);
+    run_program(stream);
+    repeat (100) @(negedge clk);
+    first_dump = DumpBase + (dump_count - 1) * DumpBytes;
+
+    // Every form at e32, with every register tagged EEW 32
+    stream.delete();
+    count = 0;
+    for (int lmul = 1; lmul <= 3; lmul++) begin
+      foreach (crypto_all_forms[i]) begin
+        count += add_crypto_misaligned(stream, crypto_all_forms[i], 32, lmul);
+      end
+    end
+    run_silent(stream, count);
+
+    // SHA-2 at e64, after the same bytes are loaded again at EEW 64
+    stream.delete();
+    stream.push_back(gen.set_vtype(64, 64, 3));
+    for (int group = 0; group < 4; group++) begin
+      stream.push_back(vle(64, group * 8, CryptoPage + group * 512));
+    end
+    run_program(stream, 1'b0);
+    repeat (100) @(negedge clk);
+    stream.delete();
+    count = 0;
+    for (int lmul = 1; lmul <= 3; lmul++) begin
+      foreach (crypto_sha2_forms[i]) begin
+        count += add_crypto_misaligned(stream, crypto_sha2_forms[i], 64, lmul);
+      end
+    end
+    run_silent(stream, count);
+
+    // Registers must match the dump taken before the misaligned words
+    stream.delete();
+    add_dump(stream);
+    run_program(stream);
+    last_dump = DumpBase + (dump_count - 1) * DumpBytes;
+    changed = 0;
+    for (int i = 0; i < 32 * VLENB; i++) begin
+      if (dut_byte_at(first_dump + i) != dut_byte_at(last_dump + i)) changed++;
+    end
+    if (changed != 0) begin
+      mismatch($sformatf("%0d register bytes changed across the misaligned words", changed));
+    end
+
+    // Legal work afterwards
+    stream.delete();
+    stream.push_back(gen.set_vtype(64, 32, 2));
+    stream.push_back(vcrypto("vaesem.vs", 8, 1));
+    stream.push_back(vcrypto("vghsh.vv", 12, 16, 20));
+    stream.push_back(vse(32, 8, CryptoStorePage));
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  // Cycle record of one Zvkt run, relative to the stream's first issue
+  bit zvkt_probe = 1'b0;
+  longint unsigned zvkt_origin = 0;
+  tag_t zvkt_first_tag = '0;
+  string zvkt_events[$];
+
+  always @(posedge clk) begin
+    if (rst_n && zvkt_probe) begin
+      longint unsigned at;
+      if (issue_valid && issue_ready && zvkt_events.size() == 0) begin
+        zvkt_origin = cycle;
+        zvkt_first_tag = issue.tag;
+      end
+      at = cycle - zvkt_origin;
+      if (issue_valid && issue_ready) begin
+        zvkt_events.push_back($sformatf("%0d issue %08h", at, issue.insn));
+      end
+      if (zvkt_events.size() != 0) begin
+        if (report_valid && report_ready) begin
+          zvkt_events.push_back($sformatf("%0d report tag +%0d status %0d cause %0d vstart %0d",
+                                          at, tag_t'(report.tag - zvkt_first_tag), report.status,
+                                          report.cause, report.vstart));
+          zvkt_events.push_back($sformatf("%0d result %0d", at, report.result_valid));
+        end
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          for (int bank = 0; bank < NUM_BANKS; bank++) begin
+            if (u_order.bank_write[lane][bank]) begin
+              zvkt_events.push_back($sformatf("%0d write lane %0d bank %0d row %0d", at, lane, bank,
+                                              u_order.bank_row[lane][bank]));
+            end
+          end
+        end
+        if (axi_req.ar_valid && axi_resp.ar_ready) begin
+          zvkt_events.push_back($sformatf("%0d AR %h id %0d len %0d", at, axi_req.ar.addr,
+                                          axi_req.ar.id, axi_req.ar.len));
+        end
+        if (axi_req.aw_valid && axi_resp.aw_ready) begin
+          zvkt_events.push_back($sformatf("%0d AW %h id %0d len %0d", at, axi_req.aw.addr,
+                                          axi_req.aw.id, axi_req.aw.len));
+        end
+        if (axi_req.w_valid && axi_resp.w_ready) zvkt_events.push_back($sformatf("%0d W", at));
+      end
+    end
+  end
+
+  // Stream of every listed instruction at fixed vtype, vl, mask, immediates and addresses. Only
+  // the scalars of data operands change between runs.
+  function automatic void add_zvkt_stream(ref tb_program_t stream, input logic [63:0] scalar[16]);
+    string unary[6] = '{"vbrev", "vbrev8", "vrev8", "vclz", "vctz", "vcpop.v"};
+    string binary[8] = '{"vadd", "vsub", "vand", "vor", "vxor", "vsll", "vsrl", "vsra"};
+
+    // Element-group forms at e32 m2 and SHA-2 at e64
+    stream.push_back(gen.set_vtype(32, 32, 1));
+    foreach (crypto_vv_forms[i]) stream.push_back(vcrypto(crypto_vv_forms[i], 4, 6));
+    foreach (crypto_vs_forms[i]) stream.push_back(vcrypto(crypto_vs_forms[i], 8, 2));
+    stream.push_back(vcrypto("vaeskf1.vi", 10, 12, 3));
+    stream.push_back(vcrypto("vaeskf2.vi", 10, 12, 7));
+    stream.push_back(vcrypto("vsm4k.vi", 14, 12, 2));
+    stream.push_back(vcrypto("vsm3me.vv", 16, 18, 20));
+    stream.push_back(vcrypto("vsm3c.vi", 16, 18, 5));
+    stream.push_back(vcrypto("vghsh.vv", 4, 6, 8));
+    foreach (crypto_sha2_forms[i]) stream.push_back(vcrypto(crypto_sha2_forms[i], 16, 18, 20));
+    stream.push_back(gen.set_vtype(16, 64, 1));
+    foreach (crypto_sha2_forms[i]) stream.push_back(vcrypto(crypto_sha2_forms[i], 20, 22, 24));
+
+    // Zvbc at e64
+    stream.push_back(zvb_op("vclmul", "vv", 22, 4, 6));
+    stream.push_back(zvb_op("vclmul", "vx", 22, 8, scalar[0]));
+    stream.push_back(zvb_op("vclmulh", "vv", 24, 4, 6, 1'b1));
+    stream.push_back(zvb_op("vclmulh", "vx", 24, 8, scalar[1]));
+
+    // Zvbb at e32, two of them masked
+    stream.push_back(gen.set_vtype(32, 32, 1));
+    foreach (unary[i]) stream.push_back(zvb_unary_op(unary[i], 22, 4 + 2 * (i % 3), i == 1));
+    stream.push_back(zvb_op("vandn", "vv", 10, 4, 6));
+    stream.push_back(zvb_op("vandn", "vx", 10, 8, scalar[2], 1'b1));
+    stream.push_back(zvb_op("vrol", "vv", 12, 4, 6));
+    stream.push_back(zvb_op("vrol", "vx", 12, 8, scalar[3]));
+    stream.push_back(zvb_op("vror", "vv", 14, 4, 6));
+    stream.push_back(zvb_op("vror", "vx", 14, 8, scalar[4]));
+    stream.push_back(zvb_op("vror", "vi", 14, 10, 13));
+    stream.push_back(zvb_op("vwsll", "vv", 24, 4, 6));
+    stream.push_back(zvb_op("vwsll", "vx", 24, 8, scalar[5]));
+    stream.push_back(zvb_op("vwsll", "vi", 24, 10, 9));
+
+    // Base add, logic, shift and multiply
+    foreach (binary[i]) begin
+      stream.push_back(v_op({binary[i], ".vv"}, 10, 4, 6));
+      stream.push_back(v_op({binary[i], ".vx"}, 12, 8, longint'(scalar[6 + i % 4])));
+    end
+    stream.push_back(v_op("vadd.vi", 12, 10, -5));
+    stream.push_back(v_op("vxor.vi", 14, 12, 9));
+    stream.push_back(v_op("vsra.vi", 14, 4, 7));
+    stream.push_back(v_op("vadd.vv", 16, 4, 6, 1'b1));
+    stream.push_back(v_op("vadc.vvm", 16, 6, 8));
+    stream.push_back(v_op("vmul.vv", 18, 4, 6));
+    stream.push_back(v_op("vmulh.vx", 18, 8, longint'(scalar[10])));
+    stream.push_back(v_op("vmulhu.vv", 20, 10, 12));
+    stream.push_back(v_op("vmacc.vv", 20, 4, 6));
+    stream.push_back(v_op("vwmulu.vv", 24, 4, 6));
+    stream.push_back(v_op("vwaddu.vv", 24, 8, 10));
+    stream.push_back(v_op("vnsrl.wi", 16, 24, 3));
+    stream.push_back(vext("vsext.vf2", 18, 5));
+
+    // Compares and mask moves
+    stream.push_back(v_op("vmseq.vv", 26, 4, 6));
+    stream.push_back(v_op("vmsltu.vx", 27, 8, longint'(scalar[11])));
+    stream.push_back(v_op("vmadc.vv", 28, 4, 6));
+    stream.push_back(v_op("vmand.mm", 29, 26, 27));
+    stream.push_back(v_op("vmxor.mm", 26, 28, 29));
+
+    // Moves, merge, gathers and slides with fixed indices and amounts
+    stream.push_back(v_op("vmerge.vvm", 10, 4, 6));
+    stream.push_back(v_mv("vmv.v.v", 12, 8));
+    stream.push_back(v_mv("vmv.v.x", 14, longint'(scalar[12])));
+    stream.push_back(vmv_s_x(16, scalar[13]));
+    stream.push_back(vmv_x_s(18));
+    stream.push_back(vmv_nr(2, 20, 4));
+    stream.push_back(v_op("vrgather.vv", 10, 4, 30));
+    stream.push_back(v_op("vrgather.vi", 12, 6, 5));
+    stream.push_back(v_op("vrgather.vx", 14, 8, 17));
+    stream.push_back(v_op("vslideup.vi", 16, 4, 3));
+    stream.push_back(v_op("vslidedown.vx", 18, 6, 9));
+    stream.push_back(v_op("vslide1down.vx", 20, 8, longint'(scalar[14])));
+    stream.push_back(v_op("vslide1up.vx", 22, 10, longint'(scalar[15])));
+
+    // One load and one store for the AXI record
+    stream.push_back(vle(32, 4, ZvktLoadPage));
+    stream.push_back(vse(32, 10, CryptoStorePage));
+  endfunction
+
+  // One run from reset: its own data, then the stream under the probe
+  task automatic run_zvkt_pass(int unsigned pass, ref string events[$]);
+    tb_program_t stream;
+    logic [63:0] scalar[16];
+    longint unsigned traps_before;
+    $display("  run %0d", pass);
+
+    // Same start state for both runs
+    apply_reset();
+    repeat (2) @(negedge clk);
+    model.reset();
+    forget_registers();
+    u_mem.set_seed(seed * 7 + 1);
+    u_tlb.set_seed(seed * 13 + 3);
+    u_core.set_seed(seed * 17 + 5);
+    setup_perf_env();
+
+    // Data of this run, and the fixed mask and gather indices
+    preload_crypto_page(CryptoPage, 2);
+    preload_crypto_page(ZvktLoadPage);
+    for (int i = 0; i < 4096; i++) begin
+      preload(ZvktMaskPage + i, 8'(i * 37 + 11));
+      preload(ZvktIndexPage + i, (i % 4 == 0) ? 8'((i * 7) % 40) : 8'h00);
+    end
+    foreach (scalar[i]) scalar[i] = gen.rnd64();
+    add_prologue(stream);
+    load_crypto_registers(stream);
+    stream.push_back(gen.set_vtype(512, 8, 3));
+    stream.push_back(vlm(0, ZvktMaskPage));
+    stream.push_back(gen.set_vtype(32, 32, 1));
+    stream.push_back(vle(32, 30, ZvktIndexPage));
+    run_program(stream, 1'b0);
+    repeat (200) @(negedge clk);
+
+    // Record the stream
+    stream.delete();
+    add_zvkt_stream(stream, scalar);
+    zvkt_events.delete();
+    traps_before = u_core.trap_count;
+    zvkt_probe = 1'b1;
+    run_program(stream, 1'b0);
+    repeat (300) @(negedge clk);
+    zvkt_probe = 1'b0;
+    events = zvkt_events;
+    if (u_core.trap_count != traps_before) mismatch($sformatf("run %0d: the stream trapped", pass));
+    $display("  run %0d: %0d instructions, %0d events over %0d cycles", pass, stream.size(),
+             events.size(), cycle - zvkt_origin);
+
+    // Check the results of this run
+    stream.delete();
+    add_dump(stream);
+    run_program(stream);
+  endtask
+
+  task automatic test_crypto_zvkt();
+    string first[$];
+    string second[$];
+    int unsigned differ;
+    $display("  the same stream twice from reset with other data, compared cycle by cycle");
+    run_zvkt_pass(0, first);
+    run_zvkt_pass(1, second);
+    if (first.size() == 0) mismatch("no event was recorded");
+    if (first.size() != second.size()) begin
+      mismatch($sformatf("%0d events in the first run, %0d in the second", first.size(),
+                         second.size()));
+    end
+    differ = 0;
+    for (int i = 0; i < first.size() && i < second.size(); i++) begin
+      if (first[i] == second[i]) continue;
+      differ++;
+      if (differ <= 5) mismatch($sformatf("event %0d: '%s' in the first run, '%s' in the second", i,
+                                          first[i], second[i]));
+    end
+    if (differ > 5) mismatch($sformatf("%0d events differ in all", differ));
+    if (differ == 0 && first.size() == second.size()) begin
+      $display("  %0d events identical in both runs", first.size());
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Performance
   // ---------------------------------------------------------------------------
 
@@ -906,6 +1364,9 @@
       "crypto_illegal_sha2_overlap": test_crypto_illegal("sha2_overlap");
       "crypto_illegal_sm3_overlap": test_crypto_illegal("sm3_overlap");
       "crypto_illegal_unused": test_crypto_illegal("unused");
+      "crypto_lmul_sweep": test_crypto_lmul_sweep();
+      "crypto_not_aligned": test_crypto_not_aligned();
+      "crypto_zvkt": test_crypto_zvkt();
       "perf_crypto_aesem": test_perf_crypto_aesem();
       "perf_crypto_aes_ctr": test_perf_crypto_aes_ctr();
       "perf_crypto_sha256": test_perf_crypto_sha256();
