@@ -637,9 +637,10 @@ widening and narrowing forms, ``vsext``, compares, mask logic, ``vmerge``,
 load and one store. For each run the testbench records, in cycles from the
 stream's first issue, every issue handshake, every report (tag, status,
 cause, ``vstart`` and whether a result is returned), every bank write of
-every lane (bank and row), and every AXI AR, AW and W handshake (address, ID
-and length). The two records must be identical event by event, and both runs
-are compared with the model.
+every lane (bank and row), every AXI AR and AW handshake (address, ID and
+length) and every W handshake. The two records must be identical event by
+event, and both runs are compared with the model. The log gives the number of
+events of each kind in each run.
 
 Synthesis
 ---------

@@ -1017,13 +1017,14 @@
   end
 
   // Stream of every listed instruction at fixed vtype, vl, mask, immediates and addresses. Only
-  // the scalars of data operands change between runs.
+  // the scalars of data operands change between runs. vl stays below VLMAX, so the tails also
+  // hold data that differs.
   function automatic void add_zvkt_stream(ref tb_program_t stream, input logic [63:0] scalar[16]);
     string unary[6] = '{"vbrev", "vbrev8", "vrev8", "vclz", "vctz", "vcpop.v"};
     string binary[8] = '{"vadd", "vsub", "vand", "vor", "vxor", "vsll", "vsrl", "vsra"};
 
     // Element-group forms at e32 m2 and SHA-2 at e64
-    stream.push_back(gen.set_vtype(32, 32, 1));
+    stream.push_back(gen.set_vtype(24, 32, 1));
     foreach (crypto_vv_forms[i]) stream.push_back(vcrypto(crypto_vv_forms[i], 4, 6));
     foreach (crypto_vs_forms[i]) stream.push_back(vcrypto(crypto_vs_forms[i], 8, 2));
     stream.push_back(vcrypto("vaeskf1.vi", 10, 12, 3));
@@ -1033,7 +1034,7 @@
     stream.push_back(vcrypto("vsm3c.vi", 16, 18, 5));
     stream.push_back(vcrypto("vghsh.vv", 4, 6, 8));
     foreach (crypto_sha2_forms[i]) stream.push_back(vcrypto(crypto_sha2_forms[i], 16, 18, 20));
-    stream.push_back(gen.set_vtype(16, 64, 1));
+    stream.push_back(gen.set_vtype(12, 64, 1));
     foreach (crypto_sha2_forms[i]) stream.push_back(vcrypto(crypto_sha2_forms[i], 20, 22, 24));
 
     // Zvbc at e64
@@ -1043,7 +1044,7 @@
     stream.push_back(zvb_op("vclmulh", "vx", 24, 8, scalar[1]));
 
     // Zvbb at e32, two of them masked
-    stream.push_back(gen.set_vtype(32, 32, 1));
+    stream.push_back(gen.set_vtype(24, 32, 1));
     foreach (unary[i]) stream.push_back(zvb_unary_op(unary[i], 22, 4 + 2 * (i % 3), i == 1));
     stream.push_back(zvb_op("vandn", "vv", 10, 4, 6));
     stream.push_back(zvb_op("vandn", "vx", 10, 8, scalar[2], 1'b1));
@@ -1102,6 +1103,27 @@
     stream.push_back(vse(32, 10, CryptoStorePage));
   endfunction
 
+  // Count the recorded events by kind
+  function automatic void print_zvkt_counts(string events[$]);
+    string kinds[6] = '{"issue", "report", "write", "AR", "AW", "W"};
+    int unsigned counts[6] = '{default: 0};
+    foreach (events[i]) begin
+      string word;
+      int space;
+      space = 0;
+      while (space < events[i].len() && events[i][space] != " ") space++;
+      word = events[i].substr(space + 1, events[i].len() - 1);
+      foreach (kinds[k]) begin
+        if (word.len() >= kinds[k].len() && word.substr(0, kinds[k].len() - 1) == kinds[k]
+            && (word.len() == kinds[k].len() || word[kinds[k].len()] == " ")) begin
+          counts[k]++;
+        end
+      end
+    end
+    $display("  %0d issues, %0d reports, %0d bank writes, %0d AR, %0d AW, %0d W", counts[0],
+             counts[1], counts[2], counts[3], counts[4], counts[5]);
+  endfunction
+
   // One run from reset: its own data, then the stream under the probe
   task automatic run_zvkt_pass(int unsigned pass, ref string events[$]);
     tb_program_t stream;
@@ -1149,6 +1171,7 @@
     if (u_core.trap_count != traps_before) mismatch($sformatf("run %0d: the stream trapped", pass));
     $display("  run %0d: %0d instructions, %0d events over %0d cycles", pass, stream.size(),
              events.size(), cycle - zvkt_origin);
+    print_zvkt_counts(events);
 
     // Check the results of this run
     stream.delete();
