@@ -629,8 +629,9 @@ measurement setting (AXI at a fixed 30 cycles, a two-cycle TLB, no
 backpressure, issue in every cycle). Register contents, memory data, round
 keys and the scalars of data operands differ between the runs, while
 ``vtype``, ``vl``, the mask, immediates, gather indices, slide amounts and
-addresses are the same. The stream holds every element-group form (the SHA-2
-forms at e32 and e64), every Zvbb and Zvbc instruction, and from the base
+addresses are the same. ``vl`` is below VLMAX, so the tail elements differ
+as well. The stream holds every element-group form (the SHA-2 forms at e32
+and e64), every Zvbb and Zvbc instruction, and from the base
 instructions on the Zvkt list add, logic, shift, multiply, multiply-add,
 widening and narrowing forms, ``vsext``, compares, mask logic, ``vmerge``,
 ``vmv``, ``vrgather`` with fixed indices, slides by a fixed amount, and one
