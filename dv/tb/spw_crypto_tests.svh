@@ -1183,9 +1183,22 @@
     string first[$];
     string second[$];
     int unsigned differ;
+    int unsigned changed;
+    longint unsigned first_dump;
+    longint unsigned last_dump;
     $display("  the same stream twice from reset with other data, compared cycle by cycle");
     run_zvkt_pass(0, first);
+    first_dump = DumpBase + (dump_count - 1) * DumpBytes;
     run_zvkt_pass(1, second);
+
+    // Make sure the runs really had other data
+    last_dump = DumpBase + (dump_count - 1) * DumpBytes;
+    changed = 0;
+    for (int i = 0; i < 32 * VLENB; i++) begin
+      if (dut_byte_at(first_dump + i) != dut_byte_at(last_dump + i)) changed++;
+    end
+    $display("  %0d of %0d register bytes differ between the runs at the end", changed, 32 * VLENB);
+    if (changed < 16 * VLENB) mismatch("the two runs did not end with different register contents");
     if (first.size() == 0) mismatch("no event was recorded");
     if (first.size() != second.size()) begin
       mismatch($sformatf("%0d events in the first run, %0d in the second", first.size(),
