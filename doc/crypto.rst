@@ -652,7 +652,8 @@ each run (96 issues, 96 reports, 1,297 bank writes, 3 AR, 1 AW and 3 W),
 identical in both runs, and 1,727 of the 2,048 register bytes differed
 between the runs at the end. ``make coverage`` on that run hit every bin of
 ``crypto_ops.instruction_at_lmul`` and the ``not_aligned`` bin of
-``crypto_reserved.reserved_case``, so neither is a known miss any more.
+``crypto_reserved.reserved_case``, and ``dv/coverage/known_misses.txt`` lists
+neither.
 
 Synthesis
 ---------

@@ -921,7 +921,7 @@
     repeat (100) @(negedge clk);
     first_dump = DumpBase + (dump_count - 1) * DumpBytes;
 
-    // Every form at e32, with every register tagged EEW 32
+    // Try every form at e32, with every register tagged EEW 32
     stream.delete();
     count = 0;
     for (int lmul = 1; lmul <= 3; lmul++) begin
@@ -931,7 +931,7 @@
     end
     run_silent(stream, count);
 
-    // SHA-2 at e64, after the same bytes are loaded again at EEW 64
+    // Try SHA-2 at e64 after loading the same bytes again at EEW 64
     stream.delete();
     stream.push_back(gen.set_vtype(64, 64, 3));
     for (int group = 0; group < 4; group++) begin
@@ -948,7 +948,7 @@
     end
     run_silent(stream, count);
 
-    // Registers must match the dump taken before the misaligned words
+    // Compare the registers with the dump taken before the misaligned words
     stream.delete();
     add_dump(stream);
     run_program(stream);
@@ -961,7 +961,7 @@
       mismatch($sformatf("%0d register bytes changed across the misaligned words", changed));
     end
 
-    // Legal work afterwards
+    // Run legal work afterwards
     stream.delete();
     stream.push_back(gen.set_vtype(64, 32, 2));
     stream.push_back(vcrypto("vaesem.vs", 8, 1));
@@ -1098,7 +1098,7 @@
     stream.push_back(v_op("vslide1down.vx", 20, 8, longint'(scalar[14])));
     stream.push_back(v_op("vslide1up.vx", 22, 10, longint'(scalar[15])));
 
-    // One load and one store for the AXI record
+    // Add one load and one store for the AXI record
     stream.push_back(vle(32, 4, ZvktLoadPage));
     stream.push_back(vse(32, 10, CryptoStorePage));
   endfunction
@@ -1131,7 +1131,7 @@
     longint unsigned traps_before;
     $display("  run %0d", pass);
 
-    // Same start state for both runs
+    // Start both runs from the same state
     apply_reset();
     repeat (2) @(negedge clk);
     model.reset();
@@ -1141,7 +1141,7 @@
     u_core.set_seed(seed * 17 + 5);
     setup_perf_env();
 
-    // Data of this run, and the fixed mask and gather indices
+    // Load this run's data, the fixed mask and the gather indices
     preload_crypto_page(CryptoPage, 2);
     preload_crypto_page(ZvktLoadPage);
     for (int i = 0; i < 4096; i++) begin
@@ -1191,7 +1191,7 @@
     first_dump = DumpBase + (dump_count - 1) * DumpBytes;
     run_zvkt_pass(1, second);
 
-    // Make sure the runs really had other data
+    // Check that the runs had other data
     last_dump = DumpBase + (dump_count - 1) * DumpBytes;
     changed = 0;
     for (int i = 0; i < 32 * VLENB; i++) begin
