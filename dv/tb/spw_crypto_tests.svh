@@ -842,8 +842,9 @@
   end
 
   // Misaligned vd, vs2 and vs1 of one form at one shape
-  function automatic int unsigned add_crypto_misaligned(ref tb_program_t stream, input string form,
-                                                 input int unsigned sew, input int lmul_log2);
+  function automatic int unsigned add_crypto_misaligned(ref tb_program_t stream,
+                                                        input string form, input int unsigned sew,
+                                                        input int lmul_log2);
     spw_ref_crypto_pkg::crypto_dec_t decoded;
     tb_insn_t base;
     int unsigned regs;
