@@ -753,7 +753,6 @@ legality rule.
      - 400 random instructions: every Zvbb and Zvbc form, configuration changes over every SEW and LMUL, ``vstart`` writes, integer instructions, loads and stores
      - mixed Zvbb and Zvbc streams
      - run, seeds 809 and 810
-++ verification.rst
    * - ``crypto_kat_aes``
      - The known-answer programs of the crypto model test for AES-128, AES-192 and AES-256: encryption and decryption in ``.vv`` and ``.vs`` form, and counter mode at LMUL 1 to 8 (see Crypto known answers)
      - Zvkned, whole algorithms
