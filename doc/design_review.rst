@@ -133,7 +133,7 @@ mutants and by a coverage run, and V-11 by a soak of the release tree.
      - A core built for Vector 1.0 raises illegal instruction itself on OP-VE (1110111), so ``vaesem.vs`` never reaches the block.
      - minor
      - The interface names OP-VE among the forwarded major opcodes, and the core BFM issues it.
-     - ``test-top`` (every ``crypto_*`` test issues its instructions from the core BFM)
+     - ``test-top`` (``crypto_lmul_sweep`` fails unless all 21 element-group forms are accepted at the issue port with major opcode 1110111 and reported done, and every ``crypto_*`` test issues its instructions from the core BFM)
    * - DR-23
      - The plan left the lanes unchanged while the integer unit gains a carry-less multiplier and the Zvbb datapath, which would skip the lane's synthesis and layout.
      - minor
