@@ -125,7 +125,7 @@ $(FORMAL_JOBS): formal-%:
 	sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby
 
 # Mutants of the units whose own tests pass, failing on any row that is not killed or waived
-MUTANT_UNITS ?= dispatch sequencer lsu lane fp_add fma fcvt fdiv permute int reduce crypto
+MUTANT_UNITS ?= dispatch sequencer lsu lane fp_add fma fcvt fdiv permute int reduce crypto crypto_unit
 MUTANT_JOBS ?= 6
 .PHONY: mutants
 mutants:

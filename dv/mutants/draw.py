@@ -26,6 +26,8 @@ UNITS = {
     "int": ("rtl/lane/lane.f", "datapath", "test-int", "spw_int_"),
     "reduce": ("rtl/permute/permute.f", "datapath", "test-permute", "spw_reduce_"),
     "crypto": ("rtl/crypto/crypto.f", "datapath", "test-crypto"),
+    # Its list names the cores' list with -f, which is not followed, so only spw_crypto_unit.sv
+    "crypto_unit": ("rtl/crypto/crypto_unit.f", "control", "test-crypto_unit"),
 }
 
 # Fault operators in priority order: pattern, replacement
