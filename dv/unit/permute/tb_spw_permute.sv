@@ -10,6 +10,7 @@ module tb_spw_permute;
   localparam int unsigned LaneWords = 128;
   localparam int unsigned AccReg = 48;
   localparam int unsigned Timeout = 20000;
+  localparam int unsigned WriteCredits = 8;
   localparam logic [6:0] OpcodeV = 7'b1010111;
 
   // Case kinds
@@ -115,6 +116,7 @@ module tb_spw_permute;
   int latest_read[NUM_LANES];
   int latest_write[NUM_LANES];
   int jitter;
+  int credit_errors;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -145,6 +147,15 @@ module tb_spw_permute;
         latest_write[lane] = (latest_write[lane] > cycle ? latest_write[lane] : cycle)
             + 1 + $urandom_range(0, jitter + 1);
         write_due[lane].push_back(latest_write[lane]);
+
+        // Count writes past the issuer's credits, which would overflow the lane's queue
+        if (write_due[lane].size() > WriteCredits) begin
+          credit_errors++;
+          if (credit_errors == 1) begin
+            $display("permute: lane %0d holds %0d writes without write_done at cycle %0d", lane,
+                     write_due[lane].size(), cycle);
+          end
+        end
       end
       if (write_due[lane].size() != 0 && write_due[lane][0] <= cycle) begin
         void'(write_due[lane].pop_front());
@@ -1085,6 +1096,7 @@ module tb_spw_permute;
     foreach (kind_passed[k]) kind_passed[k] = 0;
     cycle = 0;
     writes_seen = 0;
+    credit_errors = 0;
     scalar_count = 0;
     insn_valid = 1'b0;
     insn = '0;
@@ -1160,6 +1172,15 @@ module tb_spw_permute;
     if (passed + failed + resets + skipped != count + 1) begin
       fail(-1, $sformatf("%0d verdicts for %0d cases", passed + failed + resets + skipped,
                          count + 1));
+    end
+
+    // Check the write credits over the whole run
+    if (credit_errors != 0) begin
+      fail(-1, $sformatf(
+           "%0d writes past the %0d write credits of a lane", credit_errors, WriteCredits));
+    end else begin
+      passed++;
+      $display("permute: no lane held more than %0d writes without write_done", WriteCredits);
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) begin
