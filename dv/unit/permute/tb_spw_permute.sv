@@ -1042,6 +1042,110 @@ module tb_spw_permute;
     end
   endtask
 
+  // Run one element-group instruction through the crypto route, all registers in its layout
+  task automatic run_crypto(input string name, input logic [5:0] funct6, input logic [4:0] field,
+                            input xlane_op_e op, input int sew_log2, input int lmul_log2,
+                            input int vl, input int vstart, input int vd, input int vs2,
+                            input int vs1);
+    logic [31:0] word;
+    logic [63:0] vtype;
+    int emul;
+    int vlmax;
+    bit scalar_form;
+    bit uimm_form;
+    layout_e crypto_layout;
+    vinsn_t value;
+    ref_report_t report;
+    bit timed_out;
+    int words;
+    int writes_before;
+    int scalars_before;
+    fflags_t flags;
+    byte unsigned observed[64];
+    string problem;
+
+    // Encode the instruction and check it against the model's legality
+    word = {funct6, 1'b1, 5'(vs2), field, 3'b010, 5'(vd), 7'b1110111};
+    vtype = {58'd0, 3'(sew_log2), 3'(lmul_log2)};
+    vlmax = (lmul_log2 >= 0) ? (512 >> (sew_log2 + 3)) << lmul_log2
+        : (512 >> (sew_log2 + 3)) >> (-lmul_log2);
+    if (!legal(word, vtype, vl, vstart, 3'd0)) begin
+      fail(-1, {name, " is not legal in the model"});
+      return;
+    end
+    emul = (lmul_log2 > 0) ? lmul_log2 : 0;
+    scalar_form = (funct6 == 6'b101001);
+    uimm_form = funct6 inside {6'b100010, 6'b101010, 6'b100001, 6'b101011};
+
+    // Fill every register and place it in the layout of the instruction's width
+    foreach (model.vreg[r, j]) model.vreg[r][j] = 8'($urandom);
+    crypto_layout = layout_e'(sew_log2);
+    for (int r = 0; r < 32; r++) begin
+      layout[r] = crypto_layout;
+      stripe_reg(r, layout[r], model.vreg[r]);
+    end
+
+    // Build the sequencer's view as dispatch sends it
+    value = '0;
+    value.iid = iid_t'(7);
+    value.unit = UNIT_XLANE;
+    value.op = op;
+    value.vm = 1'b1;
+    value.sew = ew_e'(sew_log2);
+    value.vl = vl_t'(vl);
+    value.vstart = vl_t'(vstart);
+    value.evl = vl_t'(vl);
+    value.vlmax = vl_t'(vlmax);
+    value.vd = '{1'b1, preg_t'(vd), ew_e'(sew_log2), 1'b0, 2'(emul)};
+    value.vs2 = '{1'b1, preg_t'(vs2), ew_e'(sew_log2), 1'b0, scalar_form ? 2'd0 : 2'(emul)};
+    value.vs1 = '{vs1 >= 0, preg_t'(vs1 >= 0 ? vs1 : 0), ew_e'(sew_log2), 1'b0, 2'(emul)};
+    value.vd_is_src = !(op inside {XLN_AESKF1, XLN_SM4K, XLN_SM3ME});
+    value.scalar_op = uimm_form;
+    value.scalar = uimm_form ? xlen_t'(field) : '0;
+    value.src_layout = crypto_layout;
+    value.dst_layout = crypto_layout;
+
+    // Step the model and run the unit
+    model.vtype = vtype;
+    model.vl = vl;
+    model.vstart = vstart;
+    model.frm = 3'd0;
+    model.fflags = '0;
+    report = model.step(word, 64'd0, 64'd0, 64'd0, 8'd7);
+    if (report.status != STATUS_DONE) begin
+      fail(-1, {"model refused ", name});
+      return;
+    end
+    writes_before  = writes_seen;
+    scalars_before = scalar_count;
+    run_insn(value, timed_out, words, flags);
+
+    // Compare every register, the write count and the absence of a scalar result
+    problem = timed_out ? "timed out" : "";
+    for (int r = 0; r < 32 && problem == ""; r++) begin
+      unstripe_reg(r, layout[r], observed);
+      for (int j = 0; j < 64; j++) begin
+        if (observed[j] != model.vreg[r][j]) begin
+          problem = $sformatf("v%0d byte %0d is %02h, expected %02h", r, j, observed[j],
+                              model.vreg[r][j]);
+          break;
+        end
+      end
+    end
+    if (problem == "" && words != writes_seen - writes_before) begin
+      problem = $sformatf("done_words %0d but %0d writes", words, writes_seen - writes_before);
+    end
+    if (problem == "" && scalar_count != scalars_before) begin
+      problem = $sformatf("%0d scalar results", scalar_count - scalars_before);
+    end
+    if (problem != "") begin
+      fail(-1, {name, ": ", problem});
+    end else begin
+      passed++;
+      $display("permute: %s passed", name);
+    end
+  endtask
+
   // Time one instruction on whatever the registers hold
   task automatic measure(input string name, input xlane_op_e op, input int sew_log2,
                          input int lmul_log2, input int vl, input logic [63:0] scalar,
@@ -1173,6 +1277,17 @@ module tb_spw_permute;
       fail(-1, $sformatf("%0d verdicts for %0d cases", passed + failed + resets + skipped,
                          count + 1));
     end
+
+    // Route element-group instructions to the crypto sub-unit
+    $display("permute: running element-group instructions through the crypto route");
+    jitter = 2;
+    run_crypto("vaesem.vs e32 m8 with the key in v1", 6'b101001, 5'b00010, XLN_AESEM_VS, 2, 3, 128,
+               0, 16, 1, -1);
+    run_crypto("vghsh.vv e32 m2 from vstart 4", 6'b101100, 5'd12, XLN_GHSH, 2, 1, 16, 4, 8, 10, 12);
+    run_crypto("vsha2ch.vv e64 m2", 6'b101110, 5'd2, XLN_SHA2CH, 3, 1, 8, 0, 4, 6, 2);
+    run_crypto("vsm3c.vi e32 m1 round 5", 6'b101011, 5'd5, XLN_SM3C, 2, 0, 16, 0, 20, 22, -1);
+    run_crypto("vaeskf1.vi e32 m4 vl 48", 6'b100010, 5'd3, XLN_AESKF1, 2, 2, 48, 0, 24, 28, -1);
+    run_crypto("vgmul.vv e32 mf2", 6'b101000, 5'b10001, XLN_GMUL, 2, -1, 8, 0, 3, 5, -1);
 
     // Check the write credits over the whole run
     if (credit_errors != 0) begin
