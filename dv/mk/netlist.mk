@@ -2,7 +2,7 @@
 
 NETLIST_BUILD := $(BUILD)/netlist
 NETLIST_UNITS := fp_add fma fdiv fcvt int
-NETLIST_RESET_UNITS := fp_add fma fdiv fcvt int dispatch trap_ctrl reduce
+NETLIST_RESET_UNITS := fp_add fma fdiv fcvt int dispatch trap_ctrl reduce sequencer lsu
 NETLIST_SEED ?= 7
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(sort $(wildcard $(CELL_DIR)/*RVT*.v)) $(CELL_DIR)/empty.v
@@ -138,13 +138,61 @@ netlist-test-int: netlist-synth-int
 	$(call netlist_build,int)
 	$(call netlist_run,int,+vectors=$(NETLIST_BUILD)/int/vectors.txt)
 
-# Icarus on the netlist from X: every flop starts at X, as the cell models leave it
-$(addprefix netlist-reset-,$(NETLIST_RESET_UNITS)): netlist-reset-%: netlist-synth-%
+# Packed encodings of the package types, printed by Verilator because Icarus cannot read the packages
+$(NETLIST_BUILD)/reset/encodings.svh: dv/netlist/reset_encodings.sv $(shell awk -f dv/scripts/flatten_f.awk rtl/pkg/pkg.f)
 	@mkdir -p $(NETLIST_BUILD)/reset
+	@echo "netlist-reset: printing the package encodings into $@"
+	@$(VERILATOR) --binary -j $(NETLIST_JOBS) --top-module reset_encodings -Mdir $(NETLIST_BUILD)/reset/encodings \
+	  $(shell awk -f dv/scripts/flatten_f.awk rtl/pkg/pkg.f) $< > $(NETLIST_BUILD)/reset/encodings.build.log 2>&1 \
+	  || { tail -20 $(NETLIST_BUILD)/reset/encodings.build.log; exit 1; }
+	@$(NETLIST_BUILD)/reset/encodings/Vreset_encodings | grep '^`define' > $@.next
+	@grep -q LSU_REPORT_MASK $@.next || { echo "netlist-reset: the encodings are incomplete"; exit 1; }
+	@mv $@.next $@
+
+# Icarus on the netlist from X: every flop starts at X, as the cell models leave it
+$(addprefix netlist-reset-,$(NETLIST_RESET_UNITS)): netlist-reset-%: netlist-synth-% $(NETLIST_BUILD)/reset/encodings.svh
+	@mkdir -p $(NETLIST_BUILD)/reset
+	@python3 dv/netlist/reset_flops.py --netlist $(call netlist_file,$*) --top $(call netlist_design,$*) \
+	  --out $(NETLIST_BUILD)/reset/$*_flops.svh
 	@echo "netlist-reset-$*: compiling dv/netlist/reset_$*.sv on $(call netlist_file,$*)"
-	@iverilog -g2012 -o $(NETLIST_BUILD)/reset/$*.vvp -I dv/netlist dv/netlist/reset_$*.sv \
+	@/usr/bin/time -f "netlist-reset-$*: compile took %e s and %M KB" \
+	  iverilog -g2012 -o $(NETLIST_BUILD)/reset/$*.vvp -I dv/netlist -I $(NETLIST_BUILD)/reset dv/netlist/reset_$*.sv \
 	  $(call netlist_file,$*) $(CELL_MODELS) > $(NETLIST_BUILD)/reset/$*.build.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $(NETLIST_BUILD)/reset/$*.build.log | tail -20; exit 1; }
-	@set -o pipefail; vvp -n $(NETLIST_BUILD)/reset/$*.vvp | tee $(NETLIST_BUILD)/reset/$*.log | grep -v '^VCD'
+	@grep 'compile took' $(NETLIST_BUILD)/reset/$*.build.log
+	@set -o pipefail; /usr/bin/time -f "netlist-reset-$*: run took %e s and %M KB" vvp -n $(NETLIST_BUILD)/reset/$*.vvp | tee $(NETLIST_BUILD)/reset/$*.log | grep -v '^VCD'
 	@grep -q '^reset_$*: PASSED$$' $(NETLIST_BUILD)/reset/$*.log \
 	  || { echo "netlist-reset-$*: FAILED"; exit 1; }
+
+# Top-level tests on the netlists of the central units, with the lanes and the permute unit as RTL
+NETLIST_TOP_UNITS ?= dispatch trap_ctrl sequencer
+NETLIST_TOP_TESTS ?= smoke vsetvl_forms scalar_moves mem_traps axi_errors drain perf_chain perf_fmacc_vv \
+	perf_strided_load
+netlist_top_env = NETLIST_CELL_MODELS="$(VERILATOR_CELL_MODELS)" NETLIST_JOBS=$(NETLIST_JOBS) \
+	NETLIST_FLOW=$(BUILD)/flow
+
+.PHONY: netlist-top netlist-top-fault
+netlist-top: $(addprefix netlist-synth-,$(NETLIST_TOP_UNITS))
+	@$(netlist_top_env) NETLIST_TOP_UNITS="$(foreach unit,$(NETLIST_TOP_UNITS),$(call netlist_design,$(unit)))" \
+	  NETLIST_TOP_TESTS="$(NETLIST_TOP_TESTS)" bash dv/netlist/netlist_top.sh $(NETLIST_BUILD)/top
+
+# Deliberate test bug in a copy of the dispatch netlist: bit 0 of the tag of every report stuck at
+# 0 (report_o[147]). The target passes only when the test fails, with the shadow compare and without.
+NETLIST_FAULT_TEST ?= smoke
+NETLIST_FAULT_PIN ?= report_o[147]
+netlist-top-fault: netlist-synth-dispatch
+	@mkdir -p $(NETLIST_BUILD)/fault
+	@echo "netlist-top-fault: $(NETLIST_FAULT_PIN) of spw_dispatch stuck at 0 in $(NETLIST_BUILD)/fault/spw_dispatch.v"
+	@python3 dv/netlist/stuck_at.py --netlist $(call netlist_file,dispatch) --pin '$(NETLIST_FAULT_PIN)' \
+	  --out $(NETLIST_BUILD)/fault/spw_dispatch.v
+	@$(netlist_top_env) NETLIST_TOP_UNITS=spw_dispatch NETLIST_FILE_dispatch=$(NETLIST_BUILD)/fault/spw_dispatch.v \
+	  bash dv/netlist/netlist_top.sh $(NETLIST_BUILD)/fault build
+	@echo "netlist-top-fault: $(NETLIST_FAULT_TEST) with the shadow compare"
+	@! $(netlist_top_env) NETLIST_TOP_UNITS=spw_dispatch NETLIST_TOP_TESTS=$(NETLIST_FAULT_TEST) \
+	  bash dv/netlist/netlist_top.sh $(NETLIST_BUILD)/fault run-only \
+	  || { echo "netlist-top-fault: the fault was not found"; exit 1; }
+	@echo "netlist-top-fault: $(NETLIST_FAULT_TEST) without the shadow compare"
+	@! $(netlist_top_env) NETLIST_TOP_UNITS=spw_dispatch NETLIST_TOP_TESTS=$(NETLIST_FAULT_TEST) \
+	  NETLIST_TOP_ARGS=+netlist_compare_off bash dv/netlist/netlist_top.sh $(NETLIST_BUILD)/fault run-only \
+	  || { echo "netlist-top-fault: the testbench alone did not find the fault"; exit 1; }
+	@echo "netlist-top-fault: the fault failed $(NETLIST_FAULT_TEST) both ways"
