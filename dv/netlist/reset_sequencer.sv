@@ -60,9 +60,11 @@ module reset_sequencer;
   `include "sequencer_flops.svh"
 
   always @(negedge clk) begin
-    if (checking && is_x({insn_ready_o, complete_valid_o, fma_uop_valid_o, fpu_uop_valid_o, int_uop_valid_o,
-                          ldw_valid_o, lsu_rd_valid_o, xln_valid_o})) begin
-      fail("a control output is X");
+    if (checking) begin
+      if (is_x(insn_ready_o)) fail("insn_ready_o is X");
+      if (is_x(complete_valid_o)) fail("complete_valid_o is X");
+      if (is_x({fma_uop_valid_o, fpu_uop_valid_o, int_uop_valid_o})) fail("a micro-op valid is X");
+      if (is_x({ldw_valid_o, lsu_rd_valid_o, xln_valid_o})) fail("an LSU or permute valid is X");
     end
     if (checking && int_uop_valid_o && is_x(int_uop_o & `SEQ_UOP_MASK)) fail("int_uop_o iid or op is X");
     if (checking && complete_valid_o && is_x(complete_o)) fail("complete_o is X");
