@@ -31,7 +31,7 @@ netlist_top_fdiv := tb_fdiv_unit
 netlist_top_fcvt := tb_fcvt_unit
 netlist_top_int := tb_spw_int_unit
 
-.PHONY: netlist-test netlist-reset netlist-synth $(addprefix netlist-test-,$(NETLIST_UNITS)) \
+.PHONY: netlist-prove-sequencer netlist-test netlist-reset netlist-synth $(addprefix netlist-test-,$(NETLIST_UNITS)) \
 	$(addprefix netlist-reset-,$(NETLIST_RESET_UNITS)) $(addprefix netlist-synth-,$(NETLIST_RESET_UNITS))
 
 netlist-test: $(addprefix netlist-test-,$(NETLIST_UNITS))
@@ -199,3 +199,22 @@ netlist-top-fault: netlist-synth-dispatch
 	  NETLIST_TOP_ARGS=+netlist_compare_off bash dv/netlist/netlist_top.sh $(NETLIST_BUILD)/fault run-only \
 	  || { echo "netlist-top-fault: the testbench alone did not find the fault"; exit 1; }
 	@echo "netlist-top-fault: the fault failed $(NETLIST_FAULT_TEST) both ways"
+
+# Yosys proof that the sequencer's complete_valid_o is 0 in the first cycle after reset with idle
+# inputs, whatever the flops without reset and insn_i hold
+LIBERTY_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SEQUENCER_IDLE := insn_valid_i=0 permit_i=0 discard_i=0 lane_report_i=0 ldw_count_i=0 ldw_ready_i=1 \
+	lsu_rd_ready_i=1 store_done_valid_i=0 store_done_iid_i=0 xln_ready_i=1 xln_done_valid_i=0 xln_done_iid_i=0 \
+	xln_done_words_i=0 xln_done_fflags_i=0 rst_ni=1
+netlist-prove-sequencer: netlist-synth-sequencer
+	@mkdir -p $(NETLIST_BUILD)/prove
+	@python3 dv/netlist/reset_prove.py --netlist $(call netlist_file,sequencer) --top spw_sequencer \
+	  --output complete_valid_o --value 0 --idle $(SEQUENCER_IDLE) \
+	  --liberty $(wildcard $(LIBERTY_DIR)/asap7sc7p5t_*_RVT_SS_nldm_*.lib.gz) \
+	  --sequential $(LIBERTY_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib --out $(NETLIST_BUILD)/prove/sequencer.ys
+	@echo "netlist-prove-sequencer: running Yosys sat, log in $(NETLIST_BUILD)/prove/sequencer.log"
+	@$(YOSYS) -q -l $(NETLIST_BUILD)/prove/sequencer.log -s $(NETLIST_BUILD)/prove/sequencer.ys > /dev/null 2>&1 \
+	  || { tail -5 $(NETLIST_BUILD)/prove/sequencer.log; echo "netlist-prove-sequencer: FAILED"; exit 1; }
+	@grep -q 'SAT proof finished - no model found: SUCCESS' $(NETLIST_BUILD)/prove/sequencer.log \
+	  || { echo "netlist-prove-sequencer: FAILED, no proof"; exit 1; }
+	@echo "netlist-prove-sequencer: proved"
