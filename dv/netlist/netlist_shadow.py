@@ -15,6 +15,16 @@ AXI_REQ_FIELDS = [("aw_valid", None), ("aw", "aw_valid"), ("w_valid", None), ("w
                   ("b_ready", None), ("ar_valid", None), ("ar", "ar_valid"), ("r_ready", None)]
 
 
+def write_if_changed(path, text):
+    """Leave an identical file untouched, so that Verilator and make see nothing new."""
+    if os.path.exists(path):
+        with open(path) as handle:
+            if handle.read() == text:
+                return
+    with open(path, "w") as handle:
+        handle.write(text)
+
+
 def read_header(path, unit):
     """Return the module header of unit, from its module line through the closing parenthesis."""
     with open(path) as handle:
@@ -51,8 +61,7 @@ def rename_netlist(source, target, suffix):
             rf"(?<![\w\\$.]){re.escape(name)}(?![\w$])"
         renamed = name + suffix
         text = re.sub(pattern, lambda _: renamed, text)
-    with open(target, "w") as handle:
-        handle.write(text)
+    write_if_changed(target, text)
     return names
 
 
@@ -63,8 +72,7 @@ def rename_rtl(source, target, unit):
     text, count = re.subn(rf"^module\s+{unit}\b", f"module {unit}_rtl", text, count=1, flags=re.M)
     if count != 1:
         sys.exit(f"netlist_shadow: no module {unit} in {source}")
-    with open(target, "w") as handle:
-        handle.write(text)
+    write_if_changed(target, text)
 
 
 def connections(ports, rename_outputs):
@@ -173,8 +181,7 @@ def main():
     if args.probes:
         body += ["", f"  `include \"{os.path.basename(args.probes)}\""]
     body += ["", "endmodule", ""]
-    with open(os.path.join(args.out, f"{unit}_wrapper.sv"), "w") as handle:
-        handle.write("\n".join(body))
+    write_if_changed(os.path.join(args.out, f"{unit}_wrapper.sv"), "\n".join(body))
 
 
 if __name__ == "__main__":

@@ -24,7 +24,6 @@ build_top() {
   local unit rtl netlist override probes sources started object
   local -a large overrides=() generated=() replaced=()
   mkdir -p "$build/gen"
-  rm -f "$build"/gen/*
   for unit in $units; do
     override=NETLIST_FILE_${unit#spw_}
     netlist=${!override:-$flow_results/$unit/results/asap7/$unit/base/1_2_yosys.v}
