@@ -1004,14 +1004,16 @@ empty case only, because a reduction with data needs the request and data
 protocol of the permute unit, which the testbench does not model. Its data
 path was not run from X.
 
-``spw_vpu`` was not run from X, because by the estimate below Icarus needs
-more memory for it than a machine with 23 GB has. An LSU netlist of ``make
-synth-full`` (283,108 cells, from the RTL before the last LSU change) was
-compiled alone with ``iverilog -g2012`` and the cell models above. The
-compile took 26 s and 2.8 GB, and loading the result in ``vvp`` took 17 s
-and 1.0 GB. Scaled by cells, the 2,112,182 cells of the design need about
-21 GB to compile. This estimate was not tried with a compile of the whole
-design. A run would also need a netlist of each
-lane, because ``make synth-full`` synthesizes one lane with ``LaneId`` 0
-for the stitched timing, and the other three lanes would compute with the
-wrong lane number.
+The sequencer and the LSU have reset-from-X targets of their own
+(``netlist-reset-sequencer`` and ``netlist-reset-lsu``), and the central units
+also run in the top-level testbench as netlists (``make netlist-top``). Both
+are described, with their results, in the top-level verification document
+(Gate-level simulation).
+
+``spw_vpu`` was not run from X. The LSU netlist of ``make synth-full``
+(284,774 cells) compiles in ``iverilog -g2012`` in 76 s and 3.0 GB, and
+scaled by cells the 2.1 million cells of the design need about 22 GB to
+compile. This estimate was not tried with a compile of the whole design. A
+run would also need a netlist of each lane, because ``make synth-full``
+synthesizes one lane with ``LaneId`` 0 for the stitched timing, and the other
+three lanes would compute with the wrong lane number.

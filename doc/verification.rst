@@ -1500,7 +1500,9 @@ Known issues
 
 Each line of ``dv/tests/cases/known_failures.txt`` names a test that fails
 against the current design and why. ``make test-top`` prints these as known
-failures and does not fail on them. The list is empty.
+failures and does not fail on them. The list holds one line, for
+``netlist-reset-sequencer`` (Gate-level simulation), which ``make test-top``
+does not run.
 
 ``random_mixed`` seed 9143 came from the soak and failed until dispatch gave
 the destination of ``vlm.v`` and ``vsm.v`` an EEW of 8. Before that, the
@@ -1579,6 +1581,285 @@ Two more options help to cut a failing stream down:
 stream while the core model keeps issuing at its normal rate. When the test
 fails, it prints the first checkpoint at which the block and the model differ
 and the instruction just before it.
+
+Gate-level simulation
+---------------------
+
+The central units can be checked at gate level in two ways, both outside CI
+and both on the ASAP7 synthesis netlists (``1_2_yosys.v``) that ``make
+synth-full`` writes for each unit. Each target runs the flow's synthesis step
+of its units first, which does nothing when a netlist is up to date, so you
+need ``FLOW_HOME`` set. The unit-level targets ``make netlist-test`` and
+``make netlist-reset`` are described in the physical design document
+(Gate-level simulation).
+
+Top-level tests on netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+To run top-level tests with the netlists of ``spw_dispatch``,
+``spw_trap_ctrl`` and ``spw_sequencer`` in place of their RTL, run::
+
+   make netlist-top
+
+The lanes, the LSU and the permute unit stay RTL. ``dv/netlist/netlist_top.sh``
+builds ``tb_top`` in ``build/netlist/top`` with Verilator and the cell models
+of ``make netlist-test`` (the ``*RVT*.v`` files of the platform except the
+sequential one, ``empty.v`` and ``dv/netlist/asap7_flops.v``), then runs each
+test of ``NETLIST_TOP_TESTS`` with its seed from the test list and prints
+``PASS`` or ``FAIL`` and a closing ``N passed, M failed`` line. The logs are
+in ``build/netlist/top/logs``. ``NETLIST_TOP_UNITS`` chooses the units (any of
+``dispatch``, ``trap_ctrl``, ``sequencer`` and ``lsu``). Icarus cannot be
+used, because it does not compile the classes of ``tb_top``.
+
+For each unit, ``dv/netlist/netlist_shadow.py`` writes three files into
+``build/netlist/top/gen``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``<unit>_gates.v``
+     - The netlist, with ``_gates`` appended to the name of every module it
+       defines
+   * - ``<unit>_rtl.sv``
+     - The unit's RTL file, with the module renamed ``<unit>_rtl``
+   * - ``<unit>_wrapper.sv``
+     - A module with the unit's name and RTL port list, which drives every
+       output from the netlist and runs the RTL beside it as a shadow on the
+       same inputs
+
+The wrapper compares each output of the netlist with the shadow's at every
+falling clock edge from the first reset on. A payload is compared only while
+its valid is high (``insn_o`` with ``insn_valid_o``, for example), and the
+AXI request field by field under ``aw_valid``, ``w_valid`` and
+``ar_valid``. A difference fails the test with an error that names the port,
+in the cycle in which it appears, whether or not a check of the testbench
+would have caught it later. At the end, each wrapper prints the number of
+cycles it compared. ``+netlist_compare_off`` turns the compare off.
+
+Probes
+^^^^^^
+
+A netlist keeps none of the internal names that the testbench reads, so the
+wrapper gives the same hierarchical names from the shadow, in named generate
+blocks (``dv/netlist/spw_dispatch_probes.svh`` and ``spw_lsu_probes.svh``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Probe
+     - Read by
+     - In the gate-level build
+   * - ``u_dispatch.u_report_queue``: allocation valid and ready, iid, tag
+       and ``internal``
+     - ``spw_order_monitor``
+     - From the dispatch shadow
+   * - ``u_lsu.u_store``: ``any_fire``, ``fire_qidx``, ``ent_i``
+     - ``spw_order_monitor``
+     - RTL, or from the LSU shadow when the LSU is a netlist
+   * - ``u_lsu.u_load``: AR valid and ID, slot allocation and release
+     - ``fast_slot_reuse`` in ``spw_fix_tests.svh``
+     - RTL, or from the LSU shadow when the LSU is a netlist
+   * - ``spw_scoreboard_sva``, bound to ``spw_scoreboard``
+     - Bind in ``dv/sva``
+     - Binds to the sequencer shadow's scoreboard, because the netlist's
+       scoreboard module is renamed
+   * - ``spw_axi_id_tracker_sva``, bound to ``spw_axi_id_tracker``
+     - Bind in ``dv/sva``
+     - RTL, or the LSU shadow's tracker when the LSU is a netlist
+
+The nets of ``spw_vpu`` that ``tb_top`` reads for the measurements
+(``u_vpu.fma_uop_valid`` and the others under Measurements) stay, because the
+top level is RTL, and they carry the netlists' outputs.
+
+The gate-level build therefore loses these checks:
+
+* The order monitor sees the report queue's allocations as the dispatch RTL
+  makes them. A netlist fault that changes an allocation without changing a
+  port of dispatch is not seen, but one that does is caught by the compare.
+* The concurrent assertions at the end of each replaced module, and the
+  scoreboard's bind module, check the shadows only. The netlists carry no
+  assertions.
+* No coverage is collected, because the build has no coverage.
+
+Results
+^^^^^^^
+
+The results below are from ``make netlist-top NETLIST_JOBS=2`` with the
+netlists of ``make synth-full`` of the current tree. Every test passed, and no
+wrapper found a difference between a netlist and its shadow. The measurement
+tests printed the same figures as on the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test and seed
+     - What it runs
+     - Cycles compared
+     - Result
+   * - ``smoke`` 1
+     - ``vsetvli``, unit-stride ``vle32.v`` and ``vse32.v``, ``vadd.vv`` and ``vmv.x.s``
+     - 293
+     - Passed
+   * - ``vsetvl_forms`` 6
+     - ``vsetvli``, ``vsetivli`` and ``vsetvl`` over AVL, SEW and LMUL, with their scalar results
+     - 1,510
+     - Passed
+   * - ``scalar_moves`` 8
+     - Scalar moves at ``vl`` 0, with ``vstart`` past ``vl``, NaN-boxing and whole-register moves
+     - 1,291
+     - Passed
+   * - ``mem_traps`` 51
+     - Page and access faults at chosen elements and misaligned elements (11 traps), each resumed from ``vstart``
+     - 924
+     - Passed
+   * - ``axi_errors`` 52
+     - SLVERR on a load beat and DECERR on a store, the error record, its overflow and its clear
+     - 481
+     - Passed
+   * - ``drain`` 53
+     - A drain request during store traffic and the store count
+     - 951
+     - Passed
+   * - ``perf_chain`` 94
+     - ``vfadd.vv`` chained behind ``vfmul.vv`` at LMUL 8 (2 cycles, as on the RTL)
+     - 501
+     - Passed
+   * - ``perf_fmacc_vv`` 96
+     - Dependent ``vfmacc.vv`` at LMUL 8 on two accumulators at e16, e32 and e64 (FMA busy 100% at each, as on the RTL)
+     - 3,021
+     - Passed
+   * - ``perf_strided_load`` 96
+     - Strided ``vlse32.v`` loads (91.8% of one element per cycle, as on the RTL)
+     - 1,410
+     - Passed
+
+The build took 45 minutes on a shared machine at ``nice 10``. Verilator took
+25 minutes and 5.1 GB at its peak, and the C++ compile 20 minutes at two
+jobs. Each test ran in 3 seconds or less. A build with the dispatch and trap
+controller netlists alone took 7 minutes to verilate, with a peak of 2.2 GB.
+
+The LSU netlist was not run in ``tb_top``. Scaled by cells from the two
+builds above, its 284,774 cells would add about 30 minutes and 5 GB to the
+verilation, which makes about 55 minutes and 10 GB, and about a quarter of an
+hour of compile. The shared machine did not have that time and memory free
+beside the lane synthesis and a layout, so the build was not tried. The
+wrapper and the probe file for the LSU were checked with ``verilator
+--lint-only`` against the RTL standing in for the netlist.
+
+Deliberate test bug
+^^^^^^^^^^^^^^^^^^^
+
+``make netlist-top-fault`` shows that a netlist fault fails the top-level
+tests. It copies the dispatch netlist to
+``build/netlist/fault/spw_dispatch.v`` with ``dv/netlist/stuck_at.py``, which
+disconnects the one cell output that drives ``report_o[147]`` (bit 0 of the
+report's tag) and ties the net to 0. It builds ``tb_top`` with that copy as
+the only netlist and runs ``smoke`` twice, once with the compare and once with
+``+netlist_compare_off``. The target passes only when both runs fail. The
+fault exists in that copy alone and never in the product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run of ``smoke`` seed 1 on the faulty copy
+     - Result
+   * - With the compare
+     - Failed 17 cycles after reset, at the first report with an odd tag:
+       ``netlist spw_dispatch: report_o is 000...0, the RTL shadow has
+       008...0``
+   * - With ``+netlist_compare_off``
+     - Failed at the same report, in the order monitor (``report of tag 0,
+       which was never accepted, was discarded or was already reported (tag
+       1, issue 2, is next)``) and in the core model (``core: report tag 0,
+       expected 1``)
+
+The fault build took 13 minutes to compile at three jobs. Verilator did not
+run again, because an earlier build of the same copy, stopped during its
+compile, had already verilated the same files.
+
+Reset from X of the sequencer and the LSU
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make netlist-reset-sequencer`` and ``make netlist-reset-lsu`` start the two
+netlists from X in Icarus, like the other units of ``make netlist-reset``
+(physical design document, Reset from X), with two additions:
+
+* ``dv/netlist/reset_flops.py`` lists every flop of the netlist, and the
+  testbench checks at the rising edge of ``rst_ni`` that every flop with a
+  reset pin (``DFFASRHQNx1``) is known. It also counts the flops without a
+  reset pin (``DFFHQx4``) that are still X, for information.
+* Icarus cannot read the packages, so ``dv/netlist/reset_encodings.sv``
+  runs once in Verilator and prints the widths and the few packed values
+  that the testbenches drive and compare as macros
+  (``build/netlist/reset/encodings.svh``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Flops with reset known at release
+     - First operations
+     - Result
+   * - ``netlist-reset-sequencer``
+     - 1,733 of 1,733 (13,113 flops without reset, all X)
+     - ``vadd.vv`` at e32 with ``vl`` 4, which must send one integer micro-op
+       with its iid and complete once every lane reports its read and write
+     - Known failure, see below
+   * - ``netlist-reset-lsu``
+     - 3,764 of 3,764 (34,591 flops without reset, all X)
+     - ``vle32.v`` of 16 elements from one page, which must send the page
+       lookup, report a clean translation and read from the translated page
+     - Passed, 73 cycles, 12 results
+
+``netlist-reset-lsu`` checks ``mem_ready_o``, ``report_valid_o``,
+``tlb_req_valid_o``, ``ldw_ready_o``, ``rd_ready_o``, ``lane_rd_valid_o``,
+``lane_wr_valid_o``, ``store_done_valid_o``, ``err_valid_o``, ``idle_o``,
+``store_count_o``, ``ldw_count_o`` and the five AXI valids and readies. None
+was X. The Icarus compile took 76 s and 3.0 GB, and the run 34 s and 1.1 GB.
+
+In the sequencer netlist every flop with a reset is known at the release,
+but ``complete_valid_o`` is X from the first clock edge after it, and
+``int_uop_valid_o`` is X once the ``vadd.vv`` arrives. The RTL computes each
+window entry's ``finished`` bit as the entry's ``live`` bit ANDed with terms
+of its fields, and the fields have no reset. In the netlist the fields reach
+``complete_valid_o`` through logic that the cell models cannot resolve while
+the fields are X. The target is listed in
+``dv/tests/cases/known_failures.txt``, so ``make netlist-reset`` prints it as
+a known failure. Its compile took 27 s and 1.7 GB, and its run 20 s and
+0.6 GB.
+
+To check that the first of these X values is only pessimism of the
+simulation, run::
+
+   make netlist-prove-sequencer
+
+``dv/netlist/reset_prove.py`` writes a Yosys script that flattens the
+netlist with the functions of the Liberty cells, holds every flop with a
+reset at its reset value and the inputs idle, leaves every other flop and
+``insn_i`` free, and proves with ``sat`` that the data input of the
+``complete_valid_o`` flop is 0. The proof succeeded in about 2 minutes with
+2.8 GB, so the X in the first cycle after reset is pessimism. The later
+cycles and ``int_uop_valid_o`` were not proved. The same testbench passes on
+the RTL in Verilator from random state (run once by hand, without the flop
+check), and ``netlist-top`` compares the sequencer's outputs with its RTL in
+every cycle after reset.
+
+Not run
+~~~~~~~
+
+These gate-level runs were not made on the current tree:
+
+* ``make netlist-top`` with the LSU netlist (Results above), and every test
+  of the test list beyond the nine in the table.
+* ``make netlist-test`` and the ``netlist-reset`` targets of ``fp_add``,
+  ``fma``, ``fdiv``, ``fcvt``, ``int`` and ``reduce``, whose figures in the
+  physical design document are of the release 1.0 RTL.
+* Any simulation with cell or wire delays. Every run above is zero-delay on
+  the synthesis netlists, and no routed netlist was simulated.
+* ``spw_vpu`` from X, and the lanes and the permute unit as netlists in
+  ``tb_top``.
 
 Formal properties in simulation
 -------------------------------

@@ -98,7 +98,7 @@ for name in $tests; do
     passed=$((passed + 1))
   else
     echo "FAIL $name:$seed $((SECONDS - start))s exit $status (log $log)"
-    grep -m 5 -E "MISMATCH|%Error|%Fatal|TEST FAILED|netlist spw_" "$log" | sed 's/^/    /'
+    grep -m 5 -E "MISMATCH|%Error|%Fatal|TEST FAILED" "$log" | sed 's/^/    /'
     failed=$((failed + 1))
   fi
   grep -h "^netlist spw_" "$log" | sed 's/^/    /'
