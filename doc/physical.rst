@@ -235,17 +235,18 @@ Full design
 
 The unit figures come from ``make synth-unit-<unit>`` for each unit of
 ``make synth-full``, and the stitched figures from ``make synth-top`` and
-``make synth-stitch`` with those netlists. The figures are taken after
-synthesis, without wire parasitics, and cover setup to data pins and outputs
-only. The LSU, the trap controller and the permute unit were synthesized
-from RTL that the dispatch, chaining and BF16 changes left unchanged, apart
-from the width of the trap controller's ``stores_in_dispatch_i``, whose
-netlist was made again.
+``make synth-stitch`` with those netlists. Every unit was synthesized from
+the current tree, with the Zvbb and Zvbc datapath in each lane's integer
+unit, the crypto unit inside the permute unit and the OP-VE decode in
+dispatch, and with the port delays that carry 30 ps of skew between units
+(Constraints). The figures are taken after synthesis, without wire
+parasitics, and cover setup to data pins and outputs only.
 
 Each unit keeps its large submodules as modules of their own, and the
 indented rows give them. The remainder row of a unit is what lies outside
-those modules. The slack of a unit is that of the unit timed alone with the
-750 ps port budgets of the SDC.
+those modules. The crypto unit is not kept apart in the permute unit's run,
+so its cells are in that unit's remainder. The slack of a unit is that of the
+unit timed alone with the port budgets of the SDC.
 
 .. list-table::
    :header-rows: 1
@@ -256,15 +257,15 @@ those modules. The slack of a unit is that of the unit timed alone with the
      - WC setup slack alone
      - BC setup slack alone
    * - ``spw_dispatch``
-     - 52,339
-     - 6,655
-     - +563.4
-     - +767.1
+     - 52,425
+     - 6,657
+     - +504.4
+     - +707.8
    * - ``spw_sequencer``
      - 163,128
      - 19,301
-     - +418.7
-     - +696.5
+     - +358.7
+     - +636.5
    * - |ind| ``u_scoreboard`` (``spw_scoreboard``)
      - 34,962
      - 4,047
@@ -291,18 +292,18 @@ those modules. The slack of a unit is that of the unit timed alone with the
      -
      -
    * - ``spw_lane`` (each of four)
-     - 372,417
-     - 45,679
+     - 379,843
+     - 46,682
      - +699.3
-     - +1620.4
+     - +1604.0
    * - |ind| ``u_vrf`` (``spw_lane_vrf``)
      - 34,413
      - 4,932
      -
      -
    * - |ind| five operand collectors
-     - 104,863
-     - 12,805
+     - 103,952
+     - 12,803
      -
      -
    * - |ind| ``u_fma`` (``spw_fma_unit``)
@@ -321,13 +322,13 @@ those modules. The slack of a unit is that of the unit timed alone with the
      -
      -
    * - |ind| ``u_fcvt`` (``spw_fcvt_unit``)
-     - 27,512
-     - 3,149
+     - 27,572
+     - 3,142
      -
      -
-   * - |ind| ``u_int`` (``spw_int_unit``)
-     - 63,253
-     - 7,249
+   * - |ind| ``u_int`` (``spw_int_unit``), with Zvbb and Zvbc
+     - 71,470
+     - 8,248
      -
      -
    * - |ind| ``u_writeback`` (``spw_lane_writeback``)
@@ -336,15 +337,15 @@ those modules. The slack of a unit is that of the unit timed alone with the
      -
      -
    * - |ind| remainder
-     - 43,913
-     - 6,032
+     - 43,973
+     - 6,043
      -
      -
    * - ``spw_lsu``
      - 284,774
      - 36,189
-     - +269.2
-     - +795.0
+     - +250.3
+     - +735.0
    * - |ind| ``u_xlate`` (``spw_lsu_xlate``)
      - 37,441
      - 4,158
@@ -373,63 +374,49 @@ those modules. The slack of a unit is that of the unit timed alone with the
    * - ``spw_trap_ctrl``
      - 681
      - 112
-     - +926.6
-     - +938.8
+     - +866.6
+     - +878.8
    * - ``spw_permute_unit``
-     - 123,686
-     - 14,800
-     - +552.4
-     - +1397.9
+     - 214,101
+     - 28,481
+     - +571.2
+     - +1342.0
    * - |ind| ``u_reduce`` (``spw_reduce_unit``)
-     - 36,049
-     - 4,236
+     - 36,273
+     - 4,275
+     -
+     -
+   * - |ind| remainder, with ``spw_crypto_unit``
+     - 177,828
+     - 24,206
      -
      -
    * - ``spw_vpu`` (four lanes, every unit and 14 cells of its own)
-     - 2,114,290
-     - 259,774
+     - 2,234,495
+     - 277,468
      - +269.2 stitched
-     - +938.8 stitched
+     - +878.8 stitched
 
 .. |ind| unicode:: U+2003
 
-No endpoint of the stitched design has less than 250 ps of WC setup slack,
-the margin that the design aims for before placement. The worst paths run
-inside the LSU's store unit, from ``u_store/rec_send_q`` into
-``u_store/bursts_q`` (+269.2 ps, 44 cells deep), and the worst BC path is
-``drain_req_i`` to ``drain_ack_o``. Three groups that had less margin before
-are now cut by registers:
+The stitched design has +269.2 ps of WC setup slack and +878.8 ps at BC,
+with no negative slack at either corner. Every path is in the one path group
+``clk``. No endpoint has less than the 250 ps of WC slack that the design
+aims for before placement, so no endpoint is listed under it. The 200 worst
+WC endpoints of the report (+269.2 to +330.4 ps) all start at
+``u_lsu/u_store/rec_send_q``, and they end in the store unit's ``bursts_q``
+(from +269.2 ps, 44 cells deep), ``aw_o`` (from +298.6 ps),
+``u_elem.open_q``, ``wslot_ppn_q``, ``beat_q`` and ``w_o`` (from +327.2 ps).
+The worst BC path is ``drain_req_i`` to ``drain_ack_o`` through the trap
+controller.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Change
-   * - Dispatch report queue to ``issue_ready_o``
-     - ``issue_ready_o`` is a flop set from the issue FIFO's fill (dispatch
-       document). Alone, the output has +1,598.5 ps
-   * - Dispatch execute stage through decode into the sequencer's input entry
-     - A two-entry register stage sits between them, so ``insn_o`` and
-       ``mem_o`` leave flops
-   * - Chaining, from a vector stream's report pointer into the issue flags
-     - The scoreboard's queries see only the registered spans, so a lane
-       report reaches the issue a cycle after it arrives (sequencer
-       document, section Chaining and timing)
-
-With BF16, ``spw_fma_unit`` alone has 45,466 cells and +608.2 ps of WC setup
-slack (+1171.2 ps at BC), and ``spw_fcvt_unit`` alone 27,514 cells and
-+857.6 ps (+1302.6 ps at BC), from ``make flow-finish FLOW_DESIGN=<unit>
-FLOW_STEPS=synth FLOW_STAGE=1_synth``.
-
-These synthesis figures were taken before the port delays carried the 30 ps
-of skew between units (Constraints). A path from an input to a register or
-from a register to an output now has 30 ps less slack when the unit is
-timed alone, and a path from an input straight to an output 60 ps less.
-``spw_trap_ctrl`` synthesized again with the current SDC has +866.6 ps of
-WC setup slack and +878.8 ps at BC, on ``drain_req_i`` to ``drain_ack_o``
-(``make flow-finish FLOW_DESIGN=spw_trap_ctrl FLOW_STEPS=synth
-FLOW_STAGE=1_synth``). The other units and the stitched design were not
-synthesized or timed again.
+Alone, the LSU's worst endpoint is ``ldw_i`` into ``u_load/w1_empty_q`` at
++250.3 ps, 0.3 ps above the aim, because the port budget stands for the
+sequencer's logic. In the stitched design that endpoint is not among the 200
+worst, which reach +330.4 ps. The sequencer alone is worst from
+``discard_i`` to ``insn_ready_o`` (+358.7 ps) and dispatch from
+``issue_valid_i`` to ``stores_in_dispatch_o`` (+504.4 ps), both paths
+between two port budgets.
 
 Place and route
 ~~~~~~~~~~~~~~~
@@ -1012,7 +999,7 @@ are described, with their results, in the top-level verification document
 
 ``spw_vpu`` was not run from X. The LSU netlist of ``make synth-full``
 (284,774 cells) compiles in ``iverilog -g2012`` in 76 s and 3.0 GB, and
-scaled by cells the 2.1 million cells of the design need about 22 GB to
+scaled by cells the 2.2 million cells of the design need about 23 GB to
 compile. This estimate was not tried with a compile of the whole design. A
 run would also need a netlist of each lane, because ``make synth-full``
 synthesizes one lane with ``LaneId`` 0 for the stitched timing, and the other

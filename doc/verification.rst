@@ -1825,7 +1825,8 @@ but ``complete_valid_o`` is X from the first clock edge after it, and
 window entry's ``finished`` bit as the entry's ``live`` bit ANDed with terms
 of its fields, and the fields have no reset. In the netlist the fields reach
 ``complete_valid_o`` through logic that the cell models cannot resolve while
-the fields are X. The target is listed in
+the fields are X. The run counts 427 failures over 217 cycles, one for each
+X output in each cycle and one for each wrong result. The target is listed in
 ``dv/tests/cases/known_failures.txt``, so ``make netlist-reset`` prints it as
 a known failure. Its compile took 27 s and 1.7 GB, and its run 20 s and
 0.6 GB.

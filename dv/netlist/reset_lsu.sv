@@ -72,8 +72,10 @@ module reset_lsu;
 
   // Control outputs, the AXI valids and readies among them
   always @(negedge clk) begin
-    if (checking && is_x({mem_ready_o, report_valid_o, tlb_req_valid_o, ldw_ready_o, rd_ready_o, lane_rd_valid_o,
-                          lane_wr_valid_o, store_done_valid_o, err_valid_o, idle_o, store_count_o})) begin
+    if (checking && is_x(
+            {mem_ready_o, report_valid_o, tlb_req_valid_o, ldw_ready_o, rd_ready_o, lane_rd_valid_o,
+                          lane_wr_valid_o, store_done_valid_o, err_valid_o, idle_o, store_count_o}
+        )) begin
       fail("a control output is X");
     end
     if (checking && is_x(axi_req_o & `LSU_AXI_CONTROL_MASK)) fail("an AXI valid or ready is X");

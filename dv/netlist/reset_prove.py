@@ -2,10 +2,12 @@
 """Yosys script that proves a registered output's next value right after reset, for any unreset state."""
 
 import argparse
+import os
 import re
 import sys
 
-sys.path.insert(0, __import__("os").path.dirname(__file__))
+# Share the netlist patterns of the flop lister beside this file
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from reset_flops import INSTANCE_RE, MODULE_RE, PIN_RE, RESET_FLOP  # noqa: E402
 
 BUFFERS = re.compile(r"^(BUFx\w+|HB\dxp67)_ASAP7_75t_R$")

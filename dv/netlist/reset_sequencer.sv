@@ -66,7 +66,8 @@ module reset_sequencer;
       if (is_x({fma_uop_valid_o, fpu_uop_valid_o, int_uop_valid_o})) fail("a micro-op valid is X");
       if (is_x({ldw_valid_o, lsu_rd_valid_o, xln_valid_o})) fail("an LSU or permute valid is X");
     end
-    if (checking && int_uop_valid_o && is_x(int_uop_o & `SEQ_UOP_MASK)) fail("int_uop_o iid or op is X");
+    if (checking && int_uop_valid_o && is_x(int_uop_o & `SEQ_UOP_MASK))
+      fail("int_uop_o iid or op is X");
     if (checking && complete_valid_o && is_x(complete_o)) fail("complete_o is X");
   end
 
