@@ -1601,8 +1601,8 @@ To run top-level tests with the netlists of ``spw_dispatch``,
 
    make netlist-top
 
-The lanes, the LSU and the permute unit stay RTL. ``dv/netlist/netlist_top.sh``
-builds ``tb_top`` in ``build/netlist/top`` with Verilator and the cell models
+The lanes, the LSU and the permute unit stay RTL.
+``dv/netlist/netlist_top.sh`` builds ``tb_top`` in ``build/netlist/top`` with Verilator and the cell models
 of ``make netlist-test`` (the ``*RVT*.v`` files of the platform except the
 sequential one, ``empty.v`` and ``dv/netlist/asap7_flops.v``), then runs each
 test of ``NETLIST_TOP_TESTS`` with its seed from the test list and prints
@@ -1699,23 +1699,28 @@ tests printed the same figures as on the RTL.
      - Cycles compared
      - Result
    * - ``smoke`` 1
-     - ``vsetvli``, unit-stride ``vle32.v`` and ``vse32.v``, ``vadd.vv`` and ``vmv.x.s``
+     - ``vsetvli``, unit-stride ``vle32.v`` and ``vse32.v``, ``vadd.vv`` and
+       ``vmv.x.s``
      - 293
      - Passed
    * - ``vsetvl_forms`` 6
-     - ``vsetvli``, ``vsetivli`` and ``vsetvl`` over AVL, SEW and LMUL, with their scalar results
+     - ``vsetvli``, ``vsetivli`` and ``vsetvl`` over AVL, SEW and LMUL, with
+       their scalar results
      - 1,510
      - Passed
    * - ``scalar_moves`` 8
-     - Scalar moves at ``vl`` 0, with ``vstart`` past ``vl``, NaN-boxing and whole-register moves
+     - Scalar moves at ``vl`` 0, with ``vstart`` past ``vl``, NaN-boxing and
+       whole-register moves
      - 1,291
      - Passed
    * - ``mem_traps`` 51
-     - Page and access faults at chosen elements and misaligned elements (11 traps), each resumed from ``vstart``
+     - Page and access faults at chosen elements and misaligned elements (11
+       traps), faulting instructions re-issued from the recorded ``vstart``
      - 924
      - Passed
    * - ``axi_errors`` 52
-     - SLVERR on a load beat and DECERR on a store, the error record, its overflow and its clear
+     - SLVERR on a load beat and DECERR on a store, the error record, its
+       overflow and its clear
      - 481
      - Passed
    * - ``drain`` 53
@@ -1723,27 +1728,30 @@ tests printed the same figures as on the RTL.
      - 951
      - Passed
    * - ``perf_chain`` 94
-     - ``vfadd.vv`` chained behind ``vfmul.vv`` at LMUL 8 (2 cycles, as on the RTL)
+     - ``vfadd.vv`` chained behind ``vfmul.vv`` at LMUL 8 (2 cycles, as on
+       the RTL)
      - 501
      - Passed
    * - ``perf_fmacc_vv`` 96
-     - Dependent ``vfmacc.vv`` at LMUL 8 on two accumulators at e16, e32 and e64 (FMA busy 100% at each, as on the RTL)
+     - Dependent ``vfmacc.vv`` at LMUL 8 on two accumulators at e16, e32 and
+       e64 (FMA busy 100% at each, as on the RTL)
      - 3,021
      - Passed
    * - ``perf_strided_load`` 96
-     - Strided ``vlse32.v`` loads (91.8% of one element per cycle, as on the RTL)
+     - Strided ``vlse32.v`` loads (91.8% of one element per cycle, as on the
+       RTL)
      - 1,410
      - Passed
 
 The build took 45 minutes on a shared machine at ``nice 10``. Verilator took
-25 minutes and 5.1 GB at its peak, and the C++ compile 20 minutes at two
+25 minutes and 5.2 GB at its peak, and the C++ compile 20 minutes at two
 jobs. Each test ran in 3 seconds or less. A build with the dispatch and trap
-controller netlists alone took 7 minutes to verilate, with a peak of 2.2 GB.
+controller netlists alone took 6 minutes and 2.6 GB to verilate.
 
 The LSU netlist was not run in ``tb_top``. Scaled by cells from the two
-builds above, its 284,774 cells would add about 30 minutes and 5 GB to the
-verilation, which makes about 55 minutes and 10 GB, and about a quarter of an
-hour of compile. The shared machine did not have that time and memory free
+builds above, its 284,774 cells would add about 33 minutes and 4.4 GB to
+the verilation, which makes about an hour and 10 GB, and about a quarter of
+an hour of compile. The shared machine did not have that time and memory free
 beside the lane synthesis and a layout, so the build was not tried. The
 wrapper and the probe file for the LSU were checked with ``verilator
 --lint-only`` against the RTL standing in for the netlist.
