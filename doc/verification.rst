@@ -1604,9 +1604,11 @@ To run top-level tests with the netlists of ``spw_dispatch``,
 The lanes, the LSU and the permute unit stay RTL.
 ``dv/netlist/netlist_top.sh`` builds ``tb_top`` in ``build/netlist/top`` with Verilator and the cell models
 of ``make netlist-test`` (the ``*RVT*.v`` files of the platform except the
-sequential one, ``empty.v`` and ``dv/netlist/asap7_flops.v``), then runs each
-test of ``NETLIST_TOP_TESTS`` with its seed from the test list and prints
-``PASS`` or ``FAIL`` and a closing ``N passed, M failed`` line. The logs are
+sequential one, ``empty.v`` and ``dv/netlist/asap7_flops.v``). It then
+writes the crypto known answers as ``make test-top`` does, runs each entry
+of ``NETLIST_TOP_TESTS`` (a test name, which takes its first seed in the test
+list, or ``name:seed``) and prints ``PASS`` or ``FAIL`` and a closing ``N
+passed, M failed`` line. The logs are
 in ``build/netlist/top/logs``. ``NETLIST_TOP_UNITS`` chooses the units (any of
 ``dispatch``, ``trap_ctrl``, ``sequencer`` and ``lsu``). Icarus cannot be
 used, because it does not compile the classes of ``tb_top``.
@@ -1743,6 +1745,17 @@ tests printed the same figures as on the RTL.
      - 1,410
      - Passed
 
+The same build then ran every other line of the test list except the seven
+``spike_*`` programs, which need Spike traces, and Spike is not installed on
+the machine that ran them. These 166 runs (141 more tests at their first seed
+and the 25 further seeds of the list) were made with
+``dv/netlist/netlist_top.sh build/netlist/top run-only`` and
+``NETLIST_TOP_TESTS`` set to them, in three parts side by side. All 166
+passed, and no wrapper found a difference. The
+measurement tests among them printed the same figures as in the README's
+Performance table. The longest run was ``random_mem_ext`` seed 232, at 186 s
+with four runs on the machine at once.
+
 The build took 45 minutes on a shared machine at ``nice 10``. Verilator took
 25 minutes and 5.2 GB at its peak, and the C++ compile 20 minutes at two
 jobs. Each test ran in 3 seconds or less. A build with the dispatch and trap
@@ -1860,8 +1873,8 @@ Not run
 
 These gate-level runs were not made on the current tree:
 
-* ``make netlist-top`` with the LSU netlist (Results above), and every test
-  of the test list beyond the nine in the table.
+* ``make netlist-top`` with the LSU netlist (Results above), and the seven
+  ``spike_*`` tests on any netlist.
 * ``make netlist-test`` and the ``netlist-reset`` targets of ``fp_add``,
   ``fma``, ``fdiv``, ``fcvt``, ``int`` and ``reduce``, whose figures in the
   physical design document are of the release 1.0 RTL.

@@ -167,7 +167,7 @@ $(addprefix netlist-reset-,$(NETLIST_RESET_UNITS)): netlist-reset-%: netlist-syn
 	  if [ -n "$$reason" ]; then echo "netlist-reset-$*: KNOWN FAILURE: $$reason"; \
 	  else echo "netlist-reset-$*: FAILED"; exit 1; fi; }
 
-# Top-level tests on the netlists of the central units, with the lanes and the permute unit as RTL
+# Top-level tests with netlists of the central units in place of their RTL
 NETLIST_TOP_UNITS ?= dispatch trap_ctrl sequencer
 NETLIST_TOP_TESTS ?= smoke vsetvl_forms scalar_moves mem_traps axi_errors drain perf_chain perf_fmacc_vv \
 	perf_strided_load
@@ -191,13 +191,19 @@ netlist-top-fault: netlist-synth-dispatch
 	@$(netlist_top_env) NETLIST_TOP_UNITS=spw_dispatch NETLIST_FILE_dispatch=$(NETLIST_BUILD)/fault/spw_dispatch.v \
 	  bash dv/netlist/netlist_top.sh $(NETLIST_BUILD)/fault build
 	@echo "netlist-top-fault: $(NETLIST_FAULT_TEST) with the shadow compare"
+	@rm -f $(NETLIST_BUILD)/fault/logs/*.log
 	@! $(netlist_top_env) NETLIST_TOP_UNITS=spw_dispatch NETLIST_TOP_TESTS=$(NETLIST_FAULT_TEST) \
 	  bash dv/netlist/netlist_top.sh $(NETLIST_BUILD)/fault run-only \
 	  || { echo "netlist-top-fault: the fault was not found"; exit 1; }
+	@grep -q 'the RTL shadow has' $(NETLIST_BUILD)/fault/logs/*.log \
+	  || { echo "netlist-top-fault: the test failed, but not at the compare"; exit 1; }
 	@echo "netlist-top-fault: $(NETLIST_FAULT_TEST) without the shadow compare"
+	@rm -f $(NETLIST_BUILD)/fault/logs/*.log
 	@! $(netlist_top_env) NETLIST_TOP_UNITS=spw_dispatch NETLIST_TOP_TESTS=$(NETLIST_FAULT_TEST) \
 	  NETLIST_TOP_ARGS=+netlist_compare_off bash dv/netlist/netlist_top.sh $(NETLIST_BUILD)/fault run-only \
 	  || { echo "netlist-top-fault: the testbench alone did not find the fault"; exit 1; }
+	@grep -q 'Assertion failed' $(NETLIST_BUILD)/fault/logs/*.log \
+	  || { echo "netlist-top-fault: the test failed, but no check of the testbench fired"; exit 1; }
 	@echo "netlist-top-fault: the fault failed $(NETLIST_FAULT_TEST) both ways"
 
 # Yosys proof that the sequencer's complete_valid_o is 0 in the first cycle after reset with idle

@@ -77,11 +77,20 @@ if [ -z "$tests" ]; then
   exit 1
 fi
 
-# Run each test with the seed of the top-level test list
+# Write the crypto known answers, which the crypto tests compare with and fail without
+mkdir -p "$build/kat"
+if ! python3 dv/tests/cases/crypto/gen_crypto_kat.py --seed 1 --out "$build/kat" >"$build/kat/gen.log" 2>&1; then
+  echo "netlist-top: the known-answer generator failed (see $build/kat/gen.log), so the crypto tests will fail"
+fi
+
+# Run each test, given as name:seed or as a name that takes its first seed in the test list
 passed=0
 failed=0
-for name in $tests; do
-  seed=$(awk -v name="$name" '$1 == name { print $2; exit }' dv/tests/cases/top_tests.txt)
+for id in $tests; do
+  name=${id%%:*}
+  seed=${id#"$name"}
+  seed=${seed#:}
+  [ -n "$seed" ] || seed=$(awk -v name="$name" '$1 == name { print $2; exit }' dv/tests/cases/top_tests.txt)
   if [ -z "$seed" ]; then
     echo "FAIL $name (not in dv/tests/cases/top_tests.txt)"
     failed=$((failed + 1))
@@ -91,7 +100,7 @@ for name in $tests; do
   start=$SECONDS
   # shellcheck disable=SC2086
   timeout "$timeout_seconds" "$build/obj/Vtb_top" "+test=$name" "+seed=$seed" +verilator+rand+reset+2 \
-    "+verilator+seed+$seed" $extra_args >"$log" 2>&1
+    "+verilator+seed+$seed" "+kat_dir=$build/kat" $extra_args >"$log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -q "^TEST PASSED" "$log"; then
     echo "PASS $name:$seed $((SECONDS - start))s"
