@@ -226,9 +226,9 @@ Results
 -------
 
 Slack is in picoseconds against the 2500 ps clock. The synthesis figures are
-of the current tree. The layouts and the gate-level runs are of the release
-1.0 RTL, and no block was laid out again after the dispatch, chaining and
-BF16 changes.
+of the current tree. The layouts and the unit gate-level runs below are of
+the release 1.0 RTL, and no block was laid out again after the dispatch,
+chaining and BF16 changes.
 
 Full design
 ~~~~~~~~~~~
