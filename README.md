@@ -276,57 +276,47 @@ cycles and the core model keeping up to 32 instructions unreported.
 
 ### Synthesis and timing
 
-ASAP7 cells and setup slack after synthesis, from `make synth-unit-<unit>`
-for each unit of `make synth-full`, `make synth-top` and `make synth-stitch`
-(doc/physical.rst, Full design). Each unit is synthesized on its own and
-timed alone with the SDC's 750 ps port budgets, without wire parasitics. The
-four lanes are identical but for their `LaneId` constant, so one lane is
-synthesized for all four. The stitched design links the unit netlists and
-times the paths between units from their real registers.
+ASAP7 cells and setup slack after synthesis, from `make synth-full`, which
+runs `make synth-unit-<unit>` for each unit, `make synth-top` and `make
+synth-stitch` (doc/physical.rst, Full design). Each unit is synthesized on
+its own and timed alone with the SDC's port budgets, which carry 30 ps of
+skew between units, without wire parasitics. The four lanes are identical
+but for their `LaneId` constant, so one lane is synthesized for all four.
+The stitched design links the unit netlists and times the paths between
+units from their real registers. Every figure is of the current tree, with
+Zvbb and Zvbc in each lane, the crypto unit inside the permute unit and the
+OP-VE decode in dispatch.
 
 | Block | Cells | WC setup slack | BC setup slack |
 |---|---|---|---|
-| `spw_dispatch` | 52,339 | +563.4 ps | +767.1 ps |
-| `spw_sequencer` | 163,128 | +418.7 ps | +696.5 ps |
-| `spw_lane` (each of four, with every lane unit) | 372,417 | +699.3 ps | +1620.4 ps |
-| `spw_lsu` | 284,774 | +269.2 ps | +795.0 ps |
-| `spw_trap_ctrl` | 681 | +926.6 ps | +938.8 ps |
-| `spw_permute_unit` with `spw_reduce_unit` | 123,686 | +552.4 ps | +1397.9 ps |
-| `spw_vpu`, stitched | 2,114,290 | +269.2 ps | +938.8 ps |
-
-The table is of the release 1.0 RTL. The vector crypto and Zvbb additions
-change four blocks, each synthesized again alone with its own make target
-(`make synth-unit-spw_lane`, and `make flow-finish FLOW_DESIGN=<unit>
-FLOW_STEPS=synth FLOW_STAGE=1_synth` for the others):
-
-| Block | Cells | WC setup slack | BC setup slack |
-|---|---|---|---|
-| `spw_lane` with Zvbb and the carry-less multiplier | 379,843 | +699.3 ps | +1604.0 ps |
-| `spw_int_unit` alone, with Zvbb and Zvbc | 70,991 | +222.8 ps | +994.3 ps |
-| `spw_dispatch` with the Zvbb and Zvbc decode | 51,568 | +398.3 ps | +760.8 ps |
-| `spw_permute_unit` with `spw_reduce_unit` and `spw_crypto_unit` | 214,101 | +571.2 ps | +1372.0 ps |
-| `spw_crypto_unit` alone, with its five cores | 94,301 | +797.7 ps | +875.3 ps |
-
-The lane and the permute unit were synthesized with the current port
-constraints, the integer unit, dispatch and the crypto unit before them. Dispatch was not
-synthesized again after the element-group decode and the mask-access EEW
-fix, and the stitched design was not synthesized again with any of the
-additions. Inside the lane, the integer unit meets the 250 ps aim. Alone,
-14 of its endpoints miss it (+222.8 ps), all from `op_i` into the
-multiplier's first row register, a path the release RTL already missed at
-+150.6 ps (doc/int_unit.rst).
+| `spw_dispatch` | 52,425 | +504.4 ps | +707.8 ps |
+| `spw_sequencer` | 163,128 | +358.7 ps | +636.5 ps |
+| `spw_lane` (each of four, with every lane unit) | 379,843 | +699.3 ps | +1604.0 ps |
+| `spw_lsu` | 284,774 | +250.3 ps | +735.0 ps |
+| `spw_trap_ctrl` | 681 | +866.6 ps | +878.8 ps |
+| `spw_permute_unit` with `spw_reduce_unit` and `spw_crypto_unit` | 214,101 | +571.2 ps | +1342.0 ps |
+| `spw_vpu`, stitched | 2,234,495 | +269.2 ps | +878.8 ps |
 
 Every setup endpoint of the stitched design has at least the 250 ps of WC
-slack that the design aims for before placement. The worst path runs inside
-the LSU's store unit, from `rec_send_q` into `bursts_q`. The stitched design
-is timed with ideal clocks and no hold check, so hold is checked only in the
-unit layouts.
+slack that the design aims for before placement. The worst paths start at
+the LSU store unit's `rec_send_q` and end in its `bursts_q`. The stitched
+design is timed with ideal clocks and no hold check, so hold is checked
+only in the unit layouts.
 
-The release figures predate the 30 ps of skew between units that the port delays
-now carry. Synthesized again with it, `spw_trap_ctrl` has +866.6 ps at WC
-and +878.8 ps at BC (`make flow-finish FLOW_DESIGN=spw_trap_ctrl
-FLOW_STEPS=synth FLOW_STAGE=1_synth`), and the other units were not run
-again.
+Blocks synthesized alone with `make flow-finish FLOW_DESIGN=<block>
+FLOW_STEPS=synth FLOW_STAGE=1_synth`:
+
+| Block | Cells | WC setup slack | BC setup slack |
+|---|---|---|---|
+| `spw_int_unit`, with Zvbb and Zvbc | 70,991 | +222.8 ps | +994.3 ps |
+| `spw_crypto_unit`, with its five cores | 94,301 | +797.7 ps | +875.3 ps |
+
+Inside the lane, the integer unit meets the 250 ps aim. Alone, 14 of its
+endpoints miss it (+222.8 ps), all from `op_i` into the multiplier's first
+row register, a path the release RTL already missed at +150.6 ps
+(doc/int_unit.rst). The integer and crypto units were synthesized alone
+before the port delays carried the skew between units, which takes 30 ps
+from a port path.
 
 ### Layout
 
@@ -371,8 +361,26 @@ netlists (doc/physical.rst, Gate-level simulation).
 | `spw_dispatch` | not in the target | passed, 18 results |
 | `spw_trap_ctrl` | not in the target | passed, 15 results |
 | `spw_reduce_unit` | not in the target | passed, 7 results (reductions with `vl` of zero) |
+| `spw_lsu` | not in the target | passed, 12 results, all 3,764 reset flops known at release |
+| `spw_sequencer` | not in the target | known failure: `complete_valid_o` X after reset (below) |
 
-No valid, ready or control output of the eight netlists was X after reset.
+The figures of the first seven rows are of earlier netlists of the same RTL
+for the FP units, and of the release RTL for the integer unit and dispatch;
+those targets were not run on the current tree. The LSU and sequencer rows
+are of the current tree.
+
+`make netlist-top` builds `tb_top` with the netlists of `spw_dispatch`,
+`spw_trap_ctrl` and `spw_sequencer` in place of their RTL, each beside an
+RTL copy whose outputs it must match in every cycle (doc/verification.rst,
+Gate-level simulation). Its nine smoke tests (`vsetvli` forms with scalar
+results, unit-stride and strided loads and stores, translation traps with
+resume from `vstart`, AXI errors, the drain handshake, chained `vfadd.vv`
+and `vfmacc.vv`) passed with no difference, and so did the other 166
+non-Spike lines of the test list on the same build. The build takes 45
+minutes and 5.2 GB. The LSU netlist was not put in `tb_top` (about an hour
+and 10 GB to verilate, by scaling). `make netlist-top-fault` shows that a
+stuck-at bit in a copy of the dispatch netlist, a deliberate test bug,
+fails the smoke test.
 
 ## Known issues
 
