@@ -384,7 +384,9 @@ fails the smoke test.
 
 ## Known issues
 
-No test is known to fail (`dv/tests/cases/known_failures.txt` is empty).
+No test of `make test` is known to fail. `dv/tests/cases/known_failures.txt`
+lists one check outside CI, the sequencer's reset from X at gate level
+(below).
 
 Missed budgets and targets:
 
@@ -397,11 +399,12 @@ Missed budgets and targets:
   against its budget of 120,000 (doc/physical.rst, Sequencer size). The
   three lane streams are its largest part. Two attempts were made, and the
   miss stands.
-- The block has 2,114,290 cells, far above the architecture's estimate of
-  400,000 to 500,000, and one lane has 372,417.
-- The permute unit (123,686 cells with the reduction unit) is not "well
-  below a lane" as the architecture asks of central control. Most of it is
-  its 4,096-bit source group buffer and the selects around it.
+- The block has 2,234,495 cells, far above the architecture's estimate of
+  400,000 to 500,000, and one lane has 379,843.
+- The permute unit (214,101 cells with the reduction and crypto units) is
+  not "well below a lane" as the architecture asks of central control. Of
+  the 123,686 cells it had before the crypto unit, most are its 4,096-bit
+  source group buffer and the selects around it.
 - Layout (doc/physical.rst, Place and route and Timing misses): six
   blocks route with positive slack at both corners. `spw_trap_ctrl` does so
   with the current port constraints at its second attempt, with the PDK's
@@ -426,8 +429,18 @@ Missed budgets and targets:
   design and the other units were not synthesized again with them
   (doc/physical.rst, Constraints).
 - `spw_vpu`'s own netlist was not simulated from X. By an estimate from the
-  LSU netlist, Icarus needs about 21 GB to compile it (doc/physical.rst,
-  Reset from X).
+  LSU netlist, Icarus needs about 23 GB to compile it (doc/physical.rst,
+  Reset from X). The LSU netlist was not put in the gate-level `tb_top`
+  build (about an hour and 10 GB to verilate, by scaling from the build
+  with three netlists).
+- `make netlist-reset-sequencer` fails: `complete_valid_o` is X after reset
+  in Icarus, and `int_uop_valid_o` once a micro-op is sent, because their
+  cone in the netlist reads window-entry fields that have no reset. `make
+  netlist-prove-sequencer` proves `complete_valid_o` 0 in the first cycle
+  after reset for any value of those fields, so that X is pessimism of the
+  cell models. The later cycles are not proved. The same testbench passes on
+  the RTL in Verilator from random state (doc/verification.rst, Gate-level
+  simulation).
 
 Features not yet built or not yet checked:
 
@@ -440,16 +453,13 @@ Features not yet built or not yet checked:
   FLOW_STAGE=1_synth`), all from `op_i` into the multiplier's first row
   register. The release RTL missed on the same path (+150.6 ps). Inside the
   lane the unit meets the aim.
-- The element-group instructions do not run in the Spike comparison flow
-  (`test-sw`). gcc accepts their extensions in `-march`, but no random
-  program of them was written.
-- Zvkt is met by fixed latencies and checked in `test-crypto_unit` (every
-  crypto operation run twice with different data, with every write in the
-  same cycle) and in `test-int` (every result in the cycle `int_latency()`
-  gives). No top-level test compares two runs of one stream cycle by cycle.
-- No mutant row is drawn over the crypto unit's control, the element-group
-  decode or the permute unit's crypto route. The five cores and the Zvbb and
-  Zvbc lines have theirs.
+- The random crypto program of `test-sw` never runs at a nonzero `vstart`,
+  because Spike refuses arithmetic there, and holds no reserved encoding,
+  because the programs have no trap handler. The top-level tests cover
+  both.
+- The top-level Zvkt test (`crypto_zvkt`) runs its stream at one shape (e32
+  and e64 at LMUL 2) and a part of the base instructions on the Zvkt list,
+  and no planted fault has shown that its comparison can fail.
 - `spw_decode.sv` has 775 lines, past the 600 lines of logic at
   which the house style splits a file. It was left whole because the proof
   of mutant M09 names the dispatch files.
