@@ -224,6 +224,21 @@ module tb_spw_permute;
     end
   endfunction
 
+  // Compare every register with the expected bytes
+  function automatic string register_mismatch(input byte unsigned expected[32][64]);
+    byte unsigned observed[64];
+    for (int r = 0; r < 32; r++) begin
+      unstripe_reg(r, layout[r], observed);
+      for (int j = 0; j < 64; j++) begin
+        if (observed[j] != expected[r][j]) begin
+          return $sformatf("v%0d byte %0d is %02h, expected %02h", r, j, observed[j],
+                           expected[r][j]);
+        end
+      end
+    end
+    return "";
+  endfunction
+
   // Encode an OP-V instruction
   function automatic logic [31:0] encode(input logic [5:0] funct6, input logic vm, input int vs2,
                                          input int vs1, input logic [2:0] funct3, input int vd);
@@ -396,7 +411,6 @@ module tb_spw_permute;
     vinsn_t value;
     ref_report_t report;
     byte unsigned expected[32][64];
-    byte unsigned observed[64];
     bit timed_out;
     int words;
     int writes_before;
@@ -728,17 +742,7 @@ module tb_spw_permute;
     // Compare every register, the write count, the scalar and the flags
     begin
       string problem;
-      problem = "";
-      for (int r = 0; r < 32 && problem == ""; r++) begin
-        unstripe_reg(r, layout[r], observed);
-        for (int j = 0; j < 64; j++) begin
-          if (observed[j] != expected[r][j]) begin
-            problem = $sformatf("v%0d byte %0d is %02h, expected %02h", r, j, observed[j],
-                                expected[r][j]);
-            break;
-          end
-        end
-      end
+      problem = register_mismatch(expected);
       if (problem == "" && words != writes_seen - writes_before) begin
         problem = $sformatf("done_words %0d but %0d writes", words, writes_seen - writes_before);
       end
@@ -801,7 +805,6 @@ module tb_spw_permute;
     bit timed_out;
     int count;
     int writes_before;
-    byte unsigned observed[64];
     string problem;
 
     // Pick the operation and widths
@@ -916,16 +919,7 @@ module tb_spw_permute;
     // Compare
     problem = "";
     if (timed_out) problem = "timed out";
-    for (int r = 0; r < 32 && problem == ""; r++) begin
-      unstripe_reg(r, layout[r], observed);
-      for (int j = 0; j < 64; j++) begin
-        if (observed[j] != model.vreg[r][j]) begin
-          problem = $sformatf("v%0d byte %0d is %02h, expected %02h", r, j, observed[j],
-                              model.vreg[r][j]);
-          break;
-        end
-      end
-    end
+    if (problem == "") problem = register_mismatch(model.vreg);
     if (problem == "" && count != writes_seen - writes_before) begin
       problem = $sformatf("done_words %0d but %0d writes", count, writes_seen - writes_before);
     end
@@ -970,7 +964,6 @@ module tb_spw_permute;
     bit timed_out;
     int words;
     fflags_t flags;
-    byte unsigned observed[64];
     string problem;
     for (int k = 0; k < 32; k++) begin
       stripe_reg(k, layout[k], model.vreg[k]);
@@ -989,16 +982,7 @@ module tb_spw_permute;
     run_insn(value, timed_out, words, flags);
     layout[r] = target;
     problem   = timed_out ? "timed out" : "";
-    for (int k = 0; k < 32 && problem == ""; k++) begin
-      unstripe_reg(k, layout[k], observed);
-      for (int j = 0; j < 64; j++) begin
-        if (observed[j] != model.vreg[k][j]) begin
-          problem = $sformatf("v%0d byte %0d is %02h, expected %02h", k, j, observed[j],
-                              model.vreg[k][j]);
-          break;
-        end
-      end
-    end
+    if (problem == "") problem = register_mismatch(model.vreg);
     if (problem == "" && words != 2) begin
       problem = $sformatf("done_words %0d, expected 2", words);
     end
@@ -1061,7 +1045,6 @@ module tb_spw_permute;
     int writes_before;
     int scalars_before;
     fflags_t flags;
-    byte unsigned observed[64];
     string problem;
 
     // Encode the instruction and check it against the model's legality
@@ -1122,16 +1105,7 @@ module tb_spw_permute;
 
     // Compare every register, the write count and the absence of a scalar result
     problem = timed_out ? "timed out" : "";
-    for (int r = 0; r < 32 && problem == ""; r++) begin
-      unstripe_reg(r, layout[r], observed);
-      for (int j = 0; j < 64; j++) begin
-        if (observed[j] != model.vreg[r][j]) begin
-          problem = $sformatf("v%0d byte %0d is %02h, expected %02h", r, j, observed[j],
-                              model.vreg[r][j]);
-          break;
-        end
-      end
-    end
+    if (problem == "") problem = register_mismatch(model.vreg);
     if (problem == "" && words != writes_seen - writes_before) begin
       problem = $sformatf("done_words %0d but %0d writes", words, writes_seen - writes_before);
     end
