@@ -99,6 +99,17 @@ ifneq ($(filter $(DESIGN_NAME),$(crypto_cores)),)
 export VERILOG_FILES = $(shell cd $(SPW_ROOT) && awk -f dv/scripts/flatten_f.awk rtl/pkg/pkg.f rtl/crypto/crypto.f \
 	| sed 's|^|$(SPW_ROOT)/|')
 endif
+# Lay out the crypto cores with the settings that routed the FP adder. Every operand bit loads a
+# flop straight from an input port, so hold repair uses the PDK's hold buffers, as in the trap
+# controller.
+ifneq ($(filter $(DESIGN_NAME),$(crypto_cores)),)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+export SPW_MAX_BUFFER_PERCENT = 100
+export SPW_HOLD_BUFFERS = HB*
+endif
 ifeq ($(DESIGN_NAME),spw_crypto_unit)
 export VERILOG_FILES = $(shell cd $(SPW_ROOT) && awk -f dv/scripts/flatten_f.awk rtl/pkg/pkg.f rtl/common/common.f \
 	rtl/crypto/crypto_unit.f | sed 's|^|$(SPW_ROOT)/|')
