@@ -207,7 +207,7 @@ The settings below differ from the flow's defaults.
        every flop that loads an input or drives an output needs a hold
        buffer, and in ``spw_trap_ctrl`` that is nearly every flop.
    * - ``SPW_HOLD_BUFFERS``
-     - ``HB*`` in ``spw_trap_ctrl``, empty elsewhere
+     - ``HB*`` in ``spw_trap_ctrl`` and the crypto cores, empty elsewhere
      - Lets hold repair use the PDK's hold buffers (``HB1xp67`` to
        ``HB4xp67``), which the platform's dont-use list drops together with
        every other ``xp`` cell. With ``BUFx2`` alone, the trap controller's
@@ -478,6 +478,12 @@ of skew between units (Constraints above). They are of the current RTL.
        100
      - ``6_final``
      - Routed, 0 router violations, no negative slack
+   * - ``spw_crypto_sm3``, 1
+     - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45, cells padded by
+       one site, ``SPW_MAX_BUFFER_PERCENT`` 100, ``SPW_HOLD_BUFFERS``
+       ``HB*``
+     - ``6_final``
+     - Routed, 0 router violations, no negative slack
 
 .. list-table:: Figures of the current layouts
    :header-rows: 1
@@ -518,6 +524,15 @@ of skew between units (Constraints above). They are of the current RTL.
      - 0
      - 141.9 to 174.4 ps
      - 84.5 to 105.9 ps
+   * - ``spw_crypto_sm3``, 1
+     - ``6_final``
+     - 9,417, 15,157
+     - 2,456, 39%
+     - +999.9, 0
+     - +3.7, 0
+     - 0
+     - 162.3 to 195.5 ps
+     - 91.5 to 117.2 ps
 
 The insertion delays at ``5_1_grt`` come from placement parasitics. In the
 second attempt of ``spw_fp_add_unit`` they are 40 to 60 ps higher than those
@@ -555,6 +570,12 @@ setup slack. Its worst setup path is the combinational path from
      - 543 at CTS, 5 at global route
      - 60 minutes 28 s from placement, of which 43 minutes in detailed route (five iterations)
      - 7.6 GB
+   * - ``spw_crypto_sm3``, 1
+     - 4
+     - 3,475 at CTS, 44 at global route, nearly all ``HB4xp67``
+     - 21 minutes from synthesis, of which 16 minutes in detailed route
+       (six iterations)
+     - 6.4 GB
 
 In the first attempt of ``spw_trap_ctrl``, 490 endpoints failed hold after
 CTS, with -59.7 ps worst and -12,315.7 ps total at the placement estimate.
@@ -596,6 +617,23 @@ difference the padding made. The worst WC setup path is the one from
 ``a_i[17]`` to ``g_add_f32[1].u_add.u_far.shift_q[1]`` at +119.5 ps, 15 ps
 below the +134.5 ps that global route estimated. The other two checks are
 +65.5 ps of WC hold slack and +918.6 ps of BC setup slack.
+
+The five crypto cores are laid out alone, each from its own file list
+(``spw_crypto_aes``, ``spw_crypto_ghash``, ``spw_crypto_sha2``,
+``spw_crypto_sm3`` and ``spw_crypto_sm4``). Their first attempt already uses
+the placement of the second attempt of ``spw_fp_add_unit`` and the hold
+buffers of the trap controller, because every operand bit of ``req_i``
+loads a flop with no logic in between, so nearly every input needs hold
+repair. The cap on hold buffers is raised to 100% of the instances for the
+same reason.
+
+``spw_crypto_sm3`` routed at its first attempt. Hold repair at CTS found
+2,597 failing endpoints. Global route had no overflow, with M2 at 29.2% and
+M3 at 25.6% of their capacity, and detailed route went from 1,812
+violations after the first iteration to 0 after the sixth. The worst WC
+setup path runs from the round number (``req_i[768]``, bit 0 of ``uimm``)
+to ``second_constant_q[13]``, 8 cells deep. The other two checks are
++51.0 ps of WC hold slack and +1368.1 ps of BC setup slack.
 
 
 Layouts of release 1.0
