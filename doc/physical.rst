@@ -484,6 +484,10 @@ of skew between units (Constraints above). They are of the current RTL.
        ``HB*``
      - ``6_final``
      - Routed, 0 router violations, no negative slack
+   * - ``spw_crypto_ghash``, 1
+     - As ``spw_crypto_sm3``
+     - ``6_final``
+     - Routed, 0 router violations, no negative slack
 
 .. list-table:: Figures of the current layouts
    :header-rows: 1
@@ -533,6 +537,15 @@ of skew between units (Constraints above). They are of the current RTL.
      - 0
      - 162.3 to 195.5 ps
      - 91.5 to 117.2 ps
+   * - ``spw_crypto_ghash``, 1
+     - ``6_final``
+     - 17,885, 20,140
+     - 2,567, 32%
+     - +1065.5, 0
+     - +6.3, 0
+     - 0
+     - 137.8 to 177.3 ps
+     - 80.6 to 111.9 ps
 
 The insertion delays at ``5_1_grt`` come from placement parasitics. In the
 second attempt of ``spw_fp_add_unit`` they are 40 to 60 ps higher than those
@@ -576,6 +589,12 @@ setup slack. Its worst setup path is the combinational path from
      - 21 minutes from synthesis, of which 16 minutes in detailed route
        (six iterations)
      - 6.4 GB
+   * - ``spw_crypto_ghash``, 1
+     - 4
+     - 1,092 at CTS, 78 at global route
+     - 23 minutes from synthesis, of which 12 minutes in detailed route
+       (six iterations)
+     - 7.7 GB
 
 In the first attempt of ``spw_trap_ctrl``, 490 endpoints failed hold after
 CTS, with -59.7 ps worst and -12,315.7 ps total at the placement estimate.
@@ -634,6 +653,13 @@ violations after the first iteration to 0 after the sixth. The worst WC
 setup path runs from the round number (``req_i[768]``, bit 0 of ``uimm``)
 to ``second_constant_q[13]``, 8 cells deep. The other two checks are
 +51.0 ps of WC hold slack and +1368.1 ps of BC setup slack.
+
+``spw_crypto_ghash`` also routed at its first attempt. Hold repair at CTS
+found 338 failing endpoints, global route had no overflow (M2 at 34.7%, M3
+at 28.0%), and detailed route went from 1,056 violations after the first
+iteration to 0 after the sixth. The worst WC setup path runs from the
+opcode (``req_i[775]``) to ``multiplier_q[122]``, 9 cells deep. The other
+two checks are +74.9 ps of WC hold slack and +1386.0 ps of BC setup slack.
 
 
 Layouts of release 1.0
