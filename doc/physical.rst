@@ -488,6 +488,15 @@ of skew between units (Constraints above). They are of the current RTL.
      - As ``spw_crypto_sm3``
      - ``6_final``
      - Routed, 0 router violations, no negative slack
+   * - ``spw_crypto_aes``, 1
+     - As ``spw_crypto_sm3``
+     - Detailed route, second iteration
+     - Stopped by the out-of-memory killer, 597 violations after the first
+       iteration
+   * - ``spw_crypto_aes``, 2
+     - As attempt 1, detailed route again from its global route
+     - ``6_final``
+     - Routed, 0 router violations, -0.4 ps of BC hold slack
 
 .. list-table:: Figures of the current layouts
    :header-rows: 1
@@ -546,6 +555,15 @@ of skew between units (Constraints above). They are of the current RTL.
      - 0
      - 137.8 to 177.3 ps
      - 80.6 to 111.9 ps
+   * - ``spw_crypto_aes``, 2
+     - ``6_final``
+     - 18,918, 21,935
+     - 2,964, 33%
+     - +760.9, 0
+     - -0.4, -0.4
+     - 0
+     - 179.3 to 212.6 ps
+     - 108.0 to 131.3 ps
 
 The insertion delays at ``5_1_grt`` come from placement parasitics. In the
 second attempt of ``spw_fp_add_unit`` they are 40 to 60 ps higher than those
@@ -595,6 +613,17 @@ setup slack. Its worst setup path is the combinational path from
      - 23 minutes from synthesis, of which 12 minutes in detailed route
        (six iterations)
      - 7.7 GB
+   * - ``spw_crypto_aes``, 1
+     - 4
+     - 1,778 at CTS, 20 at global route
+     - 33 minutes from synthesis to the kill, of which 23 minutes in
+       detailed route
+     - 8.4 GB
+   * - ``spw_crypto_aes``, 2
+     - 4
+     - None added
+     - 33 minutes in detailed route (five iterations)
+     - 8.5 GB
 
 In the first attempt of ``spw_trap_ctrl``, 490 endpoints failed hold after
 CTS, with -59.7 ps worst and -12,315.7 ps total at the placement estimate.
@@ -660,6 +689,24 @@ at 28.0%), and detailed route went from 1,056 violations after the first
 iteration to 0 after the sixth. The worst WC setup path runs from the
 opcode (``req_i[775]``) to ``multiplier_q[122]``, 9 cells deep. The other
 two checks are +74.9 ps of WC hold slack and +1386.0 ps of BC setup slack.
+
+``spw_crypto_aes`` misses after two attempts by -0.4 ps of BC hold slack
+on one endpoint. Its first attempt was stopped by the out-of-memory killer
+in the second iteration of detailed route, with 597 violations left after
+the first, when other jobs on the machine held about 13 GB. Global route
+had no overflow (M2 at 33.8%, M3 at 24.5%). Because the cause lay outside
+the block, the second attempt ran detailed route again on the global route
+result of the first with the same settings, when 10 GB were free. It
+converged from 4,477 violations after the first iteration to 0 after the
+fifth. The failing hold path ends at ``state_q[387]`` and starts at a
+register, 5 cells deep. At global route no BC hold path of the block had
+less than +8.7 ps, so detailed route took more than 9 ps from that path,
+while hold repair had aimed 10 ps above zero. The worst WC setup path,
++760.9 ps, runs 26 cells deep into the S-box output ``substituted_q[129]``.
+The other two checks are +48.2 ps of WC hold slack and +1263.7 ps of BC
+setup slack. ``syn/config.mk`` therefore repairs hold 20 ps above zero in
+the cores laid out after it. A third run of the AES core with that margin
+was not made.
 
 
 Layouts of release 1.0
