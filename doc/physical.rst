@@ -693,7 +693,7 @@ two checks are +74.9 ps of WC hold slack and +1386.0 ps of BC setup slack.
 ``spw_crypto_aes`` misses after two attempts by -0.4 ps of BC hold slack
 on one endpoint. Its first attempt was stopped by the out-of-memory killer
 in the second iteration of detailed route, with 597 violations left after
-the first, when other jobs on the machine held about 13 GB. Global route
+the first, when other jobs on the machine held about 14 GB. Global route
 had no overflow (M2 at 33.8%, M3 at 24.5%). Because the cause lay outside
 the block, the second attempt ran detailed route again on the global route
 result of the first with the same settings, when 10 GB were free. It
@@ -869,11 +869,15 @@ Timing misses
 ~~~~~~~~~~~~~
 
 The stitched design has no negative setup slack at either corner after
-synthesis. Six blocks close setup and hold at both corners after detailed
-route: ``spw_trap_ctrl`` and ``spw_fp_add_unit`` with the current
-constraints, and ``spw_fcvt_unit``, ``spw_fdiv_unit``, ``spw_lane_vrf`` and
-``spw_fma_unit`` with those of release 1.0. The other layouts miss as follows (Place and
+synthesis. Eight blocks close setup and hold at both corners after
+detailed route: ``spw_trap_ctrl``, ``spw_fp_add_unit``, ``spw_crypto_sm3``
+and ``spw_crypto_ghash`` with the current constraints, and
+``spw_fcvt_unit``, ``spw_fdiv_unit``, ``spw_lane_vrf`` and ``spw_fma_unit``
+with those of release 1.0. The other layouts miss as follows (Place and
 route above):
+
+* ``spw_crypto_aes``: -0.4 ps of BC hold slack on one register path after
+  detailed route, with 0 router violations.
 
 * ``spw_dispatch`` (release 1.0): -245.9 ps of WC setup slack after global
   route, at the output ``insn_o``.
