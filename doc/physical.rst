@@ -497,6 +497,11 @@ of skew between units (Constraints above). They are of the current RTL.
      - As attempt 1, detailed route again from its global route
      - ``6_final``
      - Routed, 0 router violations, -0.4 ps of BC hold slack
+   * - ``spw_crypto_sm4``, 1
+     - As ``spw_crypto_sm3``, with ``HOLD_SLACK_MARGIN`` 20
+     - Detailed route, second iteration
+     - Not finished, stopped for time with 4,239 violations after the first
+       iteration
 
 .. list-table:: Figures of the current layouts
    :header-rows: 1
@@ -564,6 +569,15 @@ of skew between units (Constraints above). They are of the current RTL.
      - 0
      - 179.3 to 212.6 ps
      - 108.0 to 131.3 ps
+   * - ``spw_crypto_sm4``, 1
+     - ``5_1_grt``
+     - 18,919
+     -
+     - +492.6, 0
+     - +20.1, 0
+     - 4,239 after the first iteration
+     -
+     -
 
 The insertion delays at ``5_1_grt`` come from placement parasitics. In the
 second attempt of ``spw_fp_add_unit`` they are 40 to 60 ps higher than those
@@ -624,6 +638,12 @@ setup slack. Its worst setup path is the combinational path from
      - None added
      - 33 minutes in detailed route (five iterations)
      - 8.5 GB
+   * - ``spw_crypto_sm4``, 1
+     - 4
+     - 2,600 at CTS, 3 at global route
+     - 40 minutes from synthesis to the stop, of which 8 minutes in
+       detailed route
+     - 7.9 GB
 
 In the first attempt of ``spw_trap_ctrl``, 490 endpoints failed hold after
 CTS, with -59.7 ps worst and -12,315.7 ps total at the placement estimate.
@@ -707,6 +727,24 @@ The other two checks are +48.2 ps of WC hold slack and +1263.7 ps of BC
 setup slack. ``syn/config.mk`` therefore repairs hold 20 ps above zero in
 the cores laid out after it. A third run of the AES core with that margin
 was not made.
+
+``spw_crypto_sm4`` was laid out once, with hold repaired 20 ps above zero,
+and was stopped for time in the second iteration of detailed route. Its
+figures are those of the flow's global route report
+(``5_global_route.rpt``), because ``syn/timing.tcl`` was not run on it, so
+the table gives no area or insertion delay. Hold repair at CTS found 2,053 failing endpoints, and global route had no
+overflow (M2 at 31.8%, M3 at 25.6%). The worst WC setup path runs from the
+opcode (``req_i[777]``) to ``state_q[254]``, and the worst BC hold path is
+a register path into ``state_q[759]``. Its synthesis took 22 minutes
+instead of about one, because the machine ran about 24 jobs on 8 cores at
+that time.
+
+``spw_crypto_sha2`` was not laid out, because no layout was started after
+the SM4 core. For the same reason ``spw_fma_unit`` was not laid out again
+with the current constraints, so it keeps ``SETUP_SLACK_MARGIN`` 100 and
+its release 1.0 figures, and the sub-units of ``spw_int_unit`` (the ALU,
+the multiplier with ``spw_int_clmul``, the divider and the fixed-point
+unit) were not laid out.
 
 
 Layouts of release 1.0
@@ -878,6 +916,9 @@ route above):
 
 * ``spw_crypto_aes``: -0.4 ps of BC hold slack on one register path after
   detailed route, with 0 router violations.
+* ``spw_crypto_sm4``: detailed route not finished. Global route estimated
+  +492.6 ps of WC setup slack and +20.1 ps of BC hold slack.
+* ``spw_crypto_sha2``: not laid out.
 
 * ``spw_dispatch`` (release 1.0): -245.9 ps of WC setup slack after global
   route, at the output ``insn_o``.
