@@ -207,7 +207,7 @@ The settings below differ from the flow's defaults.
        every flop that loads an input or drives an output needs a hold
        buffer, and in ``spw_trap_ctrl`` that is nearly every flop.
    * - ``SPW_HOLD_BUFFERS``
-     - ``HB*`` in ``spw_trap_ctrl``, empty elsewhere
+     - ``HB*`` in ``spw_trap_ctrl`` and the crypto cores, empty elsewhere
      - Lets hold repair use the PDK's hold buffers (``HB1xp67`` to
        ``HB4xp67``), which the platform's dont-use list drops together with
        every other ``xp`` cell. With ``BUFx2`` alone, the trap controller's
@@ -465,6 +465,30 @@ of skew between units (Constraints above). They are of the current RTL.
        100
      - ``6_final``
      - Routed, 0 router violations, no negative slack
+   * - ``spw_crypto_sm3``, 1
+     - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.45, cells padded by
+       one site, ``SPW_MAX_BUFFER_PERCENT`` 100, ``SPW_HOLD_BUFFERS``
+       ``HB*``
+     - ``6_final``
+     - Routed, 0 router violations, no negative slack
+   * - ``spw_crypto_ghash``, 1
+     - As ``spw_crypto_sm3``
+     - ``6_final``
+     - Routed, 0 router violations, no negative slack
+   * - ``spw_crypto_aes``, 1
+     - As ``spw_crypto_sm3``
+     - Detailed route, second iteration
+     - Stopped by the out-of-memory killer, 597 violations after the first
+       iteration
+   * - ``spw_crypto_aes``, 2
+     - As attempt 1, detailed route again from its global route
+     - ``6_final``
+     - Routed, 0 router violations, -0.4 ps of BC hold slack
+   * - ``spw_crypto_sm4``, 1
+     - As ``spw_crypto_sm3``, with ``HOLD_SLACK_MARGIN`` 20
+     - Detailed route, second iteration
+     - Not finished, stopped for time with 4,239 violations after the first
+       iteration
 
 .. list-table:: Figures of the current layouts
    :header-rows: 1
@@ -505,6 +529,42 @@ of skew between units (Constraints above). They are of the current RTL.
      - 0
      - 141.9 to 174.4 ps
      - 84.5 to 105.9 ps
+   * - ``spw_crypto_sm3``, 1
+     - ``6_final``
+     - 9,417, 15,157
+     - 2,456, 39%
+     - +999.9, 0
+     - +3.7, 0
+     - 0
+     - 162.3 to 195.5 ps
+     - 91.5 to 117.2 ps
+   * - ``spw_crypto_ghash``, 1
+     - ``6_final``
+     - 17,885, 20,140
+     - 2,567, 32%
+     - +1065.5, 0
+     - +6.3, 0
+     - 0
+     - 137.8 to 177.3 ps
+     - 80.6 to 111.9 ps
+   * - ``spw_crypto_aes``, 2
+     - ``6_final``
+     - 18,918, 21,935
+     - 2,964, 33%
+     - +760.9, 0
+     - -0.4, -0.4
+     - 0
+     - 179.3 to 212.6 ps
+     - 108.0 to 131.3 ps
+   * - ``spw_crypto_sm4``, 1
+     - ``5_1_grt``
+     - 18,919
+     -
+     - +492.6, 0
+     - +20.1, 0
+     - 4,239 after the first iteration
+     -
+     -
 
 The insertion delays at ``5_1_grt`` come from placement parasitics. In the
 second attempt of ``spw_fp_add_unit`` they are 40 to 60 ps higher than those
@@ -542,6 +602,35 @@ setup slack. Its worst setup path is the combinational path from
      - 543 at CTS, 5 at global route
      - 60 minutes 28 s from placement, of which 43 minutes in detailed route (five iterations)
      - 7.6 GB
+   * - ``spw_crypto_sm3``, 1
+     - 4
+     - 3,475 at CTS, 44 at global route, nearly all ``HB4xp67``
+     - 21 minutes from synthesis, of which 16 minutes in detailed route
+       (six iterations)
+     - 6.4 GB
+   * - ``spw_crypto_ghash``, 1
+     - 4
+     - 1,092 at CTS, 78 at global route
+     - 23 minutes from synthesis, of which 12 minutes in detailed route
+       (six iterations)
+     - 7.7 GB
+   * - ``spw_crypto_aes``, 1
+     - 4
+     - 1,778 at CTS, 20 at global route
+     - 33 minutes from synthesis to the kill, of which 23 minutes in
+       detailed route
+     - 8.4 GB
+   * - ``spw_crypto_aes``, 2
+     - 4
+     - None added
+     - 33 minutes in detailed route (five iterations)
+     - 8.5 GB
+   * - ``spw_crypto_sm4``, 1
+     - 4
+     - 2,600 at CTS, 3 at global route
+     - 40 minutes from synthesis to the stop, of which 8 minutes in
+       detailed route
+     - 7.9 GB
 
 In the first attempt of ``spw_trap_ctrl``, 490 endpoints failed hold after
 CTS, with -59.7 ps worst and -12,315.7 ps total at the placement estimate.
@@ -583,6 +672,66 @@ difference the padding made. The worst WC setup path is the one from
 ``a_i[17]`` to ``g_add_f32[1].u_add.u_far.shift_q[1]`` at +119.5 ps, 15 ps
 below the +134.5 ps that global route estimated. The other two checks are
 +65.5 ps of WC hold slack and +918.6 ps of BC setup slack.
+
+The five crypto cores are laid out alone, each from its own file list
+(``spw_crypto_aes``, ``spw_crypto_ghash``, ``spw_crypto_sha2``,
+``spw_crypto_sm3`` and ``spw_crypto_sm4``). Their first attempt already uses
+the placement of the second attempt of ``spw_fp_add_unit`` and the hold
+buffers of the trap controller, because every operand bit of ``req_i``
+loads a flop with no logic in between, so nearly every input needs hold
+repair. The cap on hold buffers is raised to 100% of the instances for the
+same reason.
+
+``spw_crypto_sm3`` routed at its first attempt. Hold repair at CTS found
+2,597 failing endpoints. Global route had no overflow, with M2 at 29.2% and
+M3 at 25.6% of their capacity, and detailed route went from 1,812
+violations after the first iteration to 0 after the sixth. The worst WC
+setup path runs from the round number (``req_i[768]``, bit 0 of ``uimm``)
+to ``second_constant_q[13]``, 8 cells deep. The other two checks are
++51.0 ps of WC hold slack and +1368.1 ps of BC setup slack.
+
+``spw_crypto_ghash`` also routed at its first attempt. Hold repair at CTS
+found 338 failing endpoints, global route had no overflow (M2 at 34.7%, M3
+at 28.0%), and detailed route went from 1,056 violations after the first
+iteration to 0 after the sixth. The worst WC setup path runs from the
+opcode (``req_i[775]``) to ``multiplier_q[122]``, 9 cells deep. The other
+two checks are +74.9 ps of WC hold slack and +1386.0 ps of BC setup slack.
+
+``spw_crypto_aes`` misses after two attempts by -0.4 ps of BC hold slack
+on one endpoint. Its first attempt was stopped by the out-of-memory killer
+in the second iteration of detailed route, with 597 violations left after
+the first, when other jobs on the machine held about 14 GB. Global route
+had no overflow (M2 at 33.8%, M3 at 24.5%). Because the cause lay outside
+the block, the second attempt ran detailed route again on the global route
+result of the first with the same settings, when 10 GB were free. It
+converged from 4,477 violations after the first iteration to 0 after the
+fifth. The failing hold path ends at ``state_q[387]`` and starts at a
+register, 5 cells deep. At global route no BC hold path of the block had
+less than +8.7 ps, so detailed route took more than 9 ps from that path,
+while hold repair had aimed 10 ps above zero. The worst WC setup path,
++760.9 ps, runs 26 cells deep into the S-box output ``substituted_q[129]``.
+The other two checks are +48.2 ps of WC hold slack and +1263.7 ps of BC
+setup slack. ``syn/config.mk`` therefore repairs hold 20 ps above zero in
+the cores laid out after it. A third run of the AES core with that margin
+was not made.
+
+``spw_crypto_sm4`` was laid out once, with hold repaired 20 ps above zero,
+and was stopped for time in the second iteration of detailed route. Its
+figures are those of the flow's global route report
+(``5_global_route.rpt``), because ``syn/timing.tcl`` was not run on it, so
+the table gives no area or insertion delay. Hold repair at CTS found 2,053 failing endpoints, and global route had no
+overflow (M2 at 31.8%, M3 at 25.6%). The worst WC setup path runs from the
+opcode (``req_i[777]``) to ``state_q[254]``, and the worst BC hold path is
+a register path into ``state_q[759]``. Its synthesis took 22 minutes
+instead of about one, because the machine ran about 24 jobs on 8 cores at
+that time.
+
+``spw_crypto_sha2`` was not laid out, because no layout was started after
+the SM4 core. For the same reason ``spw_fma_unit`` was not laid out again
+with the current constraints, so it keeps ``SETUP_SLACK_MARGIN`` 100 and
+its release 1.0 figures, and the sub-units of ``spw_int_unit`` (the ALU,
+the multiplier with ``spw_int_clmul``, the divider and the fixed-point
+unit) were not laid out.
 
 
 Layouts of release 1.0
@@ -745,11 +894,18 @@ Timing misses
 ~~~~~~~~~~~~~
 
 The stitched design has no negative setup slack at either corner after
-synthesis. Six blocks close setup and hold at both corners after detailed
-route: ``spw_trap_ctrl`` and ``spw_fp_add_unit`` with the current
-constraints, and ``spw_fcvt_unit``, ``spw_fdiv_unit``, ``spw_lane_vrf`` and
-``spw_fma_unit`` with those of release 1.0. The other layouts miss as follows (Place and
+synthesis. Eight blocks close setup and hold at both corners after
+detailed route: ``spw_trap_ctrl``, ``spw_fp_add_unit``, ``spw_crypto_sm3``
+and ``spw_crypto_ghash`` with the current constraints, and
+``spw_fcvt_unit``, ``spw_fdiv_unit``, ``spw_lane_vrf`` and ``spw_fma_unit``
+with those of release 1.0. The other layouts miss as follows (Place and
 route above):
+
+* ``spw_crypto_aes``: -0.4 ps of BC hold slack on one register path after
+  detailed route, with 0 router violations.
+* ``spw_crypto_sm4``: detailed route not finished. Global route estimated
+  +492.6 ps of WC setup slack and +20.1 ps of BC hold slack.
+* ``spw_crypto_sha2``: not laid out.
 
 * ``spw_dispatch`` (release 1.0): -245.9 ps of WC setup slack after global
   route, at the output ``insn_o``.
