@@ -322,13 +322,17 @@ from a port path.
 
 From `make pnr PNR_DESIGNS=<block>` with the settings of `syn/config.mk`,
 through detailed route, with slack from the extracted parasitics
-(doc/physical.rst, Place and route). `spw_trap_ctrl` and `spw_fp_add_unit`
-were laid out from the current RTL with ports timed from a register clock
-pin of the unit. The other blocks were laid out from the release 1.0 RTL
-with ports timed from the ideal clock.
+(doc/physical.rst, Place and route). `spw_trap_ctrl`, `spw_fp_add_unit`
+and the crypto cores were laid out from the current RTL with ports timed
+from a register clock pin of the unit. The other blocks were laid out from
+the release 1.0 RTL with ports timed from the ideal clock.
 
 | Block | Cells | Result | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|
+| `spw_crypto_sm3` | 9,417 | routed, 0 violations | +999.9 ps | +51.0 ps | +1368.1 ps | +3.7 ps |
+| `spw_crypto_ghash` | 17,885 | routed, 0 violations | +1065.5 ps | +74.9 ps | +1386.0 ps | +6.3 ps |
+| `spw_crypto_aes` | 18,918 | miss, routed with 0 violations at the second attempt, BC hold short | +760.9 ps | +48.2 ps | +1263.7 ps | -0.4 ps |
+| `spw_crypto_sm4` | 18,919 | not finished, stopped in detailed route for time | +492.6 ps | | | +20.1 ps |
 | `spw_trap_ctrl` | 681 | routed, 0 violations, second attempt | +492.1 ps | +85.2 ps | +713.4 ps | +7.2 ps |
 | `spw_fp_add_unit` | 20,676 | routed, 0 violations, second attempt | +119.5 ps | +65.5 ps | +918.6 ps | +6.7 ps |
 | `spw_fcvt_unit` | 26,730 | routed, 0 violations | +338.7 ps | +68.0 ps | +1058.9 ps | +6.9 ps |
@@ -338,8 +342,11 @@ with ports timed from the ideal clock.
 | `spw_dispatch` | 44,256 | miss, stopped after global route | -245.9 ps | +71.8 ps | +488.2 ps | +9.8 ps |
 | `spw_reduce_unit` | 36,329 | miss, detailed route killed for memory | +12.4 ps | +69.1 ps | +538.0 ps | -42.1 ps |
 
-The figures of the misses are estimates from placement parasitics after
-global route (`syn/timing.tcl` at `5_1_grt`). The routed trap controller's
+Cells are counts after synthesis. The figures of `spw_dispatch` and
+`spw_reduce_unit` are estimates from placement parasitics after global route
+(`syn/timing.tcl` at `5_1_grt`), and those of `spw_crypto_sm4` the flow's
+own report after global route. `spw_crypto_sha2` (19,714 cells) was not laid
+out. The routed trap controller's
 clock tree arrives at 101.3 to 118.7 ps at WC and 49.9 to 58.6 ps at BC.
 `spw_int_unit` (62,749 cells) was not laid out. The lane, LSU, sequencer
 and permute unit are beyond what this machine routes, so their figures are
@@ -405,8 +412,9 @@ Missed budgets and targets:
   not "well below a lane" as the architecture asks of central control. Of
   the 123,686 cells it had before the crypto unit, most are its 4,096-bit
   source group buffer and the selects around it.
-- Layout (doc/physical.rst, Place and route and Timing misses): six
-  blocks route with positive slack at both corners. `spw_trap_ctrl` does so
+- Layout (doc/physical.rst, Place and route and Timing misses): eight
+  blocks route with positive slack at both corners, two of them the crypto
+  cores of the next item. `spw_trap_ctrl` does so
   with the current port constraints at its second attempt, with the PDK's
   hold buffers. `spw_fcvt_unit`, `spw_fdiv_unit`, `spw_lane_vrf` and
   `spw_fma_unit` (second attempt, 100 ps setup repair margin) did so with
@@ -423,11 +431,13 @@ Missed budgets and targets:
 - Unit ports are timed from a clock pin of the unit's own registers, so
   they follow its insertion delay at each corner, and port paths carry
   30 ps of skew between units (design review DR-17). The 30 ps is the
-  architecture's floor and not a measured figure, because no clock tree
-  report of the earlier layouts is kept. Only `spw_trap_ctrl` and
-  `spw_fp_add_unit` were laid out with these constraints, and the stitched
-  design and the other units were not synthesized again with them
-  (doc/physical.rst, Constraints).
+  architecture's floor. The clock trees of the blocks routed with these
+  constraints spread over up to 39.5 ps inside one block at WC
+  (`spw_crypto_ghash`, 137.8 to 177.3 ps; `spw_crypto_aes` and
+  `spw_crypto_sm3` about 33 ps), so the skew between units may be larger
+  than the 30 ps the SDC carries. The SDC was not changed, and `make
+  synth-full` of the current tree and the layouts of this tree used the
+  30 ps (doc/physical.rst, Constraints).
 - `spw_vpu`'s own netlist was not simulated from X. By an estimate from the
   LSU netlist, Icarus needs about 23 GB to compile it (doc/physical.rst,
   Reset from X). The LSU netlist was not put in the gate-level `tb_top`
@@ -444,10 +454,16 @@ Missed budgets and targets:
 
 Features not yet built or not yet checked:
 
-- No crypto core and no part of `spw_crypto_unit` has been laid out, and
-  the integer unit was not laid out by its sub-units after Zvbb and Zvbc
-  (design review DR-21 and DR-23). The stitched design was not synthesized
-  again with either addition.
+- Of the five crypto cores (design review DR-21), `spw_crypto_sm3` and
+  `spw_crypto_ghash` route clean. `spw_crypto_aes` routes with 0 violations
+  but misses BC hold by 0.4 ps at its second attempt, on one register path
+  into `state_q` (the first attempt was stopped by the out-of-memory killer
+  while other builds ran). `spw_crypto_sm4` was stopped in detailed route
+  for time after one attempt, and `spw_crypto_sha2` was not laid out. The
+  crypto unit's own control outside the cores was not laid out. The integer
+  unit was not laid out by its sub-units after Zvbb and Zvbc (DR-23), and
+  `spw_fma_unit` was not laid out again with the current port
+  constraints.
 - Alone, `spw_int_unit` misses the 250 ps aim at 14 endpoints (+222.8 ps,
   `make flow-finish FLOW_DESIGN=spw_int_unit FLOW_STEPS=synth
   FLOW_STAGE=1_synth`), all from `op_i` into the multiplier's first row
