@@ -128,7 +128,7 @@ mutants and by a coverage run, and V-11 by a soak of the release tree.
      - A crypto core of 45k cells is past the 40,000 cells up to which the flow takes a block whole.
      - minor
      - Each core is capped at 40k and the unit is laid out core by core. GHASH uses three Karatsuba levels.
-     - ``make flow-finish FLOW_DESIGN=<core> FLOW_STEPS=synth FLOW_STAGE=1_synth`` for each core (every core under 20,000 cells, doc/crypto.rst). ``make pnr`` of the cores was not run
+     - ``make flow-finish FLOW_DESIGN=<core> FLOW_STEPS=synth FLOW_STAGE=1_synth`` for each core (every core under 20,000 cells, doc/crypto.rst). ``make pnr PNR_DESIGNS=<core>``: ``spw_crypto_sm3`` and ``spw_crypto_ghash`` routed with 0 violations and positive slack at both corners, ``spw_crypto_aes`` routed with 0 violations but -0.4 ps of BC hold slack at its second attempt (a miss), ``spw_crypto_sm4`` was stopped in detailed route for time and ``spw_crypto_sha2`` was not laid out (doc/physical.rst, Place and route)
    * - DR-22
      - A core built for Vector 1.0 raises illegal instruction itself on OP-VE (1110111), so ``vaesem.vs`` never reaches the block.
      - minor
@@ -138,7 +138,7 @@ mutants and by a coverage run, and V-11 by a soak of the release tree.
      - The plan left the lanes unchanged while the integer unit gains a carry-less multiplier and the Zvbb datapath, which would skip the lane's synthesis and layout.
      - minor
      - The lanes' ports do not change. Each lane grows by the carry-less multiplier and the Zvbb datapath, and the lane is synthesized again.
-     - ``make synth-unit-spw_lane`` (379,843 cells against 372,417 before, +699.3 ps WC), ``make flow-finish FLOW_DESIGN=spw_int_unit FLOW_STEPS=synth FLOW_STAGE=1_synth`` (70,991 cells). ``make pnr`` of the integer unit was not run (README, Known issues)
+     - ``make synth-full`` (the lane 379,843 cells against 372,417 before, +699.3 ps WC, its integer unit 71,470 cells, and the stitched design +269.2 ps WC), ``make flow-finish FLOW_DESIGN=spw_int_unit FLOW_STEPS=synth FLOW_STAGE=1_synth`` (70,991 cells). ``make pnr`` of the integer unit was not run (README, Known issues)
    * - R2-1
      - ``vwadd.vv v8,v9,v10`` at e16, vl 24, with v9 tagged 16. The source must be read in the 16-bit layout while the partly written destination needs the 32-bit layout, so one tag cannot serve both.
      - major
