@@ -729,5 +729,45 @@ worst setup slack is +571.2 ps at WC and +1,372.0 ps at BC. The worst WC path
 runs from a read pointer of the read data queues into the FP adder of the
 reduction unit, as without the crypto unit.
 
-Placement and routing of the cores and of the unit (``make pnr``) has not
-been run, and the synthesized netlists have not been simulated.
+``make synth-full`` of the current tree puts the permute unit with the
+crypto unit at 214,101 cells, +571.2 ps at WC and +1,342.0 ps at BC, with
+the port delays that carry the skew between units, and the stitched design
+keeps every WC endpoint above +250 ps (physical design document, Full
+design).
+
+The cores are laid out one at a time with ``make pnr PNR_DESIGNS=<core>``,
+with cells padded by one site and the PDK's hold buffers, because every bit
+of ``req_i`` loads a flop directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Core
+     - Result
+     - WC setup
+     - BC hold
+   * - ``spw_crypto_sm3``
+     - Routed, 0 violations
+     - +999.9 ps
+     - +3.7 ps
+   * - ``spw_crypto_ghash``
+     - Routed, 0 violations
+     - +1,065.5 ps
+     - +6.3 ps
+   * - ``spw_crypto_aes``
+     - Routed, 0 violations, at the second attempt
+     - +760.9 ps
+     - -0.4 ps
+   * - ``spw_crypto_sm4``
+     - Stopped in detailed route for time
+     - +492.6 ps after global route
+     - +20.1 ps after global route
+   * - ``spw_crypto_sha2``
+     - Not laid out
+     -
+     -
+
+The AES core misses BC hold by 0.4 ps on one register path into
+``state_q``, after global route had estimated at least +8.7 ps. The control
+of the unit outside the cores was not laid out, and the netlists of the
+cores and of the unit were not simulated.
