@@ -33,6 +33,12 @@ PROOF_PASSED = re.compile(r"^.*DONE \(PASS, rc=0\)\s*$", re.M)
 VERDICT_KINDS = [("killed", "killed"), ("proved", "proved"), ("waived", "waived"),
                  ("survived, listed open", "open")]
 
+# A compiler stopped by the out-of-memory killer, and how runs wait for memory before starting
+COMPILER_KILLED = re.compile(r"Killed signal terminated program")
+MEMORY_FLOOR = 6 << 30
+MEMORY_WAIT = 600
+MEMORY_RETRIES = 2
+
 # Slowest tests, started first to shorten the tail
 SLOWEST_FIRST = ["test-lane", "test-fma", "test-sequencer"]
 
@@ -150,6 +156,34 @@ def compiler_cache(work):
                                  "CCACHE_NOHASHDIR": "true"}
 
 
+def available_memory():
+    with open("/proc/meminfo") as meminfo:
+        for line in meminfo:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) * 1024
+    return 0
+
+
+def wait_for_memory():
+    # Hold a run back while memory is short, because the kernel kills the largest compiler first
+    deadline = time.monotonic() + MEMORY_WAIT
+    while available_memory() < MEMORY_FLOOR and time.monotonic() < deadline:
+        time.sleep(10)
+
+
+def build_and_run(row, command, root, timeout, env_extra):
+    # Run a test again when the out-of-memory killer stopped its compiler, which decides nothing
+    for attempt in range(1 + MEMORY_RETRIES):
+        wait_for_memory()
+        returncode, log, timed_out = run_command(command, root, timeout, env_extra)
+        if timed_out or returncode == 0 or not COMPILER_KILLED.search(log):
+            break
+        if attempt < MEMORY_RETRIES:
+            print(f"mutants: {row['id']} lost its compiler to the out-of-memory killer, running "
+                  f"it again", flush=True)
+    return returncode, log, timed_out
+
+
 def shrink(root):
     # Keep only the logs of a finished copy: a full run of the table otherwise leaves tens of
     # gigabytes of copies and simulator builds behind
@@ -183,7 +217,7 @@ def decide(row, root, work, timeout, proof_timeout):
         proofs = None
         if row.get("proof", "").strip():
             proofs = pool.submit(prove, root, row, proof_timeout)
-        returncode, log, timed_out = run_command(command, root, timeout, cache_env)
+        returncode, log, timed_out = build_and_run(row, command, root, timeout, cache_env)
         (root / "mutant.log").write_text(log)
         failed = proofs.result() if proofs else []
 
