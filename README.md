@@ -201,12 +201,9 @@ Every figure below is of the current tree unless its row says otherwise.
 
 ### Tests
 
-A clean-clone `.ci/run` with an empty HOME passed in 28.0 minutes on the
-8-core development machine before the vector crypto and Zvbb additions. On
-the current tree a clean-clone run passed `make -j8 tb-top` (1,166 s) and
-`make -j8 lint elab test formal` (491 s), and `make coverage` then stopped on
-two crypto cover misses, which are now listed as known misses, so the run
-was not repeated to its end and `make mutants` was not completed in it.
+A clean-clone `.ci/run` with an empty HOME passed on the current tree in
+38.0 minutes on the 8-core development machine, with nothing else running.
+It is over the half hour that CI aims at (below).
 
 | Target | Result |
 |---|---|
@@ -217,32 +214,31 @@ was not repeated to its end and `make mutants` was not completed in it.
 | `test-fp_add`, `test-fma` | 141,027 and 156,699 passed, 0 failed |
 | `test-fdiv`, `test-fcvt` | 58,528 and 166,628 passed, 0 failed |
 | `test-int`, `test-lane` | 33,244 and 24,324 passed, 0 failed |
-| `test-permute` | 2,842 passed, 0 failed (28 cases reset in mid-instruction, 131 skipped because they need one register in two layouts, doc/permute.rst) |
+| `test-permute` | 2,849 passed, 0 failed (28 cases reset in mid-instruction, 131 skipped because they need one register in two layouts, doc/permute.rst, and six element-group instructions through the crypto route) |
 | `test-crypto` | 41,591 passed, 0 failed (the five crypto cores against the crypto reference package, doc/crypto.rst) |
 | `test-crypto_unit` | 1,059 passed, 0 failed (the crypto unit against the crypto reference package, doc/crypto.rst) |
 | `test-ref_fp`, `test-ref_mem` | 432 and 3,367 passed, 0 failed |
 | `test-ref_crypto` | 248 passed, 0 failed |
-| `test-sw` | 9 passed, 0 failed |
-| `test-top` | 183 passed, 0 failed (182 tests and the BFM self-test, 125 s on eight jobs after a 1,166 s `make -j8 tb-top`) |
+| `test-sw` | 11 passed, 0 failed (the estimate sweep and five programs on the reference model and on `tb_top` against Spike, among them `zvk_random` with 643 element-group instructions, doc/software_flow.rst) |
+| `test-top` | 187 passed, 0 failed (186 tests and the BFM self-test) |
 | `make formal` | passed (`abc pdr`, unbounded) |
-| `make coverage` | 99.7% of lines, 98.0% of branches, 142 of 144 cover points, the two misses listed in `dv/coverage/known_misses.txt` (doc/coverage.rst) |
-| `make mutants` | `58 killed, 7 proved, 2 waived, 0 open, 0 failed, 13 outside this run` (the 13 are the top-level rows of `make mutants-top`), before M81 moved to `test-sequencer` and M35 and M100 left the table. The whole target was not run again. Of the rows that changed since, M81, M103 and M104 are killed (dv/mutants/README.rst) |
+| `make coverage` | 99.7% of lines, 98.0% of branches, 144 of 144 cover points (doc/coverage.rst) |
+| `make mutants` | `98 killed, 8 proved, 2 waived, 0 open, 0 failed, 12 outside this run` (the 12 are the top-level rows of `make mutants-top`, dv/mutants/README.rst) |
 
 | Step of `.ci/run` | Time |
 |---|---|
-| `make -j8 tb-top`, the coverage build of `tb_top` alone | 1,331 s |
-| `make -j8 lint elab test formal` | 335 s |
-| of which the 136 top-level tests on eight jobs | 109 s (longest `stress_drain_elem` seed 321, 110 s) |
-| `make coverage`, taking the data of `make test-top` | 4 s |
-| `make mutants`, beside the other steps at the lowest priority | 1,670 s |
-| Whole `.ci/run`, with the package installation | 1,682 s |
+| `make -j8 tb-top`, the coverage build of `tb_top` alone | 1,139 s |
+| `make -j8 lint elab test formal` | 1,124 s |
+| of which the longest top-level test, `stress_drain_elem` seed 321 | 148 s |
+| `make coverage`, taking the data of `make test-top` | 8 s |
+| `make mutants`, beside the other steps at the lowest priority | 2,271 s |
+| Whole `.ci/run`, with the package installation | 2,280 s |
 
-These steps were measured before the test groups were split. The `tb_top`
-build was then the critical path, and nearly all of it was one generated
-file of 33 MB, the single initial block that held every test task as one
-coroutine, compiled alone at `-O0`. The split build has been measured with
-`make tb-top` only (doc/verification.rst, Run time). The clean-clone
-`.ci/run` has not been repeated since.
+The `tb_top` build and `make test` set the length of the run, and `make
+mutants` ends with them. The test step took 491 s in a clean-clone run of
+the tree before the crypto top-level tests were added. Why it took 1,124 s
+here was not examined: its unit tests, its 186 top-level tests on eight
+jobs and `make mutants` at the lowest priority share the eight cores.
 
 Outside CI, `make soak SOAK_BASE=8000 SOAK_COUNT=20 SOAK_STRESS_COUNT=3`
 ran 265 top-level runs on fresh seeds of the release 1.0 tree with none
@@ -536,12 +532,13 @@ Verification limits:
 - The reset-from-X run of the reduction unit covers reductions with `vl` of
   zero only, because the testbench does not model the permute unit's
   request and data protocol.
-- The clean-clone `.ci/run` took 28.0 minutes, just under the half hour
-  that CI aims at, before the test groups were split. Its critical path was
-  the coverage build of `tb_top` (1,331 s), beside `make mutants`
-  (1,670 s). The run has not been repeated on the split build, so its
-  length now is not known. `make mutants` alone took longer than the
-  build then.
+- The clean-clone `.ci/run` takes 38.0 minutes, over the half hour that CI
+  aims at (Measured results, Tests). The `tb_top` build takes 1,139 s and
+  `make test` 1,124 s, beside `make mutants` (2,271 s).
+- `make mutants` waits before a run while less than 6 GB of memory are
+  available and runs a test again when the out-of-memory killer stops its
+  compiler, because a CI rehearsal beside a layout lost three permute
+  builds that way (dv/mutants/README.rst).
 
 ## Documents
 
