@@ -100,7 +100,8 @@ struct fields, the handshakes and the ordering rules, and
   five algorithm cores run at fixed latencies of three to five cycles and
   write one destination element group per cycle for the forms with one
   vector source. Every reserved case raises illegal instruction, and the
-  `vs2` of a `.vs` form is one register at any LMUL (doc/crypto.rst).
+  `vs2` of a `.vs` form is one register at any LMUL (doc/crypto.rst,
+  doc/dispatch.rst).
 - Slides, `vslide1*` and `vfslide1*`, `vrgather`, `vrgatherei16`,
   `vcompress`, `viota`, `vcpop.m`, `vfirst.m`, `vmsbf`, `vmsif` and `vmsof`
   in the permute unit (doc/permute.rst).
@@ -121,10 +122,6 @@ struct fields, the handshakes and the ordering rules, and
   group (doc/lsu.rst). A fault inside a segment reports the segment as
   `vstart` and leaves every field of it unwritten.
 - `vmv.x.s`, `vmv.s.x`, `vfmv.f.s`, `vfmv.s.f` and `vmv<nr>r.v`.
-- The element-group crypto instructions of Zvkned, Zvknha and Zvknhb, Zvkg,
-  Zvksed and Zvksh, decoded from the OP-VE major opcode with every reserved
-  case of the specification and run in `spw_crypto_unit` inside the permute
-  unit (doc/crypto.rst, doc/dispatch.rst).
 - Chaining at per-word granularity, AXI error recording with `err_irq_o`,
   the drain handshake and the store count, which also cover memory
   instructions still in dispatch.
