@@ -93,16 +93,13 @@ export SPW_BLACKBOX_UNITS
 export SYNTH_CANONICALIZE_TCL = $(SPW_ROOT)/syn/blackbox.tcl
 endif
 
-# Crypto cores, each synthesized alone from its own file list
+# Crypto cores, each synthesized alone from its own file list and laid out with the settings that
+# routed the FP adder. Every operand bit loads a flop straight from an input port, so hold repair
+# uses the PDK's hold buffers, as in the trap controller.
 crypto_cores = spw_crypto_aes spw_crypto_sha2 spw_crypto_sm3 spw_crypto_sm4 spw_crypto_ghash
 ifneq ($(filter $(DESIGN_NAME),$(crypto_cores)),)
 export VERILOG_FILES = $(shell cd $(SPW_ROOT) && awk -f dv/scripts/flatten_f.awk rtl/pkg/pkg.f rtl/crypto/crypto.f \
 	| sed 's|^|$(SPW_ROOT)/|')
-endif
-# Lay out the crypto cores with the settings that routed the FP adder. Every operand bit loads a
-# flop straight from an input port, so hold repair uses the PDK's hold buffers, as in the trap
-# controller.
-ifneq ($(filter $(DESIGN_NAME),$(crypto_cores)),)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
