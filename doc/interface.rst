@@ -300,15 +300,17 @@ Drain and store count
 
 A vector load or store is pending from the cycle of its issue handshake until
 it finishes. A load finishes once its read data has returned and has been
-written to the register file, and a store once it has been reported and has
-received every write response. A discarded instruction stops being pending
-once its outstanding reads have returned. An instruction with the LOAD-FP or
-STORE-FP major opcode that turns out to be illegal is pending until it leaves
-the decode stage of dispatch, which is before its report.
+written to the register file, and a store once every older instruction has
+been reported without a trap, its translation and element walk are done and it
+has received every write response. Its own report may still be waiting. A
+discarded instruction stops being pending once its outstanding reads have
+returned. An instruction with the LOAD-FP or STORE-FP major opcode that turns
+out to be illegal is pending until it leaves the decode stage of dispatch,
+which is before its report.
 
-``drain_ack_o`` is high in cycle t+1 only if ``drain_req_i`` is high in
-cycles t and t+1, no memory instruction is pending in cycle t and no AXI
-transaction is outstanding in cycle t. It rises a few cycles after that holds,
+``drain_ack_o`` is high in cycle t+1 only if ``drain_req_i`` is high in cycles
+t and t+1, no memory instruction is pending in cycle t and no AXI transaction
+is outstanding in cycle t. It rises at most three cycles after that holds,
 once the lanes have acknowledged the last register write of the loads, and it
 falls in the same cycle as ``drain_req_i``. When it rises, every AXI error of
 the drained instructions is already in the error record.
@@ -321,20 +323,23 @@ instructions. To order a scalar access behind every vector access, the core
 therefore stops issuing vector memory instructions, raises ``drain_req_i`` and
 waits for ``drain_ack_o``.
 
-``store_count_o`` in cycle t+1 is the number of vector stores pending in cycle
-t. A store issued in cycle t is therefore counted from cycle t+1. A store
-discarded behind a trap leaves the count at the latest three cycles after the
-handshake of the trap report. The count never exceeds 24 (16 in the LSU and 8
-in dispatch: the handshake cycle, four in the issue FIFO, the tag stage and
-two in the register stage to the sequencer).
+A store issued in cycle t is counted in ``store_count_o`` from cycle t+1. It
+leaves the count within three cycles after it finishes, and stores that finish
+in the same cycle leave one per cycle, oldest first. A store discarded behind
+a trap leaves the count at the latest three cycles after the handshake of the
+trap report. A store accepted while the old stream is dropped is never
+counted. The count never exceeds 24 (16 in the LSU and 8 in dispatch: the
+handshake cycle, four in the issue FIFO, the tag stage and two in the register
+stage to the sequencer). It is zero whenever ``drain_ack_o`` is high.
 
 Reset
 -----
 
-Reset is one domain. No port accepts a transfer while reset is asserted or in
-the first cycle after its release. The block must be reset together with its
-AXI subordinate and the core's interface. All control state is reset, and
-register-file and buffer contents are not.
+Reset is one domain. No port accepts a transfer while reset is asserted. The
+release of ``rst_ni`` takes effect at the second rising edge of ``clk_i``
+after it, and the ports accept transfers from the third. The block must be
+reset together with its AXI subordinate and the core's interface. All control
+state is reset, and register-file and buffer contents are not.
 
 Data layout
 -----------

@@ -371,12 +371,11 @@ Counts and flags
 
 At every drain acknowledge, whether raised by ``drain()``, the locator or a
 test of its own, ``store_count_o`` must be zero and no AXI read or write may
-be outstanding in the AXI model. This follows from the interface document,
-because the acknowledge in cycle t+1 needs every memory instruction finished
-in cycle t and the store count in cycle t+1 counts the stores pending in
-cycle t. At the end of every test that has no mismatch so far, ``end_test``
-waits until the core model is quiet, drains once more and requires the store
-count, both outstanding counts and the AXI model's queues to be empty.
+be outstanding in the AXI model, as the interface document requires (Drain and
+store count). At the end of every test that has no mismatch so far,
+``end_test`` waits until the core model is quiet, drains once more and
+requires the store count, both outstanding counts and the AXI model's queues
+to be empty.
 
 An assertion of ``tb_top`` also requires, in every cycle out of reset, that
 ``drain_ack_o`` is high only while ``drain_req_i`` is high in that cycle and
