@@ -346,7 +346,8 @@ for execution.
 
 * Encodings that the listing leaves empty, wrong ``vm`` for instructions
   with a fixed ``vm``, a nonzero ``vs2`` where the listing requires ``v0``,
-  ``mew`` = 1, load and store widths other than 8, 16, 32 and 64, reserved
+  ``mew`` = 1, load and store widths other than 8, 16, 32 and 64, a width
+  other than 8 for whole-register stores, ``vlm.v`` and ``vsm.v``, reserved
   ``lumop`` and ``sumop`` values, and whole-register counts other than 1, 2,
   4 and 8.
 * ``vill`` for every instruction that depends on ``vtype``. Whole-register
