@@ -251,9 +251,9 @@ cycles and the core model keeping up to 32 instructions unreported.
 
 | Figure | Measured | Target | Met |
 |---|---|---|---|
-| SGEMM `vle32` plus eight `vfmacc.vf`, FMA busy over 256 iterations (`perf_sgemm`) | 90.8% | at least 90% | yes |
-| Same with `vfwmacc.vf`, FP16 to FP32 (`perf_sgemm_wide`) | 96.1% | at least 85% | yes |
-| Same with `vle16` and `vfwmaccbf16.vf`, BF16 to FP32 (`perf_sgemm_bf16`) | 96.1% | at least 85% | yes |
+| SGEMM `vle32` plus eight `vfmacc.vf` (e32, LMUL 1, B alternating between two registers), FMA busy over 256 iterations (`perf_sgemm`) | 90.8% | at least 90% | yes |
+| The same loop with `vfwmacc.vf`, FP16 to FP32 (`perf_sgemm_wide`) | 96.1% | at least 85% | yes |
+| The same loop with `vle16` and `vfwmaccbf16.vf`, BF16 to FP32 (`perf_sgemm_bf16`) | 96.1% | at least 85% | yes |
 | Single-register SGEMM form, FMA busy | 56.6% | none | reported |
 | LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first bank write (`perf_chain`) | 2 cycles | at most 2 | yes |
 | LMUL=8 `vle32`/`vse32` copy (`perf_copy`) | 80.9% of 32 bytes per cycle | at least 80% | yes |
