@@ -55,9 +55,55 @@ cell_table spw_vpu "$top_reports/synth_stat.txt"
 # Print the stitched slack and the worst paths of each corner
 timing=$top_reports/spw_timing_stitched.rpt
 need "$timing"
-grep '^worst' "$timing" | sed 's/^/full: stitched /'
+grep '^worst setup' "$timing" | sed 's/^/full: stitched /'
 for corner in WC BC; do
   grep "^path setup $corner" "$timing" | sed -n 1,10p | sed 's/^path /full: /'
 done
 echo "full: $(grep -c '^path setup WC slack -' "$timing" || true) listed WC endpoints and" \
   "$(grep -c '^path setup BC slack -' "$timing" || true) listed BC endpoints have negative slack"
+
+# Count the flops with asynchronous set or reset in the netlists, each unit once per instance
+top_netlist=$flow/spw_vpu_full/results/asap7/spw_vpu/base/1_2_yosys.v
+need "$top_netlist"
+netlist_flops=$(grep -c '^ *DFFASR' "$top_netlist" || true)
+for unit in "${units[@]}"; do
+  netlist=$flow/$unit/results/asap7/$unit/base/1_2_yosys.v
+  need "$netlist"
+  instances=$(grep -c "^ *$unit " "$top_netlist" || true)
+  netlist_flops=$((netlist_flops + instances * $(grep -c '^ *DFFASR' "$netlist" || true)))
+done
+
+# Print the reset release checks and fail on a missing or partial one
+awk -v netlist_flops="$netlist_flops" '
+  $1 == "worst" { worst[$2 " " $4] = $5 }
+  $1 == "reset" && $2 == "flops" { flops = $3 }
+  $1 == "reset" && $3 == "pins" { pins[$2 " " $4] = $5 }
+  $1 == "reset" && $2 == "untimed" {
+    untimed++
+    print "full: " $0
+    if ($0 ~ / from no port$/) { bad = 1 }
+  }
+  $1 == "path" && ($2 == "recovery" || $2 == "removal") && !(($2 " " $3) in path) {
+    path[$2 " " $3] = $0
+  }
+  END {
+    printf "full: %s flops with asynchronous set or reset in the netlists, %s in the stitched design,", \
+      netlist_flops, flops
+    printf " %d untimed\n", untimed
+    if (flops == "" || flops != netlist_flops) { bad = 1 }
+    split("recovery WC removal WC recovery BC removal BC", order, " ")
+    for (i = 1; i < 8; i += 2) {
+      key = order[i] " " order[i + 1]
+      if (!(key in pins) || !(key in path) || worst[key] !~ /^-?[0-9.]+$/) {
+        print "full: no " key " check in the stitched report" > "/dev/stderr"
+        bad = 1
+        continue
+      }
+      if (pins[key] + untimed != flops) { bad = 1 }
+      printf "full: %s slack %s over %s pins\n", key, worst[key], pins[key]
+      sub(/^path /, "full: ", path[key])
+      print path[key]
+    }
+    if (bad) { print "full: a reset release check is missing or incomplete" > "/dev/stderr" }
+    exit bad
+  }' "$timing"

@@ -93,6 +93,57 @@ foreach scene $::env(CORNERS) {
   }
 }
 
+# Time reset release in the stitched design, whose reset net stitch.tcl has buffered
+if { $stage eq "stitched" } {
+  set async_pins [all_registers -async_pins]
+  set flop_pins [dict create]
+  foreach pin $async_pins {
+    dict lappend flop_pins [get_full_name [get_cells -of_objects $pin]] $pin
+  }
+  puts $report "reset flops [dict size $flop_pins]"
+  puts "timing: [dict size $flop_pins] flops with asynchronous set or reset"
+
+  set timed [dict create]
+  foreach scene $::env(CORNERS) {
+    foreach {delay check} { max recovery min removal } {
+      set path_ends [find_timing_paths -path_delay $delay -scenes $scene -to $async_pins \
+        -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+      set worst "none"
+      if { [llength $path_ends] > 0 } {
+        set worst [format %.1f [sta::time_sta_ui [[lindex $path_ends 0] slack]]]
+      }
+      puts $report "reset $check pins $scene [llength $path_ends]"
+      puts $report "worst $check slack $scene $worst"
+      puts "timing: worst $check slack at $scene is $worst ps over [llength $path_ends] pins"
+
+      foreach path_end $path_ends {
+        dict set timed [get_full_name [get_cells -of_objects [$path_end pin]]] 1
+      }
+      foreach path_end [lrange $path_ends 0 [expr { $path_count - 1 }]] {
+        set pins [[$path_end path] pins]
+        set start [get_full_name [launch_pin $pins]]
+        set end [get_full_name [$path_end pin]]
+        set slack [format %.1f [sta::time_sta_ui [$path_end slack]]]
+        puts $report "path $check $scene slack $slack depth [logic_depth $pins] from $start to $end"
+      }
+    }
+  }
+
+  # List the flops that no reset path reaches, with the input port on their set or reset pin
+  dict for {flop pins} $flop_pins {
+    if { [dict exists $timed $flop] } {
+      continue
+    }
+    set ports {}
+    foreach pin $pins {
+      foreach port [get_ports -quiet -of_objects [get_nets -of_objects $pin]] {
+        lappend ports [get_full_name $port]
+      }
+    }
+    puts $report "reset untimed $flop from [expr { [llength $ports] > 0 ? $ports : "no port" }]"
+  }
+}
+
 # Report the clock insertion delay range once the tree is built
 if { $clocked } {
   foreach scene $::env(CORNERS) {
@@ -106,8 +157,14 @@ if { $clocked } {
   }
 }
 
-# Keep the full worst path of the slow corner
+# Keep the full worst path of the slow corner, and the worst reset release paths when stitched
 puts $report ""
 close $report
 report_checks -path_delay max -scenes WC {*}$endpoint_args -format full \
   -fields {fanout} >> $report_file
+if { $stage eq "stitched" } {
+  report_checks -path_delay max -scenes WC -to $async_pins -format full -fields {fanout} \
+    >> $report_file
+  report_checks -path_delay min -scenes BC -to $async_pins -format full -fields {fanout} \
+    >> $report_file
+}
