@@ -58,8 +58,8 @@ synth:
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@for design in $(or $(PNR_DESIGNS),spw_trap_ctrl spw_fp_add_unit spw_fcvt_unit spw_fdiv_unit \
-	  spw_lane_vrf spw_reduce_unit spw_fma_unit spw_dispatch spw_int_unit); do \
+	@for design in $(or $(PNR_DESIGNS),spw_trap_ctrl spw_lane_writeback spw_fp_add_unit spw_fcvt_unit \
+	  spw_fdiv_unit spw_lane_vrf spw_reduce_unit spw_fma_unit spw_dispatch spw_int_unit); do \
 	  echo "pnr: $$design through detailed route"; \
 	  $(MAKE) --no-print-directory flow-finish FLOW_DESIGN=$$design || exit 1; \
 	done

@@ -59,6 +59,16 @@ ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fcvt_unit spw_fdiv_unit spw_lan
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
+# Lay out the lane's writeback arbiter with the crypto cores' settings. Its bank write ports come
+# straight from flops, so hold repair at the outputs uses the PDK's hold buffers.
+ifeq ($(DESIGN_NAME),spw_lane_writeback)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+export SPW_MAX_BUFFER_PERCENT = 100
+export SPW_HOLD_BUFFERS = HB*
+endif
 # Repair setup 100 ps above zero, because detailed route took about 100 ps from the estimate
 ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fma_unit spw_fp_add_unit))
 export SETUP_SLACK_MARGIN = 100
