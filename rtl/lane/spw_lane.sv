@@ -593,6 +593,9 @@ module spw_lane
 
   logic [NumFu-1:0][PendingW-1:0] fu_reads_pending_q;
   logic [NumFu-1:0][PendingW-1:0] fu_writes_pending_q;
+  logic [NumWbSources-1:0] write_reports;
+  int report_count;
+  int bank_write_count;
 
   // Count micro-ops between acceptance and each report pulse
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -623,6 +626,20 @@ module spw_lane
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       wb_done[fu] |-> fu_writes_pending_q[fu] != '0);
   end
+
+  // Report every bank write in the cycle it happens
+  assign write_reports = {
+    report_o.write_done[PORT_XLN_WR],
+    report_o.write_done[PORT_LSU_WR],
+    report_o.write_done[PORT_INT],
+    report_o.write_done[PORT_FPU],
+    report_o.write_done[PORT_FMA]
+  };
+  assign report_count = $countones(write_reports);
+  assign bank_write_count = $countones(bank_wr_en);
+
+  bank_write_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_write_count <= report_count);
 `endif
 
 endmodule
