@@ -482,8 +482,8 @@ Lane reports and credits
 Every lane port has a queue of 8 micro-ops behind the lane's input register
 slice. Every micro-op on a port produces, in each lane, exactly one
 ``read_done`` pulse when all its register operands have been read (also when
-it has none), and exactly one ``write_done`` pulse when its destination word
-has been written to the bank or absorbed by the mask accumulator. Both come
+it has none), and exactly one ``write_done`` pulse for its destination word,
+which is written to the bank or absorbed by the mask accumulator. Both come
 in micro-op order per port and reach the sequencer through the output slice.
 ``fma_fflags``, ``fpu_fflags`` and ``int_vxsat`` are valid with the
 ``write_done`` of their port and are ORed over active elements.
@@ -496,15 +496,22 @@ A collector reads the operands of its micro-ops in micro-op order, and each
 port writes its results in micro-op order, so read and write progress of an
 instruction advance in ascending word order.
 
-A lane loads ``write_done`` into its output slice at the clock edge that
-writes the bank. The sequencer applies a report to its scoreboard at the end
-of the cycle in which the report arrives, and its hazard checks see it in the
-next cycle. A micro-op that depends on the written word therefore raises
-its ``uop_valid`` two cycles after the bank write when nothing else holds it,
-and never earlier. ``read_done`` lifts the hazard of a younger writer with
-the same delay. No further register may be placed between the lane's bank
-write and the sequencer's hazard check, because the requirements allow at
-most two cycles from the producer's write to the dependent micro-op.
+A lane loads ``write_done`` into its output slice at the clock edge of the
+writeback grant and writes the bank one cycle later, so the report reaches
+the sequencer in the cycle in which the bank is written. The sequencer
+applies a report to its scoreboard at the end of the cycle in which the
+report arrives, and its hazard checks see it in the next cycle. A micro-op
+that depends on the written word therefore raises its ``uop_valid`` two
+cycles after the bank write when nothing else holds it, and never earlier.
+``read_done`` lifts the hazard of a younger writer with the same delay. No
+further register may be placed between the writeback grant and the
+sequencer's hazard check, because the requirements allow at most two cycles
+from the producer's bank write to the dependent micro-op.
+
+A lane reads its banks and its copy of v0 no earlier than two cycles after a
+request is on its input. A micro-op or raw read that is on the lane input in
+the cycle of a ``write_done`` at the lane output, or later, therefore sees
+the new word, also when the word belongs to v0 and the micro-op is masked.
 
 Lane functional units
 ~~~~~~~~~~~~~~~~~~~~~

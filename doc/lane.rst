@@ -95,7 +95,7 @@ reset.
 
 The two words of v0 sit in row 0 of banks 0 and 1. The lane reads its v0
 share straight from those flops, so the copy used for masking is current in
-the cycle after every write to word 0 or 1, whichever port wrote it.
+the cycle after every bank write to word 0 or 1, whichever port wrote it.
 
 Operand collectors
 ------------------
@@ -255,12 +255,14 @@ Writeback
 ``spw_lane_writeback`` looks at the heads of the three result buffers and of
 the two raw write queues (8 entries each). Each head that needs a bank
 requests the bank of its word, and a round-robin arbiter per bank grants one
-write per cycle. A head whose byte enables are all zero needs no bank and
-completes at once. A raw write that leaves the input slice while its queue is
-empty is offered to the arbiter in the same cycle and enters the queue only if
-it is not granted, so an LSU or permute write reaches the bank in the cycle
-after it arrives. This shortens the path from a load's data to its first
-consumer by one cycle, which the SGEMM loop needs.
+write per cycle. The grant completes the head. The granted row, data and
+byte enables are registered and written to the bank in the next cycle. A
+head whose byte enables are all zero needs no bank and completes at once. A
+raw write that leaves the input slice while its queue is empty is offered to
+the arbiter in the same cycle and enters the queue only if it is not granted,
+so an LSU or permute write is granted in the cycle after it arrives and
+reaches the bank one cycle later. This shortens the path from a load's data
+to its first consumer by one cycle, which the SGEMM loop needs.
 
 Mask destinations go through the mask accumulator, which is shared by the
 integer and FPU ports. Only one mask-destination instruction may be in the
@@ -268,15 +270,36 @@ lanes at a time. Each micro-op merges its bits into the accumulator under its
 bit enables. A micro-op with ``mask_first`` restarts the accumulator from the
 old word read through ``rd_vd`` (or from zero without it). A micro-op with
 ``mask_last`` writes the merged word to ``vd_word`` with every byte enabled.
-Other mask micro-ops complete without a bank write.
+Other mask micro-ops complete without a bank write. The merge takes place at
+the grant, so the accumulator holds the merged word one cycle before the bank
+does.
+
+These assertions check the write stage in every simulation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``one_write_per_bank``
+     - The arbiter grants at most one write per bank and cycle
+   * - ``one_mask_source``
+     - At most one head completes a mask update in a cycle
+   * - ``banks_written_after_done``
+     - A bank is written exactly in the cycle after a head that needs it completes
+   * - ``written_as_granted``
+     - The row, data and byte enables written are those of that head
+   * - ``bank_write_reported``
+     - Every bank write has a ``write_done`` at the lane output in the same cycle
 
 Reports and credits
 -------------------
 
 ``report_o`` carries one pulse per event and is registered in the output
-slice, so a ``write_done`` is loaded at the same clock edge as its bank
-write. Every micro-op gives exactly one ``read_done`` and one ``write_done``
-pulse on its port, in micro-op order.
+slice. A ``write_done`` is loaded at the clock edge of its writeback grant,
+one cycle before the bank write, so it is high at the lane output in the
+cycle in which the bank is written. Every micro-op gives exactly one
+``read_done`` and one ``write_done`` pulse on its port, in micro-op order.
 
 .. list-table::
    :header-rows: 1
@@ -286,13 +309,13 @@ pulse on its port, in micro-op order.
      - ``write_done``
    * - FMA, FPU, INT
      - The micro-op left its collector, with every operand and the v0 bits read
-     - The word was written, or the mask accumulator took the bits
+     - The word is written to the bank in this cycle, or the mask accumulator took the bits
    * - LSU read, permute read
      - The word was read and leaves on the data output in the same cycle
      - Same cycle as ``read_done``
    * - LSU write, permute write
      - Same cycle as ``write_done``
-     - The word was written, or all its byte enables were zero
+     - The word is written to the bank in this cycle, or all its byte enables were zero
 
 ``fma_fflags`` and ``fpu_fflags`` are valid in the cycle of their port's
 ``write_done``. They are the OR of the unit flags over the active slots of the
@@ -393,7 +416,9 @@ input.
    * - 5 to 6
      - Integer or FP add unit (5 to 9 for the FMA)
    * - 7
-     - Bank write and ``write_done`` into the output slice (10 for the FMA)
+     - Writeback grant and ``write_done`` into the output slice (10 for the FMA)
+   * - 8
+     - Bank write, with ``write_done`` at the lane output (11 for the FMA)
 
 The collector select and the bank arbitration are one stage each, and the
 integer unit holds one carry-propagate add per stage.

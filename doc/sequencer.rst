@@ -63,7 +63,8 @@ come straight from flops.
    * - ``lane_report_i``
      - in
      - ``lane_report_t`` per lane
-     - Read and write reports of every lane, one cycle after the event
+     - Read and write reports of every lane. A write report arrives in the
+       cycle of its bank write
    * - ``ldw_count_i``
      - in
      - ``ldw_count_t`` per iid
@@ -533,19 +534,21 @@ kept.
 Chaining and timing
 -------------------
 
-A lane writes its bank at the end of cycle W and loads ``write_done`` into
-its output slice at the same edge. In cycle W+1 the report retires the
-producer's write record, and the scoreboard moves the write span at the end
-of that cycle. In cycle W+2 the stream head's query sees its operand word
-outside the producer's span and the micro-op issues, so ``uop_valid_o`` is
-high from cycle W+3. The dependent micro-op therefore leaves the sequencer
-two cycles after the producer's bank write, which is the most that the
-chaining target allows. Read reports take the same path, so they lift the
-block of a younger writer one cycle later as well.
+A lane grants the producer's write in cycle W-1, loads ``write_done`` into
+its output slice at the end of that cycle and writes the bank in cycle W. In
+cycle W the report retires the producer's write record, and the scoreboard
+moves the write span at the end of that cycle. In cycle W+1 the stream head's
+query sees its operand word outside the producer's span and the micro-op
+issues, so ``uop_valid_o`` is high from cycle W+2. The dependent micro-op
+therefore leaves the sequencer two cycles after the producer's bank write,
+which is the most that the chaining target allows. Read reports take the
+same path, so a younger writer leaves two cycles after the read report
+arrives.
 
 The queries compare with the registered spans only, and a report that
-arrives in a cycle never changes that cycle's block bits. This costs the one
-cycle of chaining that the target leaves spare, and in exchange neither the
+arrives in a cycle never changes that cycle's block bits. This costs one
+cycle, which the lanes make up by sending each write report from the
+writeback grant, one cycle ahead of the bank write. In exchange neither the
 lane reports nor the in-flight rings of the streams reach the issue. The
 window itself is not delayed. Completion, the release of the mask
 accumulator and the return of credits still act on a report in the cycle it
@@ -555,9 +558,9 @@ scoreboard never holds a finished entry longer than the window does. A block
 that a report has already lifted lasts one cycle more and never longer, so it
 can delay an issue but never lose one.
 
-No other register may be placed between the lane's bank write and the
-scoreboard query. A second one would make the dependent micro-op leave three
-cycles after the write.
+No other register may be placed between the lane's writeback grant and the
+scoreboard query, because one more would make the dependent micro-op leave
+three cycles after the bank write.
 
 The issue path starts at flops on every input:
 
