@@ -322,7 +322,7 @@ write to its instruction:
    * - ``wb_done`` and ``wb_entry`` of each lane, and the write ports of
        ``spw_lane_vrf``
      - The cycle and word of each register-file write with a byte enable set,
-       and the source it came from
+       and the source whose writeback grant in the cycle before it wrote it
    * - ``any_fire`` and ``fire_qidx`` of ``spw_lsu_store``
      - The store that starts each AXI write, whose AW request and W beats
        then follow in order

@@ -111,6 +111,7 @@ module spw_order_monitor
 
   // Writers in flight
   iid_t lane_queue[NUM_LANES][NumSources][$];
+  done_t granted_last[NUM_LANES][$];
   iid_t aw_queue[$];
   iid_t w_queue[$];
   bit aw_seen = 1'b0;
@@ -366,6 +367,7 @@ module spw_order_monitor
     awaited.delete();
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int source = 0; source < NumSources; source++) lane_queue[lane][source].delete();
+      granted_last[lane].delete();
     end
     aw_queue.delete();
     w_queue.delete();
@@ -491,7 +493,7 @@ module spw_order_monitor
         w_queue.push_back(store_fire_iid);
       end
 
-      // Check register-file writes at the bank ports
+      // Check register-file writes at the bank ports, one cycle after their writeback grant
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         done_t taken[$];
         taken.delete();
@@ -512,16 +514,18 @@ module spw_order_monitor
           if (!bank_write[lane][bank]) continue;
           word  = bank_word(bank, bank_row[lane][bank]);
           found = 1'b0;
-          foreach (taken[i]) begin
-            if (!found && taken[i].word == word && !taken[i].absorbed) begin
+          foreach (granted_last[lane][i]) begin
+            automatic done_t grant = granted_last[lane][i];
+            if (!found && grant.word == word && !grant.absorbed) begin
               found = 1'b1;
               rf_writes++;
-              check_write(taken[i].iid, $sformatf("lane %0d write of word %0d", lane, word));
+              check_write(grant.iid, $sformatf("lane %0d write of word %0d", lane, word));
             end
           end
           if (!found) fail($sformatf("lane %0d bank %0d write of word %0d with no writeback",
                                      lane, bank, word));
         end
+        granted_last[lane] = taken;
       end
 
       // Check AW requests and W beats in the cycle they are first valid
