@@ -48,21 +48,23 @@ The target runs these steps:
 2. ``spw_vpu`` is synthesized by the flow with these six units as black
    boxes (``synth-top``, work folder ``$(BUILD)/flow/spw_vpu_full``).
 3. ``syn/stitch.tcl`` links the top netlist and the six unit netlists into
-   one design in OpenROAD, reads ``syn/constraint.sdc`` and runs
-   ``syn/timing.tcl`` on it at WC and BC. The report is
-   ``spw_timing_stitched.rpt`` in the top's report folder, with up to 200
-   endpoints per corner.
-4. ``syn/full_report.sh`` prints the cell table and the stitched slack.
+   one design in OpenROAD, reads ``syn/constraint.sdc``, buffers the reset
+   net (Reset timing) and runs ``syn/timing.tcl`` on it at WC and BC. The
+   report is ``spw_timing_stitched.rpt`` in the top's report folder, with up
+   to 200 endpoints per corner and check.
+4. ``syn/full_report.sh`` prints the cell table, the stitched slack and the
+   recovery and removal checks.
 
 Steps 3 and 4 alone are ``make synth-stitch``, which you can run again once
 the netlists exist. A unit that is up to date is not synthesized again, but
 it is timed again.
 
-The unit runs take about 70 minutes with two at a time, the lane alone about
-45 minutes. ``-j2`` is the most that a shared machine with 24 GiB can hold.
-The stitched timing takes about 8 minutes and more than 10.5 GB, so if the
-out-of-memory killer stops it at the end of ``make synth-full``, run
-``make synth-stitch`` alone on the same netlists.
+On a shared machine the top and the five central units took 21 minutes with
+two at a time, and the lane alone 19 minutes with 1.8 GB in Yosys. ``-j2``
+is the most that a shared machine with 24 GiB can hold. The stitched timing
+takes about 4 minutes and 11.5 GB, so if the out-of-memory killer stops it
+at the end of ``make synth-full``, run ``make synth-stitch`` alone on the
+same netlists.
 
 The units keep their large submodules as modules of their own
 (``SYNTH_KEEP_MODULES`` in ``syn/config.mk``), so the cell table can list
@@ -85,10 +87,11 @@ To place and route, run::
 
 ``make pnr`` lays out the blocks that a machine with 24 GiB can route, one
 after the other and smallest first: ``spw_trap_ctrl``, the lane's
-``spw_fp_add_unit``, ``spw_fcvt_unit``, ``spw_fdiv_unit`` and
-``spw_lane_vrf``, ``spw_reduce_unit``, ``spw_fma_unit``, ``spw_dispatch``
-and ``spw_int_unit``. It stops at the first block that fails. Set
-``PNR_DESIGNS`` to choose the blocks, for example one unit::
+``spw_lane_writeback``, ``spw_fp_add_unit``, ``spw_fcvt_unit``,
+``spw_fdiv_unit`` and ``spw_lane_vrf``, ``spw_reduce_unit``,
+``spw_fma_unit``, ``spw_dispatch`` and ``spw_int_unit``. It stops at the
+first block that fails. Set ``PNR_DESIGNS`` to choose the blocks, for
+example one unit::
 
    make pnr PNR_DESIGNS=spw_fp_add_unit JOBS=3
 
@@ -168,6 +171,86 @@ feeds nothing but the reset synchronizer. In a unit run the port stands for
 the synchronized reset, so its recovery and removal checks are timed like
 data once the reset net has been buffered.
 
+Reset timing
+------------
+
+``rst_ni`` is released through one synchronizer (``u_reset_sync`` in
+``spw_vpu``), and its output flop drives the asynchronous set or reset pin
+(``RESETN`` or ``SETN``) of every flop with a reset in the design. Every unit
+leaves reset on the same clock edge only if each of these pins meets its
+recovery check, so that no flop sees the release a cycle late, and its
+removal check, so that none sees it a cycle early. After synthesis the
+synchronizer drives all of them through one inverter, about 9,300 loads on
+one net, whose delay says nothing about a layout. ``make synth-stitch``
+therefore builds a buffer tree into the stitched netlist before it times
+it.
+
+``syn/stitch.tcl`` finds the net with the most set and reset pins, leaving
+out tie cells, and splits its loads over ``BUFx4`` cells at a fanout of 16,
+one level at a time, so that every pin sees the same number of buffers. The
+loads are taken in name order, so a leaf buffer serves one module. The
+design's 9,288 pins take three levels (581, 37 and 3 buffers) below the
+synchronizer's inverter. Cell delays and slews come from the Liberty files
+of each corner with the netlist's pin loads.
+
+The stitched design has no placement, so the tree nets carry no wire. The
+late arrival, which recovery checks, gets a wire allowance on the net from
+the inverter to the first level of buffers, 920 ps at WC and 540 ps at BC.
+The early arrival, which removal checks, gets none, because wire only
+delays it. The allowance is 800 um of signal wire with a ``BUFx4`` every
+100 um, which covers the path from the synchronizer at the centre of the
+block to a corner, half a side across and half a side along:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - WC
+     - BC
+   * - Core side, from 278,112 um\ :sup:`2` of cells at 45% utilization
+     - 786 um
+     - 786 um
+   * - Wire of 100 um at the platform's signal RC (0.0323 kOhm and
+       0.173 fF per um), Elmore delay into a ``BUFx4``
+     - 29.7 ps
+     - 29.7 ps
+   * - ``BUFx4`` driving 100 um (17.8 fF), from a like stage
+     - 84.3 ps
+     - 37.4 ps
+   * - Eight segments of 100 um
+     - 912 ps
+     - 537 ps
+   * - Allowance, rounded up
+     - 920 ps
+     - 540 ps
+
+The clocks are ideal in the stitched run, so the skew between the
+synchronizer's clock pin and a flop's is left to the 50 ps clock
+uncertainty. Recovery and removal are reported in the path group
+``asynchronous``.
+
+The unit runs at stages ``1_synth`` and ``2_floorplan`` leave set and reset
+pins out, because there the reset is an input port with the port budget and
+no buffers. The stitched netlist contains every unit's netlist, each lane
+included, so the stitched run covers all of them. The unit layouts time
+reset from their own ``rst_ni`` port with the port budget once the flow has
+buffered the net.
+
+The stitched report gives the number of flops with a set or reset and, for
+each check and corner, the number of pins timed and the worst paths.
+``syn/full_report.sh`` counts the same flops in the netlists, each unit once
+per instance, and fails if the counts differ, if a check is missing, or if
+a flop is not timed and its set or reset does not come from an input port.
+In ``spw_vpu`` those are the synchronizer's own two flops, because
+``rst_ni`` is a false path.
+
+Removal has the least margin. A layout of the whole design must keep the
+early arrival at every flop at least as late as this tree does, or repair
+removal as hold, as the trap controller's layout did (Place and route). A
+flop fed straight from the synchronizer's inverter would see the release
+at about 46 ps at BC, below its removal time plus the clock uncertainty
+(about 65 ps).
+
 Flow settings
 -------------
 
@@ -221,13 +304,15 @@ Before placement the reset nets are not buffered and hold has not been
 repaired, so the floorplan timing of ``make synth`` covers setup to data pins
 and outputs only. It uses the Liberty pin loads without wire parasitics,
 because cells have no position yet. Expect the placed figures to be lower.
+Reset release is timed in the stitched run instead (Reset timing).
 
 Results
 -------
 
-Slack is in picoseconds against the 2500 ps clock. The synthesis figures are
-of the current tree. The layouts and the unit gate-level runs below are of
-the release 1.0 RTL, and no block was laid out again after the dispatch,
+Slack is in picoseconds against the 2500 ps clock. The synthesis figures and
+the layouts with the current constraints are of the current tree. The
+layouts of release 1.0 and the unit gate-level runs below are of the release
+1.0 RTL, and none of those blocks was laid out again after the dispatch,
 chaining and BF16 changes.
 
 Full design
@@ -237,10 +322,12 @@ The unit figures come from ``make synth-unit-<unit>`` for each unit of
 ``make synth-full``, and the stitched figures from ``make synth-top`` and
 ``make synth-stitch`` with those netlists. Every unit was synthesized from
 the current tree, with the Zvbb and Zvbc datapath in each lane's integer
-unit, the crypto unit inside the permute unit and the OP-VE decode in
-dispatch, and with the port delays that carry 30 ps of skew between units
-(Constraints). The figures are taken after synthesis, without wire
-parasitics, and cover setup to data pins and outputs only.
+unit, the bank writes one cycle after the writeback grant in each lane, the
+crypto unit inside the permute unit and the OP-VE decode in dispatch, and
+with the port delays that carry 30 ps of skew between units (Constraints).
+The figures are taken after synthesis, without wire parasitics, and cover
+setup to data pins and outputs. Reset release is given under Reset release
+below.
 
 Each unit keeps its large submodules as modules of their own, and the
 indented rows give them. The remainder row of a unit is what lies outside
@@ -292,8 +379,8 @@ unit timed alone with the port budgets of the SDC.
      -
      -
    * - ``spw_lane`` (each of four)
-     - 379,843
-     - 46,682
+     - 380,840
+     - 46,843
      - +699.3
      - +1604.0
    * - |ind| ``u_vrf`` (``spw_lane_vrf``)
@@ -327,18 +414,18 @@ unit timed alone with the port budgets of the SDC.
      -
      -
    * - |ind| ``u_int`` (``spw_int_unit``), with Zvbb and Zvbc
-     - 71,470
-     - 8,248
+     - 70,943
+     - 8,186
      -
      -
    * - |ind| ``u_writeback`` (``spw_lane_writeback``)
-     - 4,052
-     - 415
+     - 5,148
+     - 613
      -
      -
    * - |ind| remainder
-     - 43,973
-     - 6,043
+     - 44,401
+     - 6,069
      -
      -
    * - ``spw_lsu``
@@ -392,16 +479,16 @@ unit timed alone with the port budgets of the SDC.
      -
      -
    * - ``spw_vpu`` (four lanes, every unit and 14 cells of its own)
-     - 2,234,495
-     - 277,468
+     - 2,238,483
+     - 278,112
      - +269.2 stitched
      - +878.8 stitched
 
 .. |ind| unicode:: U+2003
 
 The stitched design has +269.2 ps of WC setup slack and +878.8 ps at BC,
-with no negative slack at either corner. Every path is in the one path group
-``clk``. No endpoint has less than the 250 ps of WC slack that the design
+with no negative slack at either corner. Every setup path is in the one path
+group ``clk``. No endpoint has less than the 250 ps of WC slack that the design
 aims for before placement, so no endpoint is listed under it. The 200 worst
 WC endpoints of the report (+269.2 to +330.4 ps) all start at
 ``u_lsu/u_store/rec_send_q``, and they end in the store unit's ``bursts_q``
@@ -417,6 +504,74 @@ worst, which reach +330.4 ps. The sequencer alone is worst from
 ``discard_i`` to ``insn_ready_o`` (+358.7 ps) and dispatch from
 ``issue_valid_i`` to ``stores_in_dispatch_o`` (+504.4 ps), both paths
 between two port budgets.
+
+Reset release
+~~~~~~~~~~~~~
+
+``make synth-stitch`` on the netlists above times recovery and removal on
+9,288 set and reset pins at each corner. The netlists hold 9,290 flops with
+an asynchronous set or reset (each lane counted once per instance), and the
+two that are not timed are the synchronizer's own, which ``rst_ni`` resets.
+No pin has negative slack, so in this model every unit leaves reset on the
+same clock edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Corner
+     - Worst slack
+     - Worst endpoint
+   * - Recovery
+     - WC
+     - +1260.6
+     - ``u_sequencer/last_alloc_q[0]``, ``SETN``
+   * - Removal
+     - WC
+     - +157.8
+     - ``g_lane[0].u_lane/g_fu_collector[0].u_collector/done_q[0]``,
+       ``RESETN``
+   * - Recovery
+     - BC
+     - +1780.6
+     - ``u_sequencer/last_alloc_q[0]``, ``SETN``
+   * - Removal
+     - BC
+     - +54.5
+     - ``g_lane[1].u_lane/u_int/u_div.state_q[0]``, ``SETN``
+
+The two tightest paths add up as follows, in picoseconds from the
+synchronizer's clock pin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Recovery at WC
+     - Removal at BC
+   * - Synchronizer flop, clock to ``QN``
+     - 89.8
+     - 39.0
+   * - Inverter
+     - 17.9
+     - 6.9
+   * - Wire allowance
+     - 920.0
+     - none
+   * - Three ``BUFx4`` levels
+     - 163.9
+     - 73.4
+   * - Arrival
+     - 1191.7
+     - 119.3
+   * - Required, with the clock uncertainty and the library check
+     - 2452.3
+     - 64.8
+
+The three buffer levels alone take 73.4 ps at BC and 163.9 ps at WC, which
+is within the range of the routed blocks' clock trees (49.9 to 131.3 ps at
+BC and 101.3 to 212.6 ps at WC, Place and route). The late arrival is
+several times larger because the wire allowance spans the whole block.
 
 Place and route
 ~~~~~~~~~~~~~~~
@@ -453,6 +608,10 @@ of skew between units (Constraints above). They are of the current RTL.
      - Failed, hold repair stopped at the buffer cap
    * - ``spw_trap_ctrl``, 2
      - As attempt 1, with ``SPW_HOLD_BUFFERS`` ``HB*``
+     - ``6_final``
+     - Routed, 0 router violations, no negative slack
+   * - ``spw_lane_writeback``, 1
+     - As ``spw_crypto_sm3``
      - ``6_final``
      - Routed, 0 router violations, no negative slack
    * - ``spw_fp_add_unit``, 1
@@ -511,6 +670,15 @@ of skew between units (Constraints above). They are of the current RTL.
      - 0
      - 101.3 to 118.7 ps
      - 49.9 to 58.6 ps
+   * - ``spw_lane_writeback``, 1
+     - ``6_final``
+     - 4,930, 7,264
+     - 780, 41%
+     - +47.7, 0
+     - +5.7, 0
+     - 0
+     - 113.7 to 133.7 ps
+     - 62.2 to 75.4 ps
    * - ``spw_fp_add_unit``, 1
      - ``5_1_grt``
      - 20,676, 21,490
@@ -573,6 +741,13 @@ routed trap controller are +85.2 ps of WC hold slack and +713.4 ps of BC
 setup slack. Its worst setup path is the combinational path from
 ``drain_req_i`` to ``drain_ack_o``, which carries both port budgets.
 
+``spw_lane_writeback`` was laid out with its bank write ports behind flops,
+which write the banks one cycle after the grant. Its worst WC setup path is
+the combinational path from ``entry_i`` to ``done_o`` (+47.7 ps, 11 cells),
+which carries both port budgets, and the worst path into the bank write
+flops has +248.6 ps. Its other two checks are +75.7 ps of WC hold slack and
++504.7 ps of BC setup slack.
+
 .. list-table:: Runs of the current layouts
    :header-rows: 1
 
@@ -591,6 +766,12 @@ setup slack. Its worst setup path is the combinational path from
      - 681 at CTS, mostly ``HB4xp67``
      - 4 minutes 48 s from CTS, on the placement of attempt 1
      - 1.6 GB
+   * - ``spw_lane_writeback``, 1
+     - 2
+     - 1,290 at CTS, 3 at global route, all ``HB4xp67``
+     - 14 minutes 21 s from synthesis, of which 10 minutes in detailed
+       route (four iterations)
+     - 2.7 GB
    * - ``spw_fp_add_unit``, 1
      - 3
      - 602 at CTS, 12 at global route
@@ -894,9 +1075,11 @@ Timing misses
 ~~~~~~~~~~~~~
 
 The stitched design has no negative setup slack at either corner after
-synthesis. Eight blocks close setup and hold at both corners after
-detailed route: ``spw_trap_ctrl``, ``spw_fp_add_unit``, ``spw_crypto_sm3``
-and ``spw_crypto_ghash`` with the current constraints, and
+synthesis, and no set or reset pin has negative recovery or removal slack
+(Reset release). Nine blocks close setup and hold at both corners after
+detailed route: ``spw_trap_ctrl``, ``spw_lane_writeback``,
+``spw_fp_add_unit``, ``spw_crypto_sm3`` and ``spw_crypto_ghash`` with the
+current constraints, and
 ``spw_fcvt_unit``, ``spw_fdiv_unit``, ``spw_lane_vrf`` and ``spw_fma_unit``
 with those of release 1.0. The other layouts miss as follows (Place and
 route above):
