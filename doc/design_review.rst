@@ -103,7 +103,7 @@ mutants and by a coverage run, and V-11 by a soak of the release tree.
      - A second register between the lane's write report and the scoreboard clear makes ``vfmul.vv`` then ``vfadd.vv`` at e32 m8 chain in 3 cycles against the 2 required.
      - major
      - Exactly one cycle is spent on the chaining path (doc/sequencer.rst), and ``perf_chain`` still reads at most 2.
-     - ``test-top`` (``perf_chain``, ``chain_wb_delay``), ``test-sequencer``, ``formal`` (scoreboard)
+     - ``test-top`` (``perf_chain``, ``chain_paths``, ``chain_wb_delay``), ``test-sequencer``, ``formal`` (scoreboard)
    * - DR-17
      - One virtual-clock latency for every block, taken from the routed lane, gives a block with a shorter tree false skew credit on its port paths, and the stitched design with ideal clocks catches nothing.
      - major

@@ -599,7 +599,9 @@ Verification
 You run ``make test-sequencer`` to build the testbench in
 ``dv/unit/sequencer`` with Verilator and run every test below with assertions on and random initial
 state. The testbench models four lanes with a register file of word versions,
-each port reading and writing in order at random delays and skews, an LSU
+each port reading and writing in order at random delays and skews. Like the
+lanes, the lane model pulses ``write_done`` in the cycle after its bank write,
+and it pulses ``read_done`` in the cycle after its bank read. It also models an LSU
 and a permute unit with random backpressure, and dispatch with in-order
 permission and random discards. In ``segment_order`` and ``random_skew`` the
 LSU model also publishes ``ldw_count_i`` for every load, raising it one grant
@@ -620,9 +622,8 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
      - What it shows
    * - ``chaining``
      - LMUL=8 ``vfmul.vv`` then dependent ``vfadd.vv``. The first dependent
-       micro-op leaves at most 2 cycles after the producer's first write
-       report. The lane model reports a write one cycle after it, so the test
-       counts from the report, as ``perf_chain`` does.
+       micro-op leaves at most 2 cycles after the lane model's bank write of
+       the word it reads, as ``perf_chain`` measures at the top level.
    * - ``dr01_reshuffle``
      - A reshuffle entry of v8 waits for an older FPU reader and is waited for
        by a younger FMA reader and a load.
@@ -634,7 +635,7 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
        granted only after the lanes have reported the read.
    * - ``dr03_word_offset``
      - An LMUL=4 reader of v12 waits for word 24 of an LMUL=8 producer of v8
-       and leaves 1 or 2 cycles after the write report of that word.
+       and leaves 1 or 2 cycles after the bank write of that word.
    * - ``dr04_mask_once``
      - Compares into v0 and v1 and their mask consumers (masked add,
        ``vcpop.m``, mask logical) wait for the whole mask.
@@ -707,9 +708,10 @@ into the scoreboard in the unit and top-level testbenches, where the done
 words are taken from the spans' own moves. Whether the streams keep their
 promise is checked by the register file versions of the unit testbench.
 
-The last run passed all 21 tests, and the 19 tests before
-``v0_war_lane_writer`` also passed eight runs with ``+seed_offset`` 1 to 8. The chaining latency was 2 cycles and both SGEMM
-loops kept the FMA port busy in 100% of the cycles. These figures come from
+The last run passed 19 of the 21 tests. ``chaining`` and
+``dr03_word_offset`` failed, because their consumers left 3 cycles after the
+bank write, one more than the target allows. Both SGEMM loops kept the FMA
+port busy in 100% of the cycles. These figures come from
 the unit testbench with ideal lanes and LSU, and the top-level targets are
 measured separately.
 
@@ -721,9 +723,9 @@ The top-level perf tests of ``make test-top`` measure the figures below.
    * - Test
      - Result
      - Target
-   * - ``perf_chain``, from the producer's first write report to the first
+   * - ``perf_chain``, from the producer's first bank write to the first
        dependent micro-op
-     - 2 cycles
+     - 3 cycles
      - at most 2 cycles
    * - ``perf_sgemm`` (4,096 FMA micro-ops in 4,512 cycles)
      - 90.8%

@@ -1008,9 +1008,11 @@ Measurements
 
 The measurement tests set the AXI model to a fixed 30-cycle latency without
 backpressure, the TLB model to 2 cycles, and the core model to issue every
-cycle with up to 32 unreported instructions. They read only these top-level
-nets: ``u_vpu.fma_uop_valid``, ``u_vpu.fma_uop``, ``u_vpu.fpu_uop_valid``,
-``u_vpu.fpu_uop``, ``u_vpu.lane_report`` and the ports. Each prints a
+cycle with up to 32 unreported instructions. Besides the ports, they read
+the sequencer's micro-op outputs (``u_vpu.fma_uop_valid``, ``u_vpu.fpu_uop_valid``,
+``u_vpu.int_uop_valid`` and their micro-ops), ``u_vpu.lane_xln_wr_valid``
+and the write port of each lane's register file (``wr_en_i`` and
+``wr_row_i`` of ``u_vpu.g_lane[n].u_lane.u_vrf``). Each prints a
 ``PERF`` line with its figure, its target and ``met``, ``MISS`` or
 ``reported``. A miss is also a mismatch, so the test fails on it. A test
 that misses its target on the current design stays in the list and is
@@ -1042,8 +1044,12 @@ target (``perf_sgemm_single`` and ``dr12_lmul8_banks``) are only reported.
      - none
    * - ``perf_chain``
      - e32, LMUL=8 ``vfmul.vv`` then a dependent ``vfadd.vv``
-     - Cycles from the first FMA ``write_done`` in ``lane_report`` to the first ``fpu_uop_valid``
+     - Cycles from the first bank write of ``v8`` word 0 (register word 16) in any lane to the first ``fpu_uop_valid``
      - at most 2
+   * - ``chain_paths``
+     - e32, one producer for each lane write source and a dependent consumer in another stream: ``vfmul.vv`` then ``vfadd.vv``, ``vfadd.vv`` then ``vfmul.vv``, ``vle32.v`` then ``vfadd.vv``, ``vslidedown.vi`` then ``vadd.vv``, all at LMUL=8 and reading word 16, and ``vadd.vv`` at LMUL=8 then ``vsub.vv`` at LMUL=1 reading ``v15`` (word 30)
+     - For each pair, cycles from the first bank write of the word in any lane to the first micro-op that reads it
+     - at most 2 for each pair
    * - ``perf_copy``
      - e32, LMUL=8, 64 pairs of ``vle32`` and ``vse32`` through v8
      - Bytes written over 32 times the cycles from the first AR handshake to the last W handshake
@@ -1116,10 +1122,20 @@ less a margin for the first round trip of the stream. The store threshold is
 margin.
 
 Note that the lanes never refuse a micro-op, so a cycle with
-``fma_uop_valid`` is a cycle in which every lane's FMA accepts one. The
-chaining figure starts at the write report at the lane's output, which is the
-earliest sign of the bank write visible at the top level, so it can read up
-to one cycle lower than the latency from the bank write itself.
+``fma_uop_valid`` is a cycle in which every lane's FMA accepts one.
+
+The chaining figures count from the cycle in which a lane's register file has
+the write of the watched word enabled (``wr_en_i`` of its bank with
+``wr_row_i`` at its row), taking the earliest of the four lanes, to the
+cycle in which a micro-op that reads the word leaves the sequencer. Every
+lane must have written the word exactly once by then, and a reader in or
+before the cycle of the first write is a mismatch. ``chain_paths`` first
+brings ``v0``, ``v8``, ``v16`` and ``v24`` to the e32 layout, so that no
+reshuffle writes a watched word, and compares the registers with the model
+after every pair. The integer pair reads the producer's last register,
+because both instructions run in the integer stream, whose first consumer
+micro-op leaves only after the producer's last one and so would never wait
+for the write of the producer's first word.
 
 Spike comparison
 ----------------
@@ -1187,7 +1203,10 @@ Results
 
 The figures below come from ``make test-top`` on the current tree. That run
 passed 136 tests and the BFM self-test, and none failed. The known-failure
-list was then empty, and every measurement meets its target. The test lines and
+list was then empty, and every measurement met its target. The chaining rows
+are the exception. They come from ``perf_chain`` and ``chain_paths`` run
+alone, counted from the bank write, and every one of them misses the target,
+so both tests fail. The test lines and
 the closing count are printed by every run of ``make test-top``, so check
 the log of your own run for the current state.
 
@@ -1214,10 +1233,18 @@ the log of your own run for the current state.
      - 56.6%
      - none
      - reported
-   * - LMUL=8 ``vfmul.vv`` to ``vfadd.vv`` chaining
-     - 2 cycles
+   * - LMUL=8 ``vfmul.vv`` to ``vfadd.vv`` chaining (``perf_chain``)
+     - 3 cycles
      - at most 2 cycles
-     - met
+     - MISS
+   * - Chaining from each lane write source (``chain_paths``): FMA, FP add, load and integer
+     - 3 cycles each
+     - at most 2 cycles
+     - MISS
+   * - Chaining from a permute unit write (``chain_paths``, ``vslidedown.vi`` to ``vadd.vv``)
+     - 19 cycles
+     - at most 2 cycles
+     - MISS
    * - LMUL=8 ``vle32`` and ``vse32`` copy
      - 80.9% of 32 bytes per cycle
      - at least 80%

@@ -995,12 +995,39 @@
     report_perf(name, busy, target, "%");
   endtask
 
+  // Print the chaining figure of the word under watch and fail on a miss
+  function automatic void report_chain(string name);
+    $display("  word %0d first written to a bank at cycle %0d, first read by %s micro-op at %0d",
+             chain_word, chain_write_first, chain_read_port, chain_read_first);
+    if (chain_read_first == 0) begin
+      mismatch($sformatf("%s: no micro-op read word %0d", name, chain_word));
+      return;
+    end
+    if (chain_write_first == 0) begin
+      mismatch($sformatf("%s: word %0d was read before any lane wrote it", name, chain_word));
+      return;
+    end
+    foreach (chain_writes[lane]) begin
+      if (chain_writes[lane] != 1) begin
+        mismatch($sformatf("%s: lane %0d wrote word %0d %0d times before its first reader",
+                           name, lane, chain_word, chain_writes[lane]));
+      end
+    end
+    if (chain_read_first <= chain_write_first) begin
+      mismatch($sformatf("%s: word %0d was read in or before the cycle of its bank write", name,
+                         chain_word));
+    end
+    report_perf(name, real'(longint'(chain_read_first) - longint'(chain_write_first)), 2.0,
+                "cycles", 1'b0);
+  endfunction
+
   task automatic test_perf_chain();
     tb_program_t stream;
     setup_perf_env();
     preload_fp_page(DataBase, 32);
     run_init_only();
     clear_probes();
+    chain_word = 16;
     probe_enable = 1'b1;
     stream.push_back(gen.set_vtype(128, 32, 3));
     stream.push_back(v_op("vfmul.vv", 8, 16, 24));
@@ -1008,14 +1035,60 @@
     add_dump(stream);
     run_program(stream);
     probe_enable = 1'b0;
-    $display("  first FMA write report at cycle %0d, first FP add micro-op at cycle %0d",
-             fma_write_first, fpu_uop_first);
-    if (fma_write_first == 0 || fpu_uop_first == 0) begin
-      mismatch("chaining probes saw no FMA write or no FP add micro-op");
-    end else begin
-      report_perf("chain_vfmul_vfadd_lmul8", real'(longint'(fpu_uop_first) - longint'(fma_write_first)),
-                  2.0, "cycles", 1'b0);
+    if (chain_read_port != "an FPU") begin
+      mismatch($sformatf("word 16 first read by %s micro-op", chain_read_port));
     end
+    report_chain("chain_vfmul_vfadd_lmul8");
+  endtask
+
+  // Run one producer and its consumer, watching the first word the consumer reads
+  task automatic run_chain_path(string name, tb_insn_t producer, tb_insn_t consumer,
+                                int consumer_lmul_log2, int unsigned word);
+    tb_program_t stream;
+    $display("  %s: %s, then %s at LMUL %0d, first reading word %0d", name, producer.text,
+             consumer.text, 1 << consumer_lmul_log2, word);
+    clear_probes();
+    chain_word = word;
+    probe_enable = 1'b1;
+    stream.push_back(gen.set_vtype(128, 32, 3));
+    stream.push_back(producer);
+    if (consumer_lmul_log2 != 3) begin
+      stream.push_back(gen.set_vtype(16 << consumer_lmul_log2, 32, consumer_lmul_log2));
+    end
+    stream.push_back(consumer);
+    add_dump(stream);
+    run_program(stream);
+    probe_enable = 1'b0;
+    report_chain(name);
+  endtask
+
+  task automatic test_chain_paths();
+    tb_program_t stream;
+    setup_perf_env();
+    preload_fp_page(DataBase, 32);
+    run_init_only();
+
+    // Bring v0, v8, v16 and v24 to the e32 layout, so that no reshuffle writes a watched word
+    $display("  bringing v0, v8, v16 and v24 to e32");
+    stream.push_back(gen.set_vtype(128, 32, 3));
+    stream.push_back(v_op("vadd.vv", 0, 8, 16));
+    stream.push_back(v_op("vadd.vv", 24, 24, 0));
+    add_dump(stream);
+    run_program(stream);
+
+    // Chain each lane write source into another stream
+    run_chain_path("chain_fma_to_fpu", v_op("vfmul.vv", 8, 16, 24), v_op("vfadd.vv", 0, 8, 16),
+                   3, 16);
+    run_chain_path("chain_fp_add_to_fma", v_op("vfadd.vv", 8, 16, 24),
+                   v_op("vfmul.vv", 0, 8, 16), 3, 16);
+    run_chain_path("chain_load_to_fpu", vle(32, 8, DataBase), v_op("vfadd.vv", 0, 8, 16), 3, 16);
+    run_chain_path("chain_permute_to_int", v_op("vslidedown.vi", 8, 16, 1),
+                   v_op("vadd.vv", 0, 8, 16), 3, 16);
+
+    // Read the last register of an integer producer, because the consumer's first micro-op follows
+    // the producer's last one in the same stream and would otherwise never wait for a write
+    run_chain_path("chain_int_to_int", v_op("vadd.vv", 8, 16, 24), v_op("vsub.vv", 0, 15, 16),
+                   0, 30);
   endtask
 
   task automatic test_perf_copy();
@@ -1261,6 +1334,7 @@
       "perf_sgemm_wide": test_perf_sgemm(1);
       "perf_sgemm_single": test_perf_sgemm(2);
       "perf_chain": test_perf_chain();
+      "chain_paths": test_chain_paths();
       "perf_copy": test_perf_copy();
       "spike_saxpy": test_spike_replay("saxpy");
       "spike_intmask": test_spike_replay("intmask");

@@ -560,19 +560,42 @@ module tb_top;
   longint unsigned fma_first_cycle = 0;
   longint unsigned fma_last_cycle = 0;
   longint unsigned fma_busy_in_window = 0;
-  longint unsigned fma_write_first = 0;
   longint unsigned fpu_uop_first = 0;
   longint unsigned ar_first = 0;
   longint unsigned w_last = 0;
   longint unsigned r_bytes = 0;
   longint unsigned w_bytes = 0;
 
+  // Chaining probes on one register word
+  int unsigned chain_word = 0;
+  longint unsigned chain_write_first = 0;
+  longint unsigned chain_read_first = 0;
+  string chain_read_port = "";
+  int unsigned chain_writes[NUM_LANES];
+  logic [NUM_LANES-1:0] chain_bank_write;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_chain_probe
+    assign chain_bank_write[lane] =
+        u_vpu.g_lane[lane].u_lane.u_vrf.wr_en_i[word_bank(word_idx_t'(chain_word))]
+        && u_vpu.g_lane[lane].u_lane.u_vrf.wr_row_i[word_bank(word_idx_t'(chain_word))]
+        == word_row(word_idx_t'(chain_word));
+  end
+
+  function automatic bit uop_reads(uop_t uop, int unsigned word);
+    return (uop.rd_vs2 && int'(uop.vs2_word) == word)
+        || (uop.rd_vs1 && !uop.scalar_op && int'(uop.vs1_word) == word)
+        || (uop.rd_vd && int'(uop.vd_word) == word);
+  endfunction
+
   function automatic void clear_probes();
     fma_uop_cycles = 0;
     fma_first_cycle = 0;
     fma_last_cycle = 0;
-    fma_write_first = 0;
     fpu_uop_first = 0;
+    chain_write_first = 0;
+    chain_read_first = 0;
+    chain_read_port = "";
+    foreach (chain_writes[lane]) chain_writes[lane] = 0;
     ar_first = 0;
     w_last = 0;
     r_bytes = 0;
@@ -586,14 +609,22 @@ module tb_top;
         if (fma_first_cycle == 0) fma_first_cycle = cycle;
         fma_last_cycle = cycle;
       end
-      if (fma_write_first == 0 && fma_first_cycle != 0) begin
+      if (u_vpu.fpu_uop_valid && fpu_uop_first == 0) fpu_uop_first = cycle;
+
+      // Count writes of the chained word up to its first reader, the reader's own cycle included
+      if (chain_read_first == 0) begin
         for (int lane = 0; lane < NUM_LANES; lane++) begin
-          if (u_vpu.lane_report[lane].write_done[PORT_FMA] && fma_write_first == 0) begin
-            fma_write_first = cycle;
+          if (chain_bank_write[lane]) begin
+            chain_writes[lane]++;
+            if (chain_write_first == 0) chain_write_first = cycle;
           end
         end
+        if (u_vpu.fma_uop_valid && uop_reads(u_vpu.fma_uop, chain_word)) chain_read_port = "an FMA";
+        if (u_vpu.fpu_uop_valid && uop_reads(u_vpu.fpu_uop, chain_word)) chain_read_port = "an FPU";
+        if (u_vpu.int_uop_valid && uop_reads(u_vpu.int_uop, chain_word)) chain_read_port = "an INT";
+        if (chain_read_port != "") chain_read_first = cycle;
       end
-      if (u_vpu.fpu_uop_valid && fpu_uop_first == 0) fpu_uop_first = cycle;
+
       if (axi_req.ar_valid && axi_resp.ar_ready && ar_first == 0) ar_first = cycle;
       if (axi_resp.r_valid && axi_req.r_ready) r_bytes += EG_BYTES;
       if (axi_req.w_valid && axi_resp.w_ready) begin

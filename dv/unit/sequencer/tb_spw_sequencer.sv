@@ -7,8 +7,8 @@ module tb_spw_sequencer;
   import spw_if_pkg::*;
   import seq_tb_pkg::*;
 
-  // The lane model pulses write_done one cycle after its write, whereas the real lane loads its
-  // report in the cycle of the bank write. Latencies are therefore counted from the report.
+  // The lane model pulses read_done one cycle after its bank read, so read latencies are counted
+  // from the report
   localparam int ReportDelay = 1;
 
   logic clk;
@@ -644,9 +644,8 @@ module tb_spw_sequencer;
     add(lane_op(UNIT_FPU, 2, 3, 0, 8, 8, 128), "vfadd.vv v0,v8,v8 m8");
     $display("RUN  chaining");
     run_program("chaining", ok);
-    latency = model.prog[1].first_issue_cycle
-        - (model.write_cycle[producer*TbWords+16] + ReportDelay);
-    $display("  chaining latency: first dependent uop %0d cycles after the producer's write report",
+    latency = model.prog[1].first_issue_cycle - model.write_cycle[producer*TbWords+16];
+    $display("  chaining latency: first dependent uop %0d cycles after the producer's bank write",
              latency);
     if (latency > 2) begin
       model.fail($sformatf("chaining latency %0d exceeds 2 cycles", latency));
@@ -785,8 +784,8 @@ module tb_spw_sequencer;
     add(lane_op(UNIT_FPU, 2, 2, 0, 12, 12, 64), "vfadd v0,v12,v12 m4");
     $display("RUN  dr03_word_offset");
     run_program("dr03_word_offset", ok);
-    gap = model.prog[1].first_issue_cycle - (model.write_cycle[24] + ReportDelay);
-    $display("  consumer of word 24 issued %0d cycles after its write report", gap);
+    gap = model.prog[1].first_issue_cycle - model.write_cycle[24];
+    $display("  consumer of word 24 issued %0d cycles after its bank write", gap);
     if (gap < 1 || gap > 2) begin
       model.fail($sformatf("consumer issued %0d cycles after word 24 was written", gap));
       ok = 1'b0;

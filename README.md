@@ -255,7 +255,9 @@ cycles and the core model keeping up to 32 instructions unreported.
 | Same with `vfwmacc.vf`, FP16 to FP32 (`perf_sgemm_wide`) | 96.1% | at least 85% | yes |
 | Same with `vle16` and `vfwmaccbf16.vf`, BF16 to FP32 (`perf_sgemm_bf16`) | 96.1% | at least 85% | yes |
 | Single-register SGEMM form, FMA busy | 56.6% | none | reported |
-| LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first bank write (`perf_chain`) | 2 cycles | at most 2 | yes |
+| LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first bank write (`perf_chain`) | 3 cycles | at most 2 | no |
+| Same from each lane write source: FMA, FP add, load and integer (`chain_paths`) | 3 cycles each | at most 2 | no |
+| Same from a permute unit write, `vslidedown.vi` then `vadd.vv` (`chain_paths`) | 19 cycles | at most 2 | no |
 | LMUL=8 `vle32`/`vse32` copy (`perf_copy`) | 80.9% of 32 bytes per cycle | at least 80% | yes |
 | Same copy in the LSU testbench (`test-lsu`) | 91.6% of 32 bytes per cycle | at least 80% | yes |
 | LMUL=8 `vfmacc.vv` with two accumulators, FMA busy at e16, e32 and e64 (`perf_fmacc_vv`) | 100% at each SEW | at least 90% | yes |
@@ -384,9 +386,14 @@ fails the smoke test.
 
 ## Known issues
 
-No test of `make test` is known to fail. `dv/tests/cases/known_failures.txt`
-lists one check outside CI, the sequencer's reset from X at gate level
-(below).
+`perf_chain` and `chain_paths` of `make test-top`, and `chaining` and
+`dr03_word_offset` of `make test-sequencer`, fail. A dependent micro-op leaves
+the sequencer 3 cycles after its producer's bank write, one more than the
+chaining target allows, because the lane's write report reaches the
+sequencer in the cycle after the bank write. A consumer of a permute unit
+write waits for the whole permute instruction to complete (doc/sequencer.rst,
+Limitations). `dv/tests/cases/known_failures.txt` lists one check outside
+CI, the sequencer's reset from X at gate level (below).
 
 Missed budgets and targets:
 
@@ -521,8 +528,7 @@ Verification limits:
   recycled read slots send their read within three cycles of the release,
   so a later timing change could leave the tightest case unreached.
 - The copy target is met with little margin (80.9% against 80%), and so is
-  SGEMM `vfmacc.vf` (90.8% against 90%). Chaining reads 2 cycles, exactly
-  the target, because one cycle is spent on the registered chaining report.
+  SGEMM `vfmacc.vf` (90.8% against 90%).
 - The top-level testbench switches assertions off for the first three
   clock edges, because a simulation that starts with random flop state and
   reset already low sees the async reset only at its first edge.
