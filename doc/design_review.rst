@@ -13,7 +13,8 @@ The cases marked V were found in the finished tree, not in the plan. V-1 to
 V-6 are checks of the testbench or of a make target that printed a miss and
 still passed, or that were not run for a reason that no longer held. V-7 to
 V-10 were found by comparing the documents with the RTL, by top-level
-mutants and by a coverage run, and V-11 by a soak of the release tree.
+mutants and by a coverage run, V-11 by a soak of the release tree, and
+V-12 by measuring the chaining figure from the bank write.
 
 .. list-table::
    :header-rows: 1
@@ -102,7 +103,7 @@ mutants and by a coverage run, and V-11 by a soak of the release tree.
    * - DR-16
      - A second register between the lane's write report and the scoreboard clear makes ``vfmul.vv`` then ``vfadd.vv`` at e32 m8 chain in 3 cycles against the 2 required.
      - major
-     - Exactly one cycle is spent on the chaining path (doc/sequencer.rst), and ``perf_chain`` still reads at most 2.
+     - The sequencer's registered queries spend one cycle, and the lanes send each write report from the writeback grant, one cycle before the bank write (doc/sequencer.rst, Chaining and timing). ``perf_chain`` reads 2 cycles from the bank write.
      - ``test-top`` (``perf_chain``, ``chain_paths``, ``chain_wb_delay``), ``test-sequencer``, ``formal`` (scoreboard)
    * - DR-17
      - One virtual-clock latency for every block, taken from the routed lane, gives a block with a shorter tree false skew credit on its port paths, and the stitched design with ideal clocks catches nothing.
@@ -224,6 +225,11 @@ mutants and by a coverage run, and V-11 by a soak of the release tree.
      - minor
      - The assertion, now ``store_done_for_store``, also accepts a ``store_done`` for the store in the input stage. The design did not change.
      - ``test-top`` (``random_mem_ext`` seed 7014), ``make soak`` from seed 8000
+   * - V-12
+     - ``perf_chain`` counted from the FMA ``write_done`` at the lane output, which the lane loaded at the edge of the bank write, and the sequencer tests ``chaining`` and ``dr03_word_offset`` counted from the lane model's write report. All three read 2 cycles, while the dependent micro-op left 3 cycles after the producer's bank write.
+     - major
+     - The lane writes the bank one cycle after the writeback grant and loads ``write_done`` at the grant, so the report reaches the sequencer in the cycle of the bank write. The tests count from the bank write, ``perf_chain`` and ``chain_paths`` from the register file's write port, and the lane model reports a write in the cycle of its bank write.
+     - ``test-top`` (``perf_chain``, ``chain_paths``), ``test-sequencer`` (``chaining``, ``dr03_word_offset``), ``test-lane``
 
 Documents against the release RTL
 ---------------------------------

@@ -603,15 +603,17 @@ You run ``make test-sequencer`` to build the testbench in
 ``dv/unit/sequencer`` with Verilator and run every test below with assertions on and random initial
 state. The testbench models four lanes with a register file of word versions,
 each port reading and writing in order at random delays and skews. Like the
-lanes, the lane model pulses ``write_done`` in the cycle after its bank write,
+lanes, the lane model pulses ``write_done`` in the cycle of its bank write,
 and it pulses ``read_done`` in the cycle after its bank read. It also models an LSU
 and a permute unit with random backpressure, and dispatch with in-order
 permission and random discards. In ``segment_order`` and ``random_skew`` the
 LSU model also publishes ``ldw_count_i`` for every load, raising it one grant
 at a time at random, and every grant must stay below the published count. Every lane read checks that it sees the
-version of the youngest older writer, every lane write checks that it
-replaces the version of the previous writer, and the final register file is
-compared with the program. Every micro-op, grant and LSU read is compared
+version of the youngest older writer. A read in the cycle of that writer's
+bank write still sees the old version, so a consumer that reads a word in or
+before the cycle of its producer's bank write fails. Every lane write checks
+that it replaces the version of the previous writer, and the final register
+file is compared with the program. Every micro-op, grant and LSU read is compared
 with an expansion written independently in the testbench, and every kept
 instruction must complete once with the ORed flags. To rerun one test, pass
 ``+test=<name>`` to the simulator with the name the test reports, for
@@ -625,7 +627,7 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
      - What it shows
    * - ``chaining``
      - LMUL=8 ``vfmul.vv`` then dependent ``vfadd.vv``. The first dependent
-       micro-op leaves at most 2 cycles after the lane model's bank write of
+       micro-op leaves 1 or 2 cycles after the lane model's bank write of
        the word it reads, as ``perf_chain`` measures at the top level.
    * - ``dr01_reshuffle``
      - A reshuffle entry of v8 waits for an older FPU reader and is waited for
@@ -711,10 +713,9 @@ into the scoreboard in the unit and top-level testbenches, where the done
 words are taken from the spans' own moves. Whether the streams keep their
 promise is checked by the register file versions of the unit testbench.
 
-The last run passed 19 of the 21 tests. ``chaining`` and
-``dr03_word_offset`` failed, because their consumers left 3 cycles after the
-bank write, one more than the target allows. Both SGEMM loops kept the FMA
-port busy in 100% of the cycles. These figures come from
+The last run passed all 21 tests. In ``chaining`` and ``dr03_word_offset``
+the consumer left 2 cycles after the bank write of the word it reads, and
+both SGEMM loops kept the FMA port busy in 100% of the cycles. These figures come from
 the unit testbench with ideal lanes and LSU, and the top-level targets are
 measured separately.
 
@@ -728,7 +729,7 @@ The top-level perf tests of ``make test-top`` measure the figures below.
      - Target
    * - ``perf_chain``, from the producer's first bank write to the first
        dependent micro-op
-     - 3 cycles
+     - 2 cycles
      - at most 2 cycles
    * - ``perf_sgemm`` (4,096 FMA micro-ops in 4,512 cycles)
      - 90.8%
@@ -761,7 +762,9 @@ Limitations
 
 * A cross-lane instruction holds all of its source and destination words
   until it completes, so nothing chains through the permute unit, and only
-  one cross-lane instruction runs at a time.
+  one cross-lane instruction runs at a time. The consumer of an LMUL=8
+  ``vslidedown.vi`` leaves 18 cycles after the slide's first bank write
+  (``chain_paths``), against the 2 cycles of the chaining rule.
 * A fold waits for its own writes two micro-ops back, so one fold takes about
   one lane round trip per two source EGs.
 * A masked micro-op counts as reading both v0 words, so it waits for both

@@ -1202,11 +1202,10 @@ Results
 -------
 
 The figures below come from ``make test-top`` on the current tree. That run
-passed 136 tests and the BFM self-test, and none failed. The known-failure
-list was then empty, and every measurement met its target. The chaining rows
-are the exception. They come from ``perf_chain`` and ``chain_paths`` run
-alone, counted from the bank write, and every one of them misses the target,
-so both tests fail. The test lines and
+passed 186 of its 187 tests and the BFM self-test. ``chain_paths`` failed,
+because its permute pair misses the chaining target (Known issues). No test
+of the list is in the known-failure list, and every other measurement meets
+its target. The test lines and
 the closing count are printed by every run of ``make test-top``, so check
 the log of your own run for the current state.
 
@@ -1234,15 +1233,15 @@ the log of your own run for the current state.
      - none
      - reported
    * - LMUL=8 ``vfmul.vv`` to ``vfadd.vv`` chaining (``perf_chain``)
-     - 3 cycles
+     - 2 cycles
      - at most 2 cycles
-     - MISS
+     - met
    * - Chaining from each lane write source (``chain_paths``): FMA, FP add, load and integer
-     - 3 cycles each
+     - 2 cycles each
      - at most 2 cycles
-     - MISS
+     - met
    * - Chaining from a permute unit write (``chain_paths``, ``vslidedown.vi`` to ``vadd.vv``)
-     - 19 cycles
+     - 18 cycles
      - at most 2 cycles
      - MISS
    * - LMUL=8 ``vle32`` and ``vse32`` copy
@@ -1324,6 +1323,9 @@ deliberate test bugs that exist only in that copy:
    * - The skip of a two-layout case removed from the permute testbench
      - ``make test-permute PERMUTE_COUNT=400``
      - 21 cases failed with ``the case ended without a verdict``, and the testbench ended with ``376 passed, 21 failed``
+   * - Sequencer testbench lane model writing each word to its bank 4 cycles after the ``write_done``
+     - ``make test-sequencer``
+     - ``chaining`` read a latency of -2 cycles and failed with ``read #1 (vfadd.vv v0,v8,v8 m8) lane 0 read word 16 from #-1, expected #0``, and the testbench ended with ``5 passed, 16 failed``
 
 The ``copy_rate`` case of the LSU testbench fails below 80% in the same
 way.
@@ -1541,6 +1543,14 @@ against the current design and why. ``make test-top`` prints these as known
 failures and does not fail on them. The list holds one line, for
 ``netlist-reset-sequencer`` (Gate-level simulation), which ``make test-top``
 does not run.
+
+``chain_paths`` fails, and it is not in that list. Its permute pair, a
+``vslidedown.vi v8, v16, 1`` at e32 and LMUL=8 followed by ``vadd.vv v0, v8,
+v16``, reads 18 cycles from the first bank write of ``v8`` word 0 to the
+first ``vadd.vv`` micro-op, against at most 2. The sequencer holds every
+word of a cross-lane instruction until the instruction completes (sequencer
+document, Limitations), so the consumer waits for the last EG of the slide.
+The other four pairs read 2 cycles each.
 
 ``random_mixed`` seed 9143 came from the soak and failed until dispatch gave
 the destination of ``vlm.v`` and ``vsm.v`` an EEW of 8. Before that, the

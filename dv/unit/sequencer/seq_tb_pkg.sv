@@ -456,7 +456,8 @@ package seq_tb_pkg;
       end
     endtask
 
-    // Run the lane model for one cycle
+    // Run the lane model for one cycle. A read is reported in the next cycle, and a write in the
+    // cycle of its bank write, as the lanes report it from the writeback grant.
     task lane_step();
       drv_lane_report = report_pending;
       report_pending  = '0;
@@ -499,18 +500,18 @@ package seq_tb_pkg;
             lane_item_t item;
             item = write_queue[l][p].pop_front();
             if (item.wr_word >= 0) do_write(l, item.insn, item.wr_word, "write");
-            report_pending[l].write_done[p] = 1'b1;
+            drv_lane_report[l].write_done[p] = 1'b1;
             prog[item.insn].writes_left--;
             if (p == int'(PORT_FMA)) begin
-              report_pending[l].fma_fflags = item.fflags;
+              drv_lane_report[l].fma_fflags = item.fflags;
               prog[item.insn].fflags |= item.fflags;
             end
             if (p == int'(PORT_FPU)) begin
-              report_pending[l].fpu_fflags = item.fflags;
+              drv_lane_report[l].fpu_fflags = item.fflags;
               prog[item.insn].fflags |= item.fflags;
             end
             if (p == int'(PORT_INT)) begin
-              report_pending[l].int_vxsat = item.vxsat;
+              drv_lane_report[l].int_vxsat = item.vxsat;
               prog[item.insn].vxsat |= item.vxsat;
             end
             if (prog[item.insn].v.mask_dst && prog[item.insn].writes_left == 0) mask_insn = -1;

@@ -647,8 +647,8 @@ module tb_spw_sequencer;
     latency = model.prog[1].first_issue_cycle - model.write_cycle[producer*TbWords+16];
     $display("  chaining latency: first dependent uop %0d cycles after the producer's bank write",
              latency);
-    if (latency > 2) begin
-      model.fail($sformatf("chaining latency %0d exceeds 2 cycles", latency));
+    if (latency < 1 || latency > 2) begin
+      model.fail($sformatf("chaining latency %0d, expected 1 or 2 cycles", latency));
       ok = 1'b0;
     end
     report("chaining", ok, $sformatf("(latency %0d cycles)", latency));
