@@ -1062,19 +1062,22 @@
     report_chain(name);
   endtask
 
-  task automatic test_chain_paths();
+  // Bring v0, v8, v16 and v24 to the e32 layout, so that no reshuffle writes a watched word
+  task automatic chain_warm_up();
     tb_program_t stream;
     setup_perf_env();
     preload_fp_page(DataBase, 32);
     run_init_only();
-
-    // Bring v0, v8, v16 and v24 to the e32 layout, so that no reshuffle writes a watched word
     $display("  bringing v0, v8, v16 and v24 to e32");
     stream.push_back(gen.set_vtype(128, 32, 3));
     stream.push_back(v_op("vadd.vv", 0, 8, 16));
     stream.push_back(v_op("vadd.vv", 24, 24, 0));
     add_dump(stream);
     run_program(stream);
+  endtask
+
+  task automatic test_chain_paths();
+    chain_warm_up();
 
     // Chain each lane write source into another stream
     run_chain_path("chain_fma_to_fpu", v_op("vfmul.vv", 8, 16, 24), v_op("vfadd.vv", 0, 8, 16),
@@ -1082,13 +1085,18 @@
     run_chain_path("chain_fp_add_to_fma", v_op("vfadd.vv", 8, 16, 24),
                    v_op("vfmul.vv", 0, 8, 16), 3, 16);
     run_chain_path("chain_load_to_fpu", vle(32, 8, DataBase), v_op("vfadd.vv", 0, 8, 16), 3, 16);
-    run_chain_path("chain_permute_to_int", v_op("vslidedown.vi", 8, 16, 1),
-                   v_op("vadd.vv", 0, 8, 16), 3, 16);
 
     // Read the last register of an integer producer, because the consumer's first micro-op follows
     // the producer's last one in the same stream and would otherwise never wait for a write
     run_chain_path("chain_int_to_int", v_op("vadd.vv", 8, 16, 24), v_op("vsub.vv", 0, 15, 16),
                    0, 30);
+  endtask
+
+  // Chain a cross-lane write into the integer stream
+  task automatic test_chain_permute();
+    chain_warm_up();
+    run_chain_path("chain_permute_to_int", v_op("vslidedown.vi", 8, 16, 1),
+                   v_op("vadd.vv", 0, 8, 16), 3, 16);
   endtask
 
   task automatic test_perf_copy();
@@ -1335,6 +1343,7 @@
       "perf_sgemm_single": test_perf_sgemm(2);
       "perf_chain": test_perf_chain();
       "chain_paths": test_chain_paths();
+      "chain_permute": test_chain_permute();
       "perf_copy": test_perf_copy();
       "spike_saxpy": test_spike_replay("saxpy");
       "spike_intmask": test_spike_replay("intmask");
