@@ -764,7 +764,7 @@ Limitations
   until it completes, so nothing chains through the permute unit, and only
   one cross-lane instruction runs at a time. The consumer of an LMUL=8
   ``vslidedown.vi`` leaves 18 cycles after the slide's first bank write
-  (``chain_paths``), against the 2 cycles of the chaining rule.
+  (``chain_permute``), against the 2 cycles of the chaining rule.
 * A fold waits for its own writes two micro-ops back, so one fold takes about
   one lane round trip per two source EGs.
 * A masked micro-op counts as reading both v0 words, so it waits for both

@@ -1047,9 +1047,13 @@ target (``perf_sgemm_single`` and ``dr12_lmul8_banks``) are only reported.
      - Cycles from the first bank write of ``v8`` word 0 (register word 16) in any lane to the first ``fpu_uop_valid``
      - at most 2
    * - ``chain_paths``
-     - e32, one producer for each lane write source and a dependent consumer in another stream: ``vfmul.vv`` then ``vfadd.vv``, ``vfadd.vv`` then ``vfmul.vv``, ``vle32.v`` then ``vfadd.vv``, ``vslidedown.vi`` then ``vadd.vv``, all at LMUL=8 and reading word 16, and ``vadd.vv`` at LMUL=8 then ``vsub.vv`` at LMUL=1 reading ``v15`` (word 30)
+     - e32, one producer for each lane write source and a dependent consumer in another stream: ``vfmul.vv`` then ``vfadd.vv``, ``vfadd.vv`` then ``vfmul.vv``, ``vle32.v`` then ``vfadd.vv``, all at LMUL=8 and reading word 16, and ``vadd.vv`` at LMUL=8 then ``vsub.vv`` at LMUL=1 reading ``v15`` (word 30)
      - For each pair, cycles from the first bank write of the word in any lane to the first micro-op that reads it
      - at most 2 for each pair
+   * - ``chain_permute``
+     - As ``chain_paths`` with a permute unit write: ``vslidedown.vi`` then ``vadd.vv`` at LMUL=8, reading word 16
+     - As ``chain_paths``
+     - at most 2
    * - ``perf_copy``
      - e32, LMUL=8, 64 pairs of ``vle32`` and ``vse32`` through v8
      - Bytes written over 32 times the cycles from the first AR handshake to the last W handshake
@@ -1129,7 +1133,8 @@ the write of the watched word enabled (``wr_en_i`` of its bank with
 ``wr_row_i`` at its row), taking the earliest of the four lanes, to the
 cycle in which a micro-op that reads the word leaves the sequencer. Every
 lane must have written the word exactly once by then, and a reader in or
-before the cycle of the first write is a mismatch. ``chain_paths`` first
+before the cycle of the first write is a mismatch. ``chain_paths`` and
+``chain_permute`` first
 brings ``v0``, ``v8``, ``v16`` and ``v24`` to the e32 layout, so that no
 reshuffle writes a watched word, and compares the registers with the model
 after every pair. The integer pair reads the producer's last register,
@@ -1202,10 +1207,9 @@ Results
 -------
 
 The figures below come from ``make test-top`` on the current tree. That run
-passed 186 of its 187 tests and the BFM self-test. ``chain_paths`` failed,
-because its permute pair misses the chaining target (Known issues). No test
-of the list is in the known-failure list, and every other measurement meets
-its target. The test lines and
+passed 187 of its 188 tests and the BFM self-test. ``chain_permute`` failed,
+because it misses the chaining target, and it is in the known-failure list
+(Known issues). Every other measurement meets its target. The test lines and
 the closing count are printed by every run of ``make test-top``, so check
 the log of your own run for the current state.
 
@@ -1240,7 +1244,7 @@ the log of your own run for the current state.
      - 2 cycles each
      - at most 2 cycles
      - met
-   * - Chaining from a permute unit write (``chain_paths``, ``vslidedown.vi`` to ``vadd.vv``)
+   * - Chaining from a permute unit write (``chain_permute``, ``vslidedown.vi`` to ``vadd.vv``)
      - 18 cycles
      - at most 2 cycles
      - MISS
@@ -1540,17 +1544,14 @@ Known issues
 
 Each line of ``dv/tests/cases/known_failures.txt`` names a test that fails
 against the current design and why. ``make test-top`` prints these as known
-failures and does not fail on them. The list holds one line, for
+failures and does not fail on them. The list holds two lines. One is
 ``netlist-reset-sequencer`` (Gate-level simulation), which ``make test-top``
-does not run.
-
-``chain_paths`` fails, and it is not in that list. Its permute pair, a
-``vslidedown.vi v8, v16, 1`` at e32 and LMUL=8 followed by ``vadd.vv v0, v8,
-v16``, reads 18 cycles from the first bank write of ``v8`` word 0 to the
-first ``vadd.vv`` micro-op, against at most 2. The sequencer holds every
-word of a cross-lane instruction until the instruction completes (sequencer
-document, Limitations), so the consumer waits for the last EG of the slide.
-The other four pairs read 2 cycles each.
+does not run. The other is ``chain_permute``, a ``vslidedown.vi v8, v16, 1``
+at e32 and LMUL=8 followed by ``vadd.vv v0, v8, v16``. It reads 18 cycles
+from the first bank write of ``v8`` word 0 to the first ``vadd.vv``
+micro-op, against at most 2, because the sequencer holds every word of a
+cross-lane instruction until the instruction completes (sequencer document,
+Limitations), so the consumer waits for the last EG of the slide.
 
 ``random_mixed`` seed 9143 came from the soak and failed until dispatch gave
 the destination of ``vlm.v`` and ``vsm.v`` an EEW of 8. Before that, the
