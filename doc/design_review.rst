@@ -13,8 +13,9 @@ The cases marked V were found in the finished tree, not in the plan. V-1 to
 V-6 are checks of the testbench or of a make target that printed a miss and
 still passed, or that were not run for a reason that no longer held. V-7 to
 V-10 were found by comparing the documents with the RTL, by top-level
-mutants and by a coverage run, V-11 by a soak of the release tree, and
-V-12 by measuring the chaining figure from the bank write.
+mutants and by a coverage run, V-11 by a soak of the release tree,
+V-12 by measuring the chaining figure from the bank write, and V-13 by
+reading the timing scripts.
 
 .. list-table::
    :header-rows: 1
@@ -230,6 +231,11 @@ V-12 by measuring the chaining figure from the bank write.
      - major
      - The lane writes the bank one cycle after the writeback grant and loads ``write_done`` at the grant, so the report reaches the sequencer in the cycle of the bank write. The tests count from the bank write, ``perf_chain`` and ``chain_paths`` from the register file's write port, and the lane model reports a write in the cycle of its bank write.
      - ``test-top`` (``perf_chain``, ``chain_paths``), ``test-sequencer`` (``chaining``, ``dr03_word_offset``), ``test-lane``
+   * - V-13
+     - ``syn/timing.tcl`` left every ``RESETN`` and ``SETN`` pin out before placement, so the release of the one reset synchronizer, which drives 9,288 set and reset pins across every unit, was timed in no run, although the units rely on leaving reset at the same edge.
+     - major
+     - The stitched run builds a balanced ``BUFx4`` tree at a fanout of 16 into the netlist, adds a wire allowance of 920 ps at WC and 540 ps at BC to the late side, and times recovery and removal on every pin at both corners. ``syn/full_report.sh`` fails on a missing check or a pin count that differs from the netlists. Recovery has +1260.6 ps at WC and +1780.6 ps at BC, and removal +157.8 ps at WC and +54.5 ps at BC (doc/physical.rst, Reset timing).
+     - ``make synth-full`` (``synth-stitch``)
 
 Documents against the release RTL
 ---------------------------------
