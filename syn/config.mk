@@ -59,16 +59,6 @@ ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fcvt_unit spw_fdiv_unit spw_lan
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
-# Lay out the lane's writeback arbiter with the crypto cores' settings. Its bank write ports come
-# straight from flops, so hold repair at the outputs uses the PDK's hold buffers.
-ifeq ($(DESIGN_NAME),spw_lane_writeback)
-export CORE_UTILIZATION = 30
-export PLACE_DENSITY = 0.45
-export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
-export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
-export SPW_MAX_BUFFER_PERCENT = 100
-export SPW_HOLD_BUFFERS = HB*
-endif
 # Repair setup 100 ps above zero, because detailed route took about 100 ps from the estimate
 ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fma_unit spw_fp_add_unit))
 export SETUP_SLACK_MARGIN = 100
@@ -103,13 +93,17 @@ export SPW_BLACKBOX_UNITS
 export SYNTH_CANONICALIZE_TCL = $(SPW_ROOT)/syn/blackbox.tcl
 endif
 
-# Crypto cores, each synthesized alone from its own file list and laid out with the settings that
-# routed the FP adder. Every operand bit loads a flop straight from an input port, so hold repair
-# uses the PDK's hold buffers, as in the trap controller.
+# Crypto cores, each synthesized alone from its own file list
 crypto_cores = spw_crypto_aes spw_crypto_sha2 spw_crypto_sm3 spw_crypto_sm4 spw_crypto_ghash
 ifneq ($(filter $(DESIGN_NAME),$(crypto_cores)),)
 export VERILOG_FILES = $(shell cd $(SPW_ROOT) && awk -f dv/scripts/flatten_f.awk rtl/pkg/pkg.f rtl/crypto/crypto.f \
 	| sed 's|^|$(SPW_ROOT)/|')
+endif
+# Lay out the crypto cores and the lane's writeback arbiter with the settings that routed the FP
+# adder. Every operand bit of a core loads a flop straight from an input port, and the writeback's
+# bank write ports come straight from flops, so hold repair uses the PDK's hold buffers, as in the
+# trap controller.
+ifneq ($(filter $(DESIGN_NAME),$(crypto_cores) spw_lane_writeback),)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
