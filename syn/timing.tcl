@@ -45,6 +45,25 @@ proc logic_depth { pins } {
   return $depth
 }
 
+# Give the slack of the first of a sorted list of path ends
+proc worst_slack { path_ends } {
+  if { [llength $path_ends] == 0 } {
+    return "none"
+  }
+  return [format %.1f [sta::time_sta_ui [[lindex $path_ends 0] slack]]]
+}
+
+# Write one line per path end, walking its pins from the endpoint back to the launch pin
+proc report_paths { report check scene path_ends } {
+  foreach path_end $path_ends {
+    set pins [[$path_end path] pins]
+    set start [get_full_name [launch_pin $pins]]
+    set end [get_full_name [$path_end pin]]
+    set slack [format %.1f [sta::time_sta_ui [$path_end slack]]]
+    puts $report "path $check $scene slack $slack depth [logic_depth $pins] from $start to $end"
+  }
+}
+
 # Time setup to data pins and outputs only before placement, because resets are not buffered
 # and hold is not repaired until CTS
 set endpoint_args {}
@@ -64,22 +83,11 @@ foreach scene $::env(CORNERS) {
   foreach delay $delays {
     set path_ends [find_timing_paths -path_delay $delay -scenes $scene {*}$endpoint_args \
       -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
-    set worst "none"
-    if { [llength $path_ends] > 0 } {
-      set worst [format %.1f [sta::time_sta_ui [[lindex $path_ends 0] slack]]]
-    }
+    set worst [worst_slack $path_ends]
     set check [expr { $delay eq "max" ? "setup" : "hold" }]
     puts $report "worst $check slack $scene $worst"
     puts "timing: worst $check slack at $scene is $worst ps"
-
-    foreach path_end $path_ends {
-      # Walk the pins, which come from the endpoint back to the launch pin
-      set pins [[$path_end path] pins]
-      set start [get_full_name [launch_pin $pins]]
-      set end [get_full_name [$path_end pin]]
-      set slack [format %.1f [sta::time_sta_ui [$path_end slack]]]
-      puts $report "path $check $scene slack $slack depth [logic_depth $pins] from $start to $end"
-    }
+    report_paths $report $check $scene $path_ends
 
     # Sum the negative slack of every failing endpoint. The query frees the path ends above.
     set total 0.0
@@ -108,10 +116,7 @@ if { $stage eq "stitched" } {
     foreach {delay check} { max recovery min removal } {
       set path_ends [find_timing_paths -path_delay $delay -scenes $scene -to $async_pins \
         -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
-      set worst "none"
-      if { [llength $path_ends] > 0 } {
-        set worst [format %.1f [sta::time_sta_ui [[lindex $path_ends 0] slack]]]
-      }
+      set worst [worst_slack $path_ends]
       puts $report "reset $check pins $scene [llength $path_ends]"
       puts $report "worst $check slack $scene $worst"
       puts "timing: worst $check slack at $scene is $worst ps over [llength $path_ends] pins"
@@ -119,13 +124,7 @@ if { $stage eq "stitched" } {
       foreach path_end $path_ends {
         dict set timed [get_full_name [get_cells -of_objects [$path_end pin]]] 1
       }
-      foreach path_end [lrange $path_ends 0 [expr { $path_count - 1 }]] {
-        set pins [[$path_end path] pins]
-        set start [get_full_name [launch_pin $pins]]
-        set end [get_full_name [$path_end pin]]
-        set slack [format %.1f [sta::time_sta_ui [$path_end slack]]]
-        puts $report "path $check $scene slack $slack depth [logic_depth $pins] from $start to $end"
-      }
+      report_paths $report $check $scene [lrange $path_ends 0 [expr { $path_count - 1 }]]
     }
   }
 
