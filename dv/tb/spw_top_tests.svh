@@ -1022,23 +1022,14 @@
   endfunction
 
   task automatic test_perf_chain();
-    tb_program_t stream;
     setup_perf_env();
     preload_fp_page(DataBase, 32);
     run_init_only();
-    clear_probes();
-    chain_word = 16;
-    probe_enable = 1'b1;
-    stream.push_back(gen.set_vtype(128, 32, 3));
-    stream.push_back(v_op("vfmul.vv", 8, 16, 24));
-    stream.push_back(v_op("vfadd.vv", 0, 8, 16));
-    add_dump(stream);
-    run_program(stream);
-    probe_enable = 1'b0;
+    run_chain_path("chain_vfmul_vfadd_lmul8", v_op("vfmul.vv", 8, 16, 24),
+                   v_op("vfadd.vv", 0, 8, 16), 3, 16);
     if (chain_read_port != "an FPU") begin
       mismatch($sformatf("word 16 first read by %s micro-op", chain_read_port));
     end
-    report_chain("chain_vfmul_vfadd_lmul8");
   endtask
 
   // Run one producer and its consumer, watching the first word the consumer reads
