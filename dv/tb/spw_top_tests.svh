@@ -995,29 +995,30 @@
     report_perf(name, busy, target, "%");
   endtask
 
-  // Print the chaining figure of the word under watch and fail on a miss
+  // Print the chaining figure of the word under watch and fail on a miss. The figure counts from
+  // the writeback grant of the word's first write, after which nothing can change or stop it.
   function automatic void report_chain(string name);
-    $display("  word %0d first written to a bank at cycle %0d, first read by %s micro-op at %0d",
-             chain_word, chain_write_first, chain_read_port, chain_read_first);
+    $display("  word %0d first granted at cycle %0d, written to a bank at %0d, first read by %s micro-op at %0d",
+             chain_word, chain_grant_first, chain_write_first, chain_read_port, chain_read_first);
     if (chain_read_first == 0) begin
       mismatch($sformatf("%s: no micro-op read word %0d", name, chain_word));
       return;
     end
-    if (chain_write_first == 0) begin
+    if (chain_grant_first == 0 || chain_write_first == 0) begin
       mismatch($sformatf("%s: word %0d was read before any lane wrote it", name, chain_word));
       return;
     end
-    foreach (chain_writes[lane]) begin
-      if (chain_writes[lane] != 1) begin
-        mismatch($sformatf("%s: lane %0d wrote word %0d %0d times before its first reader",
-                           name, lane, chain_word, chain_writes[lane]));
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (chain_grants[lane] != 1 || chain_writes[lane] != 1) begin
+        mismatch($sformatf("%s: lane %0d granted word %0d %0d times and wrote it %0d times before its first reader",
+                           name, lane, chain_word, chain_grants[lane], chain_writes[lane]));
       end
     end
     if (chain_read_first <= chain_write_first) begin
       mismatch($sformatf("%s: word %0d was read in or before the cycle of its bank write", name,
                          chain_word));
     end
-    report_perf(name, real'(longint'(chain_read_first) - longint'(chain_write_first)), 2.0,
+    report_perf(name, real'(longint'(chain_read_first) - longint'(chain_grant_first)), 2.0,
                 "cycles", 1'b0);
   endfunction
 

@@ -568,13 +568,21 @@ module tb_top;
 
   // Chaining probes on one register word
   int unsigned chain_word = 0;
+  longint unsigned chain_grant_first = 0;
   longint unsigned chain_write_first = 0;
   longint unsigned chain_read_first = 0;
   string chain_read_port = "";
+  int unsigned chain_grants[NUM_LANES];
   int unsigned chain_writes[NUM_LANES];
+  logic [NUM_LANES-1:0] chain_grant;
   logic [NUM_LANES-1:0] chain_bank_write;
 
+  // The writeback grant of a bank write of the word, and the bank write itself
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_chain_probe
+    assign chain_grant[lane] =
+        u_vpu.g_lane[lane].u_lane.u_writeback.bank_write[word_bank(word_idx_t'(chain_word))]
+        && u_vpu.g_lane[lane].u_lane.u_writeback.bank_row[word_bank(word_idx_t'(chain_word))]
+        == word_row(word_idx_t'(chain_word));
     assign chain_bank_write[lane] =
         u_vpu.g_lane[lane].u_lane.u_vrf.wr_en_i[word_bank(word_idx_t'(chain_word))]
         && u_vpu.g_lane[lane].u_lane.u_vrf.wr_row_i[word_bank(word_idx_t'(chain_word))]
@@ -592,9 +600,11 @@ module tb_top;
     fma_first_cycle = 0;
     fma_last_cycle = 0;
     fpu_uop_first = 0;
+    chain_grant_first = 0;
     chain_write_first = 0;
     chain_read_first = 0;
     chain_read_port = "";
+    foreach (chain_grants[lane]) chain_grants[lane] = 0;
     foreach (chain_writes[lane]) chain_writes[lane] = 0;
     ar_first = 0;
     w_last = 0;
@@ -611,9 +621,14 @@ module tb_top;
       end
       if (u_vpu.fpu_uop_valid && fpu_uop_first == 0) fpu_uop_first = cycle;
 
-      // Count writes of the chained word up to its first reader, the reader's own cycle included
+      // Count grants and writes of the chained word up to its first reader, the reader's own cycle
+      // included
       if (chain_read_first == 0) begin
         for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (chain_grant[lane]) begin
+            chain_grants[lane]++;
+            if (chain_grant_first == 0) chain_grant_first = cycle;
+          end
           if (chain_bank_write[lane]) begin
             chain_writes[lane]++;
             if (chain_write_first == 0) chain_write_first = cycle;

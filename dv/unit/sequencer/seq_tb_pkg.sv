@@ -337,6 +337,7 @@ package seq_tb_pkg;
 
     int version[NUM_LANES][TbWords];
     int write_cycle[int];
+    int grant_cycle[int];
     int read_cycle[int];
     lane_item_t read_queue[NUM_LANES][NumPorts][$];
     lane_item_t write_queue[NUM_LANES][NumPorts][$];
@@ -428,6 +429,7 @@ package seq_tb_pkg;
       end
       version[lane][word] = idx;
       write_cycle[idx*TbWords+word] = cyc;
+      grant_cycle[idx*TbWords+word] = cyc - 1;
       if (prog[idx].last_write_cycle < cyc) prog[idx].last_write_cycle = cyc;
     endtask
 
@@ -456,8 +458,8 @@ package seq_tb_pkg;
       end
     endtask
 
-    // Run the lane model for one cycle. A read is reported in the next cycle, and a write in the
-    // cycle of its bank write, as the lanes report it from the writeback grant.
+    // Run the lane model for one cycle. A read is reported in the next cycle. A write is reported
+    // in the cycle after its writeback grant, which is also the cycle of its bank write.
     task lane_step();
       drv_lane_report = report_pending;
       report_pending  = '0;
@@ -970,6 +972,7 @@ package seq_tb_pkg;
       outstanding.delete();
       store_done_queue.delete();
       write_cycle.delete();
+      grant_cycle.delete();
       read_cycle.delete();
       xln_busy = 1'b0;
       xln_active = -1;

@@ -644,11 +644,12 @@ module tb_spw_sequencer;
     add(lane_op(UNIT_FPU, 2, 3, 0, 8, 8, 128), "vfadd.vv v0,v8,v8 m8");
     $display("RUN  chaining");
     run_program("chaining", ok);
-    latency = model.prog[1].first_issue_cycle - model.write_cycle[producer*TbWords+16];
-    $display("  chaining latency: first dependent uop %0d cycles after the producer's bank write",
+    latency = model.prog[1].first_issue_cycle - model.grant_cycle[producer*TbWords+16];
+    $display("  chaining latency: first dependent uop %0d cycles after the producer's writeback grant",
              latency);
-    if (latency < 1 || latency > 2) begin
-      model.fail($sformatf("chaining latency %0d, expected 1 or 2 cycles", latency));
+    // Fewer than two would issue the consumer before the report of the write reached the sequencer
+    if (latency != 2) begin
+      model.fail($sformatf("chaining latency %0d, expected 2 cycles", latency));
       ok = 1'b0;
     end
     report("chaining", ok, $sformatf("(latency %0d cycles)", latency));
@@ -784,10 +785,10 @@ module tb_spw_sequencer;
     add(lane_op(UNIT_FPU, 2, 2, 0, 12, 12, 64), "vfadd v0,v12,v12 m4");
     $display("RUN  dr03_word_offset");
     run_program("dr03_word_offset", ok);
-    gap = model.prog[1].first_issue_cycle - model.write_cycle[24];
-    $display("  consumer of word 24 issued %0d cycles after its bank write", gap);
-    if (gap < 1 || gap > 2) begin
-      model.fail($sformatf("consumer issued %0d cycles after word 24 was written", gap));
+    gap = model.prog[1].first_issue_cycle - model.grant_cycle[24];
+    $display("  consumer of word 24 issued %0d cycles after its writeback grant", gap);
+    if (gap != 2) begin
+      model.fail($sformatf("consumer issued %0d cycles after word 24 was granted", gap));
       ok = 1'b0;
     end
     report("dr03_word_offset", ok, "");
