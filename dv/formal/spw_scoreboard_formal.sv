@@ -22,6 +22,7 @@ module spw_scoreboard_formal
   input logic [1:0][1:0] read_clear_set_i,
   input logic [1:0][1:0][1:0] read_clear_lo_i,
   input logic [3:0] drop_i,
+  input logic [3:0][0:0] write_port_i,
   input logic query_valid_i,
   input logic [1:0] query_id_i,
   input logic [1:0] query_read_valid_i,
@@ -102,6 +103,7 @@ module spw_scoreboard_formal
     .read_clear_set_i (read_clear_set_i),
     .read_clear_lo_i (read_clear_lo_i),
     .drop_i (drop_i),
+    .write_port_i (write_port_i),
     .query_valid_i (query_valid_i),
     .query_id_i (query_id_i),
     .query_read_valid_i (query_read_valid_i),
@@ -225,9 +227,10 @@ module spw_scoreboard_formal
     end
   end
 
-  // Block on every older write still pending at the start of the cycle on a word the query
-  // reads, and on every such write or read of a word it writes. This cycle's progress must not
-  // unblock a query before the next cycle.
+  // Block on every older write still pending after this cycle's write progress on a word the
+  // query reads, and on every such write, or read pending at the start of the cycle, of a word it
+  // writes. The port of each entry is left free, so a write clear from any port may or may not
+  // act in its own cycle, and read progress must not unblock a query before the next cycle.
   always_comb begin
     logic [Words-1:0] reads;
     logic [Words-1:0] writes;
@@ -238,8 +241,8 @@ module spw_scoreboard_formal
     if (rst_ni && init_done_q && query_valid_i && live_q[query_id_i]) begin
       for (int e = 0; e < Entries; e++) begin
         if (older_q[e][query_id_i] && live_q[e] && !drop_i[e]) begin
-          assert (((reads & write_pending[e]) == '0) || query_block);
-          assert (((writes & (write_pending[e] | read_pending[e])) == '0) || query_block);
+          assert (((reads & write_next[e]) == '0) || query_block);
+          assert (((writes & (write_next[e] | read_pending[e])) == '0) || query_block);
         end
       end
     end

@@ -104,7 +104,7 @@ module spw_scoreboard_sva
   // Reference window
   logic [Entries-1:0] live_q;
   logic [Entries-1:0][Entries-1:0] older_q;
-  logic [Entries-1:0][Words-1:0] write_pending;
+  logic [Entries-1:0][Words-1:0] write_next;
   logic [Entries-1:0][Words-1:0] read_pending;
 
   spw_scoreboard_window #(
@@ -126,11 +126,11 @@ module spw_scoreboard_sva
       .drop_i(drop_i),
       .live_o(live_q),
       .older_o(older_q),
-      .write_pending_o(write_pending),
       .read_pending_o(read_pending),
-      // Queries do not see this cycle's progress, so only the held words are checked
+      // Queries see this cycle's write progress and not its read progress
+      .write_next_o(write_next),
       // verilator lint_off PINCONNECTEMPTY
-      .write_next_o(),
+      .write_pending_o(),
       .read_a_next_o(),
       .read_b_next_o(),
       .read_v0_next_o()
@@ -182,17 +182,18 @@ module spw_scoreboard_sva
   assume property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_valid_i |-> !live_q[alloc_id_i] || drop_i[alloc_id_i]);
 
-  // Block on every older access pending at the start of the cycle, whatever this cycle clears
+  // Block on every older write still pending after this cycle's write clears, and on every older
+  // read pending at the start of the cycle, whatever this cycle's read clears say
   for (genvar q = 0; q < NumQuery; q++) begin : g_query_check
     for (genvar e = 0; e < Entries; e++) begin : g_older
       older_write_blocks :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         query_checked[q] && older_q[e][query_id_i[q]] && live_q[e] && !drop_i[e]
-        && (query_reads[q] & write_pending[e]) != '0 |-> query_block_o[q]);
+        && (query_reads[q] & write_next[e]) != '0 |-> query_block_o[q]);
       older_access_blocks :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         query_checked[q] && older_q[e][query_id_i[q]] && live_q[e] && !drop_i[e]
-        && (query_writes[q] & (write_pending[e] | read_pending[e])) != '0 |-> query_block_o[q]);
+        && (query_writes[q] & (write_next[e] | read_pending[e])) != '0 |-> query_block_o[q]);
     end
   end
 

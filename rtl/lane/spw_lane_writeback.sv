@@ -93,9 +93,9 @@ module spw_lane_writeback
     end
   end
 
-  // Write the banks one cycle after the grant, which still completes the head and sends its
-  // report. The report then reaches the sequencer with the bank write, and a dependent micro-op
-  // leaves the sequencer two cycles after the write instead of three.
+  // Write the banks one cycle after the grant, so that the bank write ports leave the block from
+  // flops. The grant completes the head and sends its report, and the bank is written in the cycle
+  // in which the report reaches the sequencer, before a micro-op that waited for it can leave.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_en_o <= '0;

@@ -13,7 +13,8 @@ module spw_scoreboard
     localparam int unsigned Words = (Cfg.num_vregs + Cfg.num_scratch_vregs + Cfg.num_acc_vregs) * Cfg.vlen / (Cfg.num_lanes * Cfg.elen),
     localparam int unsigned IdW = $clog2(Entries),
     localparam int unsigned WordW = $clog2(Words),
-    localparam int unsigned NumSpans = 3
+    localparam int unsigned NumSpans = 3,
+    localparam int unsigned PortW = (NumClear > 1) ? $clog2(NumClear) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -41,6 +42,9 @@ module spw_scoreboard
     input logic [NumClear-1:0][1:0] read_clear_set_i,
     input logic [NumClear-1:0][1:0][WordW-1:0] read_clear_lo_i,
     input logic [Entries-1:0] drop_i,
+
+    // Clear port that reports each entry's writes. A wrong port only holds its clears for a cycle.
+    input logic [Entries-1:0][PortW-1:0] write_port_i,
 
     // Words one entry is about to read and write
     input logic [NumQuery-1:0] query_valid_i,
@@ -194,14 +198,27 @@ module spw_scoreboard
   logic [Entries-1:0][NumSpans-1:0] span_held;
   logic [Entries-1:0] v0_held;
   logic [Entries-1:0][IdW-1:0] age;
+  logic [Entries-1:0] own_clear;
+  logic [Entries-1:0] write_cleared;
+  logic [Entries-1:0] write_valid_next;
+  logic [Entries-1:0][WordW-1:0] write_lo_next;
   query_t [NumQuery-1:0] query;
 
-  // Apply only this cycle's drops to the held spans
+  // Apply this cycle's drops to the held spans, and prepare the write span that this cycle's write
+  // clear from the entry's own port leaves. Everything but the clear's valid bit comes from
+  // registers, so a lane report drives only the late select below.
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
+      logic [PortW-1:0] port;
+      port = write_port_i[e];
       age[e] = IdW'(e) - start_i;
       span_held[e] = drop_i[e] ? '0 : span_valid_q[e];
       v0_held[e] = v0_q[e] && !drop_i[e];
+      own_clear[e] = (write_clear_id_i[port] == IdW'(e));
+      write_cleared[e] = own_clear[e] && write_clear_valid_i[port];
+      write_valid_next[e] = span_held[e][SpanWrite] && !write_clear_last_i[port];
+      write_lo_next[e] = write_clear_set_i[port] ? write_clear_lo_i[port]
+                                                 : span_lo_q[e][SpanWrite];
     end
   end
 
@@ -218,14 +235,18 @@ module spw_scoreboard
     end
   end
 
-  // Compare the queries with the registered spans only. A clear then reaches the queries one
-  // cycle after its report, which spends the spare cycle of chaining and keeps the lane reports
-  // and the stream rings off the issue path.
+  // Compare the queries with the registered spans, except that a write clear from the entry's own
+  // port acts on the queries in its own cycle. The hit is worked out for the span before and
+  // after the clear, and the clear's valid bit picks one, so that a lane's write report reaches
+  // the issue through a multiplexer and the block's OR. Write clears from another port and every
+  // read clear act from the next cycle, which only blocks more.
   // A span whose low bound passed its high bound is not treated as empty. The streams clear a
   // kind with its last access before that can happen, and a stale span only blocks more.
   for (genvar q = 0; q < NumQuery; q++) begin : g_query
     logic [IdW-1:0] query_age;
     logic [Entries-1:0] older;
+    logic [Entries-1:0] write_hit_held;
+    logic [Entries-1:0] write_hit_next;
     logic [Entries-1:0] write_hit;
     logic [Entries-1:0] read_hit;
 
@@ -234,8 +255,11 @@ module spw_scoreboard
     always_comb begin
       for (int e = 0; e < Entries; e++) begin
         older[e] = age_lt(age[e], query_age);
-        write_hit[e] = write_span_hit(query[q], span_held[e][SpanWrite], span_lo_q[e][SpanWrite],
-                                      span_hi_q[e][SpanWrite]);
+        write_hit_held[e] = write_span_hit(query[q], span_held[e][SpanWrite],
+                                           span_lo_q[e][SpanWrite], span_hi_q[e][SpanWrite]);
+        write_hit_next[e] = write_span_hit(query[q], write_valid_next[e], write_lo_next[e],
+                                           span_hi_q[e][SpanWrite]);
+        write_hit[e] = write_cleared[e] ? write_hit_next[e] : write_hit_held[e];
         read_hit[e] = |read_span_hits(
           query[q].write_valid,
           query[q].write_lo,

@@ -56,6 +56,7 @@ module spw_sequencer
   localparam int unsigned VecInt = 2;
   localparam int unsigned NumClear = 4;
   localparam int unsigned ClearMem = 3;
+  localparam int unsigned PortW = $clog2(NumClear);
   localparam int unsigned NumQuery = 7;
   localparam int unsigned QueryLoadRead = 3;
   localparam int unsigned QueryXlane = 6;
@@ -183,6 +184,7 @@ module spw_sequencer
   word_idx_t [NumQuery-1:0] query_write_lo;
   word_idx_t [NumQuery-1:0] query_write_hi;
   logic [NumQuery-1:0] query_block;
+  logic [WINDOW_DEPTH-1:0][PortW-1:0] write_port;
 
   // Mask accumulator and completion
   logic mask_owner_valid_q;
@@ -259,6 +261,13 @@ module spw_sequencer
         UNIT_STORE: finished[e] = live[e] && store_done_q[e] && reads_idle[e];
         UNIT_XLANE: finished[e] = live[e] && xlane_done_q[e];
         default: finished[e] = live[e];
+      endcase
+      // Only the lane streams and the load stream clear write spans
+      unique case (entry_q[e].insn.unit)
+        UNIT_FPU: write_port[e] = PortW'(VecFpu);
+        UNIT_INT: write_port[e] = PortW'(VecInt);
+        UNIT_LOAD: write_port[e] = PortW'(ClearMem);
+        default: write_port[e] = PortW'(VecFma);
       endcase
     end
   end
@@ -533,6 +542,7 @@ module spw_sequencer
       .read_clear_set_i   (read_clear_set),
       .read_clear_lo_i    (read_clear_lo),
       .drop_i             (drop),
+      .write_port_i       (write_port),
       .query_valid_i      (query_valid),
       .query_id_i         (query_id),
       .query_read_valid_i (query_read_valid),
