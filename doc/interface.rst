@@ -310,10 +310,12 @@ which is before its report.
 
 ``drain_ack_o`` is high in cycle t+1 only if ``drain_req_i`` is high in cycles
 t and t+1, no memory instruction is pending in cycle t and no AXI transaction
-is outstanding in cycle t. It rises at most three cycles after that holds,
+is outstanding in cycle t. It rises at most four cycles after that holds,
 once the lanes have acknowledged the last register write of the loads, and it
-falls in the same cycle as ``drain_req_i``. When it rises, every AXI error of
-the drained instructions is already in the error record.
+falls in the same cycle as ``drain_req_i``. After a trap, until the block has
+dropped the discarded instructions, it can rise later and can fall while
+``drain_req_i`` is still high. When it rises, every AXI error of the drained
+instructions is already in the error record.
 
 You can keep issuing memory instructions while ``drain_req_i`` is high. They
 are accepted, and one whose issue handshake is in cycle t holds ``drain_ack_o``
@@ -324,7 +326,7 @@ therefore stops issuing vector memory instructions, raises ``drain_req_i`` and
 waits for ``drain_ack_o``.
 
 A store issued in cycle t is counted in ``store_count_o`` from cycle t+1. It
-leaves the count within three cycles after it finishes, and stores that finish
+leaves the count within four cycles after it finishes, and stores that finish
 in the same cycle leave one per cycle, oldest first. A store discarded behind
 a trap leaves the count at the latest three cycles after the handshake of the
 trap report. A store accepted while the old stream is dropped is never
@@ -337,7 +339,8 @@ Reset
 
 Reset is one domain. No port accepts a transfer while reset is asserted. The
 release of ``rst_ni`` takes effect at the second rising edge of ``clk_i``
-after it, and the ports accept transfers from the third. The block must be
+after it. The readies rise at the third, so the first transfer is at the
+fourth. The block must be
 reset together with its AXI subordinate and the core's interface. All control
 state is reset, and register-file and buffer contents are not.
 
