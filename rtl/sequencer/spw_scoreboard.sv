@@ -252,13 +252,20 @@ module spw_scoreboard
 
     assign query_age = query_id_i[q] - start_i;
 
+    // Compare with the write span as the clear leaves it, apart to stay within the unroll limit
+    // of the synthesis front end
+    always_comb begin
+      for (int e = 0; e < Entries; e++) begin
+        write_hit_next[e] = write_span_hit(query[q], write_valid_next[e], write_lo_next[e],
+                                           span_hi_q[e][SpanWrite]);
+      end
+    end
+
     always_comb begin
       for (int e = 0; e < Entries; e++) begin
         older[e] = age_lt(age[e], query_age);
         write_hit_held[e] = write_span_hit(query[q], span_held[e][SpanWrite],
                                            span_lo_q[e][SpanWrite], span_hi_q[e][SpanWrite]);
-        write_hit_next[e] = write_span_hit(query[q], write_valid_next[e], write_lo_next[e],
-                                           span_hi_q[e][SpanWrite]);
         write_hit[e] = write_cleared[e] ? write_hit_next[e] : write_hit_held[e];
         read_hit[e] = |read_span_hits(
           query[q].write_valid,
