@@ -43,7 +43,8 @@ module spw_scoreboard
     input logic [NumClear-1:0][1:0][WordW-1:0] read_clear_lo_i,
     input logic [Entries-1:0] drop_i,
 
-    // Clear port that reports each entry's writes. A wrong port only holds its clears for a cycle.
+    // Clear port that reports each entry's writes. A wrong port only holds its clears for a cycle,
+    // and a value of NumClear or more stands for none.
     input logic [Entries-1:0][PortW-1:0] write_port_i,
 
     // Words one entry is about to read and write
@@ -198,27 +199,40 @@ module spw_scoreboard
   logic [Entries-1:0][NumSpans-1:0] span_held;
   logic [Entries-1:0] v0_held;
   logic [Entries-1:0][IdW-1:0] age;
+  logic [NumClear-1:0][Entries-1:0] on_port;
+  logic [Entries-1:0] no_port;
   logic [Entries-1:0] own_clear;
-  logic [Entries-1:0] write_cleared;
   logic [Entries-1:0] write_valid_next;
   logic [Entries-1:0][WordW-1:0] write_lo_next;
   query_t [NumQuery-1:0] query;
 
-  // Apply this cycle's drops to the held spans, and prepare the write span that this cycle's write
-  // clear from the entry's own port leaves. Everything but the clear's valid bit comes from
-  // registers, so a lane report drives only the late select below.
+  // Apply this cycle's drops to the held spans, and work out the write span that a clear from the
+  // entry's own port leaves. Only the clear's valid bit is late, and it selects after the OR over
+  // the entries below.
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      logic [PortW-1:0] port;
-      port = write_port_i[e];
       age[e] = IdW'(e) - start_i;
       span_held[e] = drop_i[e] ? '0 : span_valid_q[e];
       v0_held[e] = v0_q[e] && !drop_i[e];
-      own_clear[e] = (write_clear_id_i[port] == IdW'(e));
-      write_cleared[e] = own_clear[e] && write_clear_valid_i[port];
-      write_valid_next[e] = span_held[e][SpanWrite] && !write_clear_last_i[port];
-      write_lo_next[e] = write_clear_set_i[port] ? write_clear_lo_i[port]
-                                                 : span_lo_q[e][SpanWrite];
+      no_port[e] = 1'b1;
+      own_clear[e] = 1'b0;
+      write_valid_next[e] = span_held[e][SpanWrite];
+      write_lo_next[e] = span_lo_q[e][SpanWrite];
+      for (int c = 0; c < NumClear; c++) begin
+        on_port[c][e] = (write_port_i[e] == PortW'(c));
+        if (on_port[c][e]) begin
+          no_port[e] = 1'b0;
+        end
+        if (on_port[c][e] && (write_clear_id_i[c] == IdW'(e))) begin
+          own_clear[e] = 1'b1;
+          if (write_clear_last_i[c]) begin
+            write_valid_next[e] = 1'b0;
+          end
+          if (write_clear_set_i[c]) begin
+            write_lo_next[e] = write_clear_lo_i[c];
+          end
+        end
+      end
     end
   end
 
@@ -236,10 +250,10 @@ module spw_scoreboard
   end
 
   // Compare the queries with the registered spans, except that a write clear from the entry's own
-  // port acts on the queries in its own cycle. The hit is worked out for the span before and
-  // after the clear, and the clear's valid bit picks one, so that a lane's write report reaches
-  // the issue through a multiplexer and the block's OR. Write clears from another port and every
-  // read clear act from the next cycle, which only blocks more.
+  // port acts on the queries in its own cycle. The entries are ORed per port twice, with the write
+  // span before and after the port's clear, and the port's valid bit picks one, so that a lane's
+  // write report reaches the issue through a multiplexer and an OR of the ports. Write clears from
+  // another port and every read clear act from the next cycle, which only blocks more.
   // A span whose low bound passed its high bound is not treated as empty. The streams clear a
   // kind with its last access before that can happen, and a stale span only blocks more.
   for (genvar q = 0; q < NumQuery; q++) begin : g_query
@@ -247,8 +261,10 @@ module spw_scoreboard
     logic [Entries-1:0] older;
     logic [Entries-1:0] write_hit_held;
     logic [Entries-1:0] write_hit_next;
-    logic [Entries-1:0] write_hit;
     logic [Entries-1:0] read_hit;
+    logic [Entries-1:0] hit_held;
+    logic [Entries-1:0] hit_next;
+    logic [NumClear-1:0] port_block;
 
     assign query_age = query_id_i[q] - start_i;
 
@@ -266,7 +282,6 @@ module spw_scoreboard
         older[e] = age_lt(age[e], query_age);
         write_hit_held[e] = write_span_hit(query[q], span_held[e][SpanWrite],
                                            span_lo_q[e][SpanWrite], span_hi_q[e][SpanWrite]);
-        write_hit[e] = write_cleared[e] ? write_hit_next[e] : write_hit_held[e];
         read_hit[e] = |read_span_hits(
           query[q].write_valid,
           query[q].write_lo,
@@ -276,10 +291,21 @@ module spw_scoreboard
           span_hi_q[e][SpanReadB:SpanReadA],
           v0_held[e]
         );
+        hit_held[e] = older[e] && (write_hit_held[e] || read_hit[e]);
+        hit_next[e] = older[e] && ((own_clear[e] ? write_hit_next[e] : write_hit_held[e])
+                                   || read_hit[e]);
       end
     end
 
-    assign query_block_o[q] = query_valid_i[q] && |(older & (write_hit | read_hit));
+    // Select per port with this cycle's write clears
+    always_comb begin
+      for (int c = 0; c < NumClear; c++) begin
+        port_block[c] = write_clear_valid_i[c] ? |(on_port[c] & hit_next)
+                                               : |(on_port[c] & hit_held);
+      end
+    end
+
+    assign query_block_o[q] = query_valid_i[q] && (|port_block || |(no_port & hit_held));
   end
 
 `ifndef SYNTHESIS
