@@ -74,7 +74,7 @@ module spw_seq_vec_stream
     iid_t iid;
     logic last;
     logic word_valid;
-    word_idx_t word;
+    word_idx_t word_after;
   } write_record_t;
 
   logic gen_valid_q;
@@ -112,6 +112,7 @@ module spw_seq_vec_stream
   write_record_t new_write_record;
   read_record_t read_record;
   write_record_t write_record;
+  logic [RingPtrW-1:0] write_ptr_next;
 
   logic read_retire;
   logic write_retire;
@@ -292,7 +293,7 @@ module spw_seq_vec_stream
     new_write_record.iid = gen_iid_q;
     new_write_record.last = gen_uop_q.last;
     new_write_record.word_valid = !gen_entry_q.insn.mask_dst && !gen_entry_q.insn.fold;
-    new_write_record.word = gen_uop_q.vd_word;
+    new_write_record.word_after = gen_uop_q.vd_word + 1'b1;
   end
 
   // Count lane reports
@@ -382,8 +383,20 @@ module spw_seq_vec_stream
     end
   end
 
-  assign read_record  = ring_read_q[read_ptr_q[RingIdxW-1:0]];
-  assign write_record = ring_write_q[write_ptr_q[RingIdxW-1:0]];
+  assign read_record = ring_read_q[read_ptr_q[RingIdxW-1:0]];
+
+  // Keep the oldest write record in a register of its own, a copy of its ring slot, because the
+  // scoreboard applies a write clear to the queries of the same cycle and the ring's read
+  // multiplexer would lengthen the issue path. A slot written in this cycle is forwarded.
+  assign write_ptr_next = write_ptr_q + RingPtrW'(write_retire);
+
+  always_ff @(posedge clk_i) begin
+    if (gen_valid_q && ring_open && (tail_q == write_ptr_next)) begin
+      write_record <= new_write_record;
+    end else begin
+      write_record <= ring_write_q[write_ptr_next[RingIdxW-1:0]];
+    end
+  end
 
   // Report retirements. A read retirement moves each source span up to the next micro-op's
   // word, and a write retirement moves the destination span past the word written.
@@ -392,7 +405,7 @@ module spw_seq_vec_stream
   assign read_clear_set_o[1] = read_record.rd_vs2;
   assign read_clear_lo_o[1]  = read_record.vs2_next;
   assign write_clear_set_o   = write_record.word_valid;
-  assign write_clear_lo_o    = write_record.word + 1'b1;
+  assign write_clear_lo_o    = write_record.word_after;
 
   always_comb begin
     write_fflags_o = ring_fflags_q[write_ptr_q[RingIdxW-1:0]];
@@ -420,6 +433,9 @@ module spw_seq_vec_stream
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> permit_i[gen_iid_q]);
   read_retire_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_retire |-> read_ptr_q != tail_q);
+  write_record_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    uops_in_flight != '0 |-> write_record == ring_write_q[write_ptr_q[RingIdxW-1:0]]);
   write_retire_after_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     write_retire |-> (write_ptr_q != read_ptr_q) || read_retire);
