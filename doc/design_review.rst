@@ -14,8 +14,9 @@ V-6 are checks of the testbench or of a make target that printed a miss and
 still passed, or that were not run for a reason that no longer held. V-7 to
 V-10 were found by comparing the documents with the RTL, by top-level
 mutants and by a coverage run, V-11 by a soak of the release tree,
-V-12 by measuring the chaining figure from the bank write, and V-13 by
-reading the timing scripts.
+V-12 by measuring the chaining figure from the bank write, V-13 by
+reading the timing scripts, and V-14 by measuring the chaining figure from
+the writeback grant.
 
 .. list-table::
    :header-rows: 1
@@ -236,6 +237,11 @@ reading the timing scripts.
      - major
      - The stitched run builds a balanced ``BUFx4`` tree at a fanout of 16 into the netlist, adds a wire allowance of 920 ps at WC and 540 ps at BC to the late side, and times recovery and removal on every pin at both corners. ``syn/full_report.sh`` fails on a missing check or a pin count that differs from the netlists. Recovery has +1260.6 ps at WC and +1780.6 ps at BC, and removal +157.8 ps at WC and +54.5 ps at BC (doc/physical.rst, Reset timing).
      - ``make synth-full`` (``synth-stitch``)
+   * - V-14
+     - Counted from the writeback grant, after which a write can neither change nor be stopped, the dependent micro-op still left the sequencer 3 cycles after the producer's first write on every lane and load write path. The fix of V-12 had moved the bank write one cycle later, so the figure counted from the bank write read 2 while no chain got shorter.
+     - major
+     - A write clear from the entry's own stream acts on the scoreboard queries in its own cycle, through a select between the compares with the write span before and after the clear, so the dependent micro-op leaves 2 cycles after the grant. The tests count from the writeback grant and read 3 on the tree before the fix. The scoreboard proof and its SVA require a block on every write still pending after the cycle's write clears.
+     - ``test-top`` (``perf_chain``, ``chain_paths``), ``test-sequencer`` (``chaining``, ``dr03_word_offset``), ``make formal`` (``scoreboard``)
 
 Documents against the release RTL
 ---------------------------------

@@ -506,15 +506,16 @@ instruction advance in ascending word order.
 
 A lane loads ``write_done`` into its output slice at the clock edge of the
 writeback grant and writes the bank one cycle later, so the report reaches
-the sequencer in the cycle in which the bank is written. The sequencer
-applies a report to its scoreboard at the end of the cycle in which the
-report arrives, and its hazard checks see it in the next cycle. A micro-op
-that depends on the written word therefore raises its ``uop_valid`` two
-cycles after the bank write when nothing else holds it, and never earlier.
-``read_done`` lifts the hazard of a younger writer with the same delay. No
-further register may be placed between the writeback grant and the
-sequencer's hazard check, because the requirements allow at most two cycles
-from the producer's bank write to the dependent micro-op.
+the sequencer in the cycle in which the bank is written. The sequencer's
+hazard checks see a ``write_done`` in the cycle in which it arrives. A
+micro-op that depends on the written word therefore raises its ``uop_valid``
+two cycles after the writeback grant, one cycle after the bank write, when
+nothing else holds it, and never earlier. ``read_done`` lifts the hazard of
+a younger writer one cycle later, so that writer raises its ``uop_valid``
+two cycles after the report arrives. No register may be added between the
+writeback grant and the sequencer's hazard check, because the requirements
+allow at most two cycles from the producer's write to the dependent
+micro-op.
 
 A lane reads its banks and its copy of v0 no earlier than two cycles after a
 request is on its input. A micro-op or raw read that is on the lane input in

@@ -10,8 +10,8 @@ streams that run independently of each other. The hazard state lives in
 ``spw_scoreboard``, which is written against ``spw_cfg_t`` so that it can be
 instantiated with two registers and two lanes.
 
-A dependent micro-op leaves the sequencer two cycles after its producer's
-bank write, and an SGEMM loop of ``vle32`` and eight ``vfmacc.vf`` keeps the
+A dependent micro-op leaves the sequencer two cycles after the lane's
+writeback grant of its producer's result, and an SGEMM loop of ``vle32`` and eight ``vfmacc.vf`` keeps the
 FMA port busy in every cycle when the lanes and the LSU do not stall. You
 connect it as in ``spw_vpu``, between dispatch, the four lanes, the LSU and
 the permute unit.
@@ -64,7 +64,7 @@ come straight from flops.
      - in
      - ``lane_report_t`` per lane
      - Read and write reports of every lane. A write report arrives in the
-       cycle of its bank write
+       cycle after its writeback grant, which is the cycle of its bank write
    * - ``ldw_count_i``
      - in
      - ``ldw_count_t`` per iid
@@ -534,41 +534,51 @@ kept.
 Chaining and timing
 -------------------
 
-A lane grants the producer's write in cycle W-1, loads ``write_done`` into
-its output slice at the end of that cycle and writes the bank in cycle W. In
-cycle W the report retires the producer's write record, and the scoreboard
-moves the write span at the end of that cycle. In cycle W+1 the stream head's
-query sees its operand word outside the producer's span and the micro-op
-issues, so ``uop_valid_o`` is high from cycle W+2. The dependent micro-op
-therefore leaves the sequencer two cycles after the producer's bank write,
-which is the most that the chaining target allows. Read reports take the
-same path, so a younger writer leaves two cycles after the read report
-arrives.
+A lane grants the producer's write in cycle G, loads ``write_done`` into its
+output slice at the end of that cycle and writes the bank in cycle G+1. In
+cycle G+1 the report retires the producer's write record in its stream, and
+the stream sends the scoreboard a write clear that moves the entry's write
+span past the word. The scoreboard lets a write clear from the entry's own
+stream act on the queries of the same cycle, so the stream head's query sees
+its operand word outside the producer's span and the micro-op issues in cycle
+G+1. ``uop_valid_o`` is high from cycle G+2. The dependent micro-op therefore
+leaves the sequencer two cycles after the producer's writeback grant, which
+is the most that the chaining target allows, and one cycle after the bank
+write, so the lane never reads the word before it is written. This holds for
+the writes of the three lane streams and of loads.
 
-The queries compare with the registered spans only, and a report that
-arrives in a cycle never changes that cycle's block bits. This costs one
-cycle, which the lanes make up by sending each write report from the
-writeback grant, one cycle ahead of the bank write. In exchange neither the
-lane reports nor the in-flight rings of the streams reach the issue. The
-window itself is not delayed. Completion, the release of the mask
-accumulator and the return of credits still act on a report in the cycle it
+Each query's hits are ORed over the entries of each clear port twice, once
+with the write spans as they are held and once with the span that the port's
+clear of the cycle leaves, and the port's clear valid bit picks one. The
+clear's iid, low bound and last bit come from the stream's registered ring,
+and the entry's port from its registered unit (``write_port``), so the lane
+reports drive only that select and the OR of the four ports. The
+scoreboard also moves the span at the end of the cycle. Read clears act from
+the next cycle, so a younger writer leaves two cycles after the read report
+arrives, and so would a write clear from another stream, which the streams
+never send. A read block that a report has already lifted lasts one cycle
+more and never longer, so it can delay an issue but never lose one.
+
+The window itself is not delayed. Completion, the release of the mask
+accumulator and the return of credits act on a report in the cycle it
 arrives, because the window, not the FMA, sets the pace of the SGEMM loop. An
 entry that finishes is dropped from the block bits in the same cycle, so the
-scoreboard never holds a finished entry longer than the window does. A block
-that a report has already lifted lasts one cycle more and never longer, so it
-can delay an issue but never lose one.
+scoreboard never holds a finished entry longer than the window does.
 
-No other register may be placed between the lane's writeback grant and the
+No register may be added between the lane's writeback grant and the
 scoreboard query, because one more would make the dependent micro-op leave
-three cycles after the bank write.
+three cycles after the grant.
 
 The issue path starts at flops on every input:
 
 #. the query words of the stream head, the registered spans, the window's
-   ``start`` and the drop of each entry (``drop``, from the entry state and
-   the finish flags),
-#. one overlap compare per span and one age compare per entry, ORed over
-   the 32 entries into the block bit,
+   ``start``, the drop of each entry (``drop``, from the entry state and
+   the finish flags) and the lanes' report slices,
+#. one overlap compare per span and one age compare per entry, and for the
+   write span a second compare with the bound that this cycle's clear
+   leaves, ORed over the entries of each port with and without that clear,
+#. the AND over the four lanes that retires a write record, which picks one
+   of the two ORs of its port, and the OR of the ports into the block bit,
 #. the AND of the block bit with permission, credit and the mask accumulator
    into the issue,
 #. the issue's own endpoints: ``uop_valid_o``, the ring tail, the entry's
@@ -604,7 +614,8 @@ You run ``make test-sequencer`` to build the testbench in
 state. The testbench models four lanes with a register file of word versions,
 each port reading and writing in order at random delays and skews. Like the
 lanes, the lane model pulses ``write_done`` in the cycle of its bank write,
-and it pulses ``read_done`` in the cycle after its bank read. It also models an LSU
+which it takes as one cycle after the writeback grant, and it pulses
+``read_done`` in the cycle after its bank read. It also models an LSU
 and a permute unit with random backpressure, and dispatch with in-order
 permission and random discards. In ``segment_order`` and ``random_skew`` the
 LSU model also publishes ``ldw_count_i`` for every load, raising it one grant
@@ -627,8 +638,9 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
      - What it shows
    * - ``chaining``
      - LMUL=8 ``vfmul.vv`` then dependent ``vfadd.vv``. The first dependent
-       micro-op leaves 1 or 2 cycles after the lane model's bank write of
-       the word it reads, as ``perf_chain`` measures at the top level.
+       micro-op must leave exactly 2 cycles after the lane model's writeback
+       grant of the word it reads, as ``perf_chain`` measures at the top
+       level. Fewer would mean it left before the write report arrived.
    * - ``dr01_reshuffle``
      - A reshuffle entry of v8 waits for an older FPU reader and is waited for
        by a younger FMA reader and a load.
@@ -640,7 +652,7 @@ programs, ``+count=<n>`` sets their length, and ``+trace_iid=<n>`` prints the li
        granted only after the lanes have reported the read.
    * - ``dr03_word_offset``
      - An LMUL=4 reader of v12 waits for word 24 of an LMUL=8 producer of v8
-       and leaves 1 or 2 cycles after the bank write of that word.
+       and leaves exactly 2 cycles after the writeback grant of that word.
    * - ``dr04_mask_once``
      - Compares into v0 and v1 and their mask consumers (masked add,
        ``vcpop.m``, mask logical) wait for the whole mask.
@@ -701,9 +713,15 @@ four entries, two report sources and one query. The harness keeps the exact
 pending words of every entry, removed by free per-word done inputs, and
 assumes only what the streams promise: a span moves up only past words that
 are done, and a whole kind is cleared only when all of its words are done.
-It proves that a query is blocked whenever an older live entry had a write
-pending at the start of the cycle on a word the query reads, or a pending
-write or read on a word it writes, whatever the reports of that cycle clear. This is the scoreboard's share of the rule that a chained read
+It proves that a query is blocked whenever an older live entry still has a
+write pending after this cycle's write clears on a word the query reads, or
+such a write, or a read pending at the start of the cycle, on a word it
+writes, whatever the read clears of that cycle say. The harness leaves the
+port of each entry free, so a write clear may or may not act in its own
+cycle. Four deliberate test bugs, each applied by hand to a copy of the
+scoreboard, made the proof fail: the same-cycle clear without its iid check,
+with its last bit or its set bit taken as set, and the ports' select taken
+as cleared. This is the scoreboard's share of the rule that a chained read
 never sees an element group before its producer writes it, and that no group
 is overwritten before every older reader has it. The proof does not show that
 a query is never blocked without cause. The tests show progress instead,
@@ -714,7 +732,7 @@ words are taken from the spans' own moves. Whether the streams keep their
 promise is checked by the register file versions of the unit testbench.
 
 The last run passed all 21 tests. In ``chaining`` and ``dr03_word_offset``
-the consumer left 2 cycles after the bank write of the word it reads, and
+the consumer left 2 cycles after the writeback grant of the word it reads, and
 both SGEMM loops kept the FMA port busy in 100% of the cycles. These figures come from
 the unit testbench with ideal lanes and LSU, and the top-level targets are
 measured separately.
@@ -727,8 +745,8 @@ The top-level perf tests of ``make test-top`` measure the figures below.
    * - Test
      - Result
      - Target
-   * - ``perf_chain``, from the producer's first bank write to the first
-       dependent micro-op
+   * - ``perf_chain``, from the producer's first writeback grant to the
+       first dependent micro-op
      - 2 cycles
      - at most 2 cycles
    * - ``perf_sgemm`` (4,096 FMA micro-ops in 4,512 cycles)
@@ -748,14 +766,14 @@ The top-level perf tests of ``make test-top`` measure the figures below.
      - at least 80%
 
 In ``perf_sgemm`` the first ``vfmacc`` after a load can wait for the lane
-write of its B row. The registered queries add one cycle to that wait, and the
-lane's raw write bypass (lane document, section Writeback) takes it back out of
-the load's lane write. These waits come from the window, not from the FMA. A load can enter the window
-only once the instruction 32 places before it has completed, and a ``vfmacc``
-entry stays about 14 cycles after its last micro-op. From entry to the issue
-of its first consumer, a load then takes about 44 cycles: 9 to its AXI read,
-30 in memory, 1 to the lane write and 4 to the consumer. Each cycle removed
-from either path lets the loads run further ahead.
+write of its B row. The lane grants a load's write in the cycle after its data
+arrives (lane document, section Writeback), and the consumer leaves the
+sequencer two cycles after that grant (``chain_paths``). These waits come from
+the window, not from the FMA. A load can enter the window only once the
+instruction 32 places before it has completed, and a ``vfmacc`` entry stays
+about 14 cycles after its last micro-op. From entry, a load takes about 9
+cycles to its AXI read and 30 in memory before its data reaches the lanes.
+Each cycle removed from either path lets the loads run further ahead.
 
 Limitations
 -----------
@@ -763,7 +781,7 @@ Limitations
 * A cross-lane instruction holds all of its source and destination words
   until it completes, so nothing chains through the permute unit, and only
   one cross-lane instruction runs at a time. The consumer of an LMUL=8
-  ``vslidedown.vi`` leaves 18 cycles after the slide's first bank write
+  ``vslidedown.vi`` leaves 19 cycles after the slide's first writeback grant
   (``chain_permute``), against the 2 cycles of the chaining rule.
 * A fold waits for its own writes two micro-ops back, so one fold takes about
   one lane round trip per two source EGs.

@@ -1043,11 +1043,11 @@ target (``perf_sgemm_single`` and ``dr12_lmul8_banks``) are only reported.
      - none
    * - ``perf_chain``
      - e32, LMUL=8 ``vfmul.vv`` then a dependent ``vfadd.vv``
-     - Cycles from the first bank write of ``v8`` word 0 (register word 16) in any lane to the first ``fpu_uop_valid``
+     - Cycles from the first writeback grant of ``v8`` word 0 (register word 16) in any lane to the first ``fpu_uop_valid``. The word must also be written to its bank before that micro-op
      - at most 2
    * - ``chain_paths``
      - e32, one producer for each lane write source and a dependent consumer in another stream: ``vfmul.vv`` then ``vfadd.vv``, ``vfadd.vv`` then ``vfmul.vv``, ``vle32.v`` then ``vfadd.vv``, all at LMUL=8 and reading word 16, and ``vadd.vv`` at LMUL=8 then ``vsub.vv`` at LMUL=1 reading ``v15`` (word 30)
-     - For each pair, cycles from the first bank write of the word in any lane to the first micro-op that reads it
+     - For each pair, cycles from the first writeback grant of the word in any lane to the first micro-op that reads it, with the bank write before that micro-op
      - at most 2 for each pair
    * - ``chain_permute``
      - As ``chain_paths`` with a permute unit write: ``vslidedown.vi`` then ``vadd.vv`` at LMUL=8, reading word 16
@@ -1244,7 +1244,7 @@ the log of your own run for the current state.
      - at most 2 cycles
      - met
    * - Chaining from a permute unit write (``chain_permute``, ``vslidedown.vi`` to ``vadd.vv``)
-     - 18 cycles
+     - 19 cycles
      - at most 2 cycles
      - MISS
    * - LMUL=8 ``vle32`` and ``vse32`` copy
@@ -1546,8 +1546,8 @@ against the current design and why. ``make test-top`` prints these as known
 failures and does not fail on them. The list holds two lines. One is
 ``netlist-reset-sequencer`` (Gate-level simulation), which ``make test-top``
 does not run. The other is ``chain_permute``, a ``vslidedown.vi v8, v16, 1``
-at e32 and LMUL=8 followed by ``vadd.vv v0, v8, v16``. It reads 18 cycles
-from the first bank write of ``v8`` word 0 to the first ``vadd.vv``
+at e32 and LMUL=8 followed by ``vadd.vv v0, v8, v16``. It reads 19 cycles
+from the first writeback grant of ``v8`` word 0 to the first ``vadd.vv``
 micro-op, against at most 2, because the sequencer holds every word of a
 cross-lane instruction until the instruction completes (sequencer document,
 Limitations), so the consumer waits for the last EG of the slide.

@@ -255,9 +255,9 @@ cycles and the core model keeping up to 32 instructions unreported.
 | The same loop with `vfwmacc.vf`, FP16 to FP32 (`perf_sgemm_wide`) | 96.1% | at least 85% | yes |
 | The same loop with `vle16` and `vfwmaccbf16.vf`, BF16 to FP32 (`perf_sgemm_bf16`) | 96.1% | at least 85% | yes |
 | Single-register SGEMM form, FMA busy | 56.6% | none | reported |
-| LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first bank write (`perf_chain`) | 2 cycles | at most 2 | yes |
+| LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first writeback grant (`perf_chain`) | 2 cycles | at most 2 | yes |
 | Same from each lane write source: FMA, FP add, load and integer (`chain_paths`) | 2 cycles each | at most 2 | yes |
-| Same from a permute unit write, `vslidedown.vi` then `vadd.vv` (`chain_permute`) | 18 cycles | at most 2 | no |
+| Same from a permute unit write, `vslidedown.vi` then `vadd.vv` (`chain_permute`) | 19 cycles | at most 2 | no |
 | LMUL=8 `vle32`/`vse32` copy (`perf_copy`) | 80.9% of 32 bytes per cycle | at least 80% | yes |
 | Same copy in the LSU testbench (`test-lsu`) | 91.6% of 32 bytes per cycle | at least 80% | yes |
 | LMUL=8 `vfmacc.vv` with two accumulators, FMA busy at e16, e32 and e64 (`perf_fmacc_vv`) | 100% at each SEW | at least 90% | yes |
@@ -401,8 +401,8 @@ fails the smoke test.
 reports and does not fail on:
 
 - `chain_permute` of `make test-top`. The consumer of an LMUL=8
-  `vslidedown.vi` leaves the sequencer 18 cycles after the slide's first
-  bank write, against the architecture's two cycles for every dependent
+  `vslidedown.vi` leaves the sequencer 19 cycles after the slide's first
+  writeback grant, against the architecture's two cycles for every dependent
   micro-op, because the sequencer holds every word of a cross-lane
   instruction until it completes (doc/sequencer.rst, Limitations).
 - The sequencer's reset from X at gate level, outside CI (below).
