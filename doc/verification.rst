@@ -840,6 +840,10 @@ legality rule.
      - ``vfmul.vv`` then a dependent ``vfadd.vv`` at e32 m8, with integer, FP and load work on v0 to v7 whose writes meet the producer's in the banks. The test prints how many producer writes were delayed and the largest lag of a waiting consumer group
      - DR-16, a reader never sees an old word
      - run, seeds 505 to 507
+   * - ``chain_hazards``
+     - At e32 in the measurement setting: ``vse32.v v8`` chained on ``vfmul.vv v8`` at LMUL 8, ``vfmul.vv v8`` followed by a younger ``vadd.vv v8``, ``vfadd.vv v8`` or ``vle32.v v8`` (the load behind a ``vfdiv.vv`` that holds the FMA back) and then a reader of ``v8``, ``vadd.vv v8`` and ``vxor.vv v8`` behind an FMA and a store reading ``v8``, ``vslidedown.vi`` and ``vrgather.vv`` readers of an FMA result, and 16 dependent chains of ``vfmul.vv``, ``vfadd.vv``, ``vadd.vv`` and ``vse32.v`` at LMUL 1 with ``vl`` of 1 to 8. Every lane must write a twice-written word twice before its reader leaves, and the registers and stored bytes are compared with the model. The test prints the cycles from the first writeback grant of ``v8`` word 0 to the first store data request that reads it, and the same for the cross-lane reads and the first short chain
+     - a store, cross-lane and short-``vl`` consumer at the write report boundary, write-after-write from a faster path, write-after-read behind a store
+     - run, seed 510: the store data request left 2 cycles after the grant
    * - ``v0_war_turnaround``, ``v0_war_masked_load``
      - A masked ``vdiv.vv`` and a masked load, each followed by ``vmflt.vf v0,...``, beside the same streams unmasked. The v0 writer must start within the divide's fixed latency (18 cycles at e32) and within the 30-cycle AXI latency of the load's first read
      - write-after-read on v0 (top-level mutant M81)
@@ -1009,7 +1013,10 @@ The measurement tests set the AXI model to a fixed 30-cycle latency without
 backpressure, the TLB model to 2 cycles, and the core model to issue every
 cycle with up to 32 unreported instructions. Besides the ports, they read
 the sequencer's micro-op outputs (``u_vpu.fma_uop_valid``, ``u_vpu.fpu_uop_valid``,
-``u_vpu.int_uop_valid`` and their micro-ops), ``u_vpu.lane_xln_wr_valid``
+``u_vpu.int_uop_valid`` and their micro-ops), the LSU read requests
+(``u_vpu.lsu_rd_valid`` and ``u_vpu.lsu_rd``), the raw lane reads of the LSU
+and the permute unit (``u_vpu.lane_lsu_rd`` and ``u_vpu.lane_xln_rd`` with
+their valid bits), ``u_vpu.lane_xln_wr_valid``
 and the write port of each lane's register file (``wr_en_i`` and
 ``wr_row_i`` of ``u_vpu.g_lane[n].u_lane.u_vrf``). Each prints a
 ``PERF`` line with its figure, its target and ``met``, ``MISS`` or

@@ -996,8 +996,9 @@
   endtask
 
   // Print the chaining figure of the word under watch and fail on a miss. The figure counts from
-  // the writeback grant of the word's first write, after which nothing can change or stop it.
-  function automatic void report_chain(string name);
+  // the writeback grant of the word's first write, after which nothing can change or stop it. A
+  // negative target only reports the figure.
+  function automatic void report_chain(string name, real target = 2.0);
     $display("  word %0d first granted at cycle %0d, written to a bank at %0d, first read by %s micro-op at %0d",
              chain_word, chain_grant_first, chain_write_first, chain_read_port, chain_read_first);
     if (chain_read_first == 0) begin
@@ -1018,7 +1019,7 @@
       mismatch($sformatf("%s: word %0d was read in or before the cycle of its bank write", name,
                          chain_word));
     end
-    report_perf(name, real'(longint'(chain_read_first) - longint'(chain_grant_first)), 2.0,
+    report_perf(name, real'(longint'(chain_read_first) - longint'(chain_grant_first)), target,
                 "cycles", 1'b0);
   endfunction
 
@@ -1035,7 +1036,7 @@
 
   // Run one producer and its consumer, watching the first word the consumer reads
   task automatic run_chain_path(string name, tb_insn_t producer, tb_insn_t consumer,
-                                int consumer_lmul_log2, int unsigned word);
+                                int consumer_lmul_log2, int unsigned word, real target = 2.0);
     tb_program_t stream;
     $display("  %s: %s, then %s at LMUL %0d, first reading word %0d", name, producer.text,
              consumer.text, 1 << consumer_lmul_log2, word);
@@ -1051,7 +1052,7 @@
     add_dump(stream);
     run_program(stream);
     probe_enable = 1'b0;
-    report_chain(name);
+    report_chain(name, target);
   endtask
 
   // Bring v0, v8, v16 and v24 to the e32 layout, so that no reshuffle writes a watched word
@@ -1089,6 +1090,170 @@
     chain_warm_up();
     run_chain_path("chain_permute_to_int", v_op("vslidedown.vi", 8, 16, 1),
                    v_op("vadd.vv", 0, 8, 16), 3, 16);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Chaining hazards at the write report boundary
+  // ---------------------------------------------------------------------------
+
+  localparam longint unsigned HazardStoreBase = DataBase + 8 * 4096;
+
+  // Run a stream in which the watched word has two writers before its first reader. Every lane
+  // must have written the word twice before the reader leaves, so a younger writer that passed
+  // the older one or a reader that left after one write both fail here and in the dump.
+  task automatic run_double_write(string name, tb_program_t stream, int unsigned word,
+                                  string reader_port);
+    $display("  %s: two writers of word %0d, then %s micro-op reading it", name, word,
+             reader_port);
+    clear_probes();
+    chain_word = word;
+    probe_enable = 1'b1;
+    add_dump(stream);
+    run_program(stream);
+    probe_enable = 1'b0;
+    $display("  word %0d first granted at cycle %0d, last written at %0d, first read by %s micro-op at %0d",
+             word, chain_grant_first, chain_write_last, chain_read_port, chain_read_first);
+
+    // Check the reader against both writes
+    if (chain_read_port != reader_port) begin
+      mismatch($sformatf("%s: word %0d first read by %s micro-op, expected %s", name, word,
+                         chain_read_port == "" ? "no" : chain_read_port, reader_port));
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (chain_grants[lane] != 2 || chain_writes[lane] != 2) begin
+        mismatch($sformatf("%s: lane %0d granted word %0d %0d times and wrote it %0d times before its first reader",
+                           name, lane, word, chain_grants[lane], chain_writes[lane]));
+      end
+    end
+    if (chain_read_first != 0 && chain_read_first <= chain_write_last) begin
+      mismatch($sformatf("%s: word %0d read at cycle %0d, not after its last write at %0d", name,
+                         word, chain_read_first, chain_write_last));
+    end
+  endtask
+
+  // Dependent chains at LMUL 1 and a short vl, FMA to FP add to integer to store, each chain's
+  // integer result feeding the next chain's FMA
+  task automatic run_short_chains(int unsigned count);
+    tb_program_t stream;
+    int unsigned lengths[$];
+    int unsigned source;
+    string shown;
+
+    // Draw vl 8 first, for the watched chain, then 1 to 7 in random order, then at random
+    lengths.push_back(8);
+    for (int length = 1; length < 8; length++) begin
+      lengths.insert(1 + gen.rnd(lengths.size()), length);
+    end
+    while (lengths.size() < count) lengths.push_back(1 + gen.rnd(8));
+
+    // Build the chains on v1 to v6, v9 to v14 and v17 to v22 in turn
+    source = 24;
+    foreach (lengths[i]) begin
+      int unsigned first;
+      first = 1 + 8 * (i % 3);
+      stream.push_back(gen.set_vtype(lengths[i], 32, 0));
+      stream.push_back(v_op("vfmul.vv", first, source, first + 1));
+      stream.push_back(v_op("vfadd.vv", first + 2, first, first + 3));
+      stream.push_back(v_op("vadd.vv", first + 4, first + 2, first + 5));
+      stream.push_back(vse(32, first + 4, HazardStoreBase + 4096 + i * 64));
+      source = first + 4;
+    end
+    shown = "";
+    foreach (lengths[i]) shown = {shown, $sformatf(" %0d", lengths[i])};
+    $display("  %0d chains of vfmul.vv, vfadd.vv, vadd.vv and vse32.v at e32 LMUL 1, vl%s",
+             lengths.size(), shown);
+
+    // Watch v1 word 0, which the first chain's FP add reads
+    clear_probes();
+    chain_word = 2;
+    probe_enable = 1'b1;
+    add_dump(stream);
+    run_program(stream);
+    probe_enable = 1'b0;
+    report_chain("chain_hazards_short_fma_to_fpu", -1.0);
+  endtask
+
+  task automatic test_chain_hazards();
+    tb_program_t stream;
+    chain_warm_up();
+
+    // Store chained on an FMA producer
+    chain_watch_store = 1'b1;
+    run_chain_path("chain_hazards_fma_to_store", v_op("vfmul.vv", 8, 16, 24),
+                   vse(32, 8, HazardStoreBase), 3, 16, -1.0);
+    chain_watch_store = 1'b0;
+    $display("  the LSU read word 16 from the lanes at cycle %0d", chain_store_lane_read);
+    if (chain_read_port != "an LSU store-data") begin
+      mismatch($sformatf("store chain: word 16 first read by %s micro-op", chain_read_port));
+    end
+    if (chain_store_lane_read == 0) mismatch("store chain: the LSU never read word 16");
+    else if (chain_store_lane_read <= chain_write_first) begin
+      mismatch($sformatf("store chain: lane read of word 16 at cycle %0d, bank write at %0d",
+                         chain_store_lane_read, chain_write_first));
+    end
+
+    // Younger writers from faster paths behind an FMA write
+    stream.delete();
+    stream.push_back(gen.set_vtype(128, 32, 3));
+    stream.push_back(v_op("vfmul.vv", 8, 16, 24));
+    stream.push_back(v_op("vadd.vv", 8, 16, 24));
+    stream.push_back(v_op("vfadd.vv", 0, 8, 16));
+    run_double_write("chain_hazards_waw_int", stream, 16, "an FPU");
+
+    stream.delete();
+    stream.push_back(gen.set_vtype(128, 32, 3));
+    stream.push_back(v_op("vfmul.vv", 8, 16, 24));
+    stream.push_back(v_op("vfadd.vv", 8, 24, 16));
+    stream.push_back(v_op("vadd.vv", 0, 8, 16));
+    run_double_write("chain_hazards_waw_fpu", stream, 16, "an INT");
+
+    // Hold the FMA back behind a divide, so the load's data for v8 is in the LSU long before
+    // the FMA writes v8
+    stream.delete();
+    stream.push_back(gen.set_vtype(128, 32, 3));
+    stream.push_back(v_op("vfdiv.vv", 16, 16, 24));
+    stream.push_back(v_op("vfmul.vv", 8, 16, 24));
+    stream.push_back(vle(32, 8, DataBase + 512));
+    stream.push_back(v_op("vfadd.vv", 0, 8, 24));
+    run_double_write("chain_hazards_waw_load", stream, 16, "an FPU");
+
+    stream.delete();
+    stream.push_back(gen.set_vtype(128, 32, 3));
+    stream.push_back(v_op("vfmul.vv", 8, 16, 24));
+    stream.push_back(v_op("vadd.vv", 8, 24, 16));
+    stream.push_back(vse(32, 8, HazardStoreBase + 1024));
+    chain_watch_store = 1'b1;
+    run_double_write("chain_hazards_waw_store", stream, 16, "an LSU store-data");
+    chain_watch_store = 1'b0;
+
+    // Younger writers behind FMA and store readers
+    $display("  chain_hazards_war: vfmul.vv and vse32.v read v8, each followed by a writer of v8");
+    stream.delete();
+    stream.push_back(gen.set_vtype(128, 32, 3));
+    stream.push_back(v_op("vfmul.vv", 0, 8, 16));
+    stream.push_back(v_op("vadd.vv", 8, 16, 24));
+    stream.push_back(vse(32, 8, HazardStoreBase + 1536));
+    stream.push_back(v_op("vxor.vv", 8, 24, 0));
+    add_dump(stream);
+    run_program(stream);
+
+    // Cross-lane readers chained on an FMA producer
+    chain_watch_cross = 1'b1;
+    run_chain_path("chain_hazards_fma_to_slide", v_op("vfmul.vv", 8, 16, 24),
+                   v_op("vslidedown.vi", 0, 8, 3), 3, 16, -1.0);
+
+    // Keep the gather indices below VLMAX, so that every element of v15 is read
+    stream.delete();
+    stream.push_back(gen.set_vtype(16, 32, 0));
+    stream.push_back(v_op("vand.vi", 24, 24, 15));
+    add_dump(stream);
+    run_program(stream);
+    run_chain_path("chain_hazards_fma_to_gather", v_op("vfmul.vv", 8, 16, 24),
+                   v_op("vrgather.vv", 0, 15, 24), 0, 31, -1.0);
+    chain_watch_cross = 1'b0;
+
+    // Short chains back to back
+    run_short_chains(16);
   endtask
 
   task automatic test_perf_copy();
@@ -1336,6 +1501,7 @@
       "perf_chain": test_perf_chain();
       "chain_paths": test_chain_paths();
       "chain_permute": test_chain_permute();
+      "chain_hazards": test_chain_hazards();
       "perf_copy": test_perf_copy();
       "spike_saxpy": test_spike_replay("saxpy");
       "spike_intmask": test_spike_replay("intmask");

@@ -571,7 +571,11 @@ module tb_top;
   longint unsigned chain_grant_first = 0;
   longint unsigned chain_write_first = 0;
   longint unsigned chain_read_first = 0;
+  longint unsigned chain_write_last = 0;
   string chain_read_port = "";
+  bit chain_watch_store = 1'b0;
+  bit chain_watch_cross = 1'b0;
+  longint unsigned chain_store_lane_read = 0;
   int unsigned chain_grants[NUM_LANES];
   int unsigned chain_writes[NUM_LANES];
   logic [NUM_LANES-1:0] chain_grant;
@@ -603,7 +607,9 @@ module tb_top;
     chain_grant_first = 0;
     chain_write_first = 0;
     chain_read_first = 0;
+    chain_write_last = 0;
     chain_read_port = "";
+    chain_store_lane_read = 0;
     foreach (chain_grants[lane]) chain_grants[lane] = 0;
     foreach (chain_writes[lane]) chain_writes[lane] = 0;
     ar_first = 0;
@@ -632,12 +638,30 @@ module tb_top;
           if (chain_bank_write[lane]) begin
             chain_writes[lane]++;
             if (chain_write_first == 0) chain_write_first = cycle;
+            chain_write_last = cycle;
           end
         end
         if (u_vpu.fma_uop_valid && uop_reads(u_vpu.fma_uop, chain_word)) chain_read_port = "an FMA";
         if (u_vpu.fpu_uop_valid && uop_reads(u_vpu.fpu_uop, chain_word)) chain_read_port = "an FPU";
         if (u_vpu.int_uop_valid && uop_reads(u_vpu.int_uop, chain_word)) chain_read_port = "an INT";
+
+        // Store data requests and cross-lane bank reads count only where a test asks for them,
+        // because the register dump of every test reads each word through the LSU
+        if (chain_watch_store && u_vpu.lsu_rd_valid && u_vpu.lsu_rd.kind == LSU_RD_DATA
+            && int'(u_vpu.lsu_rd.word) == chain_word) begin
+          chain_read_port = "an LSU store-data";
+        end
+        if (chain_watch_cross && u_vpu.lane_xln_rd_valid
+            && int'(u_vpu.lane_xln_rd.word) == chain_word) begin
+          chain_read_port = "a permute lane-read";
+        end
         if (chain_read_port != "") chain_read_first = cycle;
+      end
+
+      // Note the lane read that follows the LSU request
+      if (chain_watch_store && chain_store_lane_read == 0 && u_vpu.lane_lsu_rd_valid
+          && int'(u_vpu.lane_lsu_rd.word) == chain_word) begin
+        chain_store_lane_read = cycle;
       end
 
       if (axi_req.ar_valid && axi_resp.ar_ready && ar_first == 0) ar_first = cycle;
