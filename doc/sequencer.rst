@@ -749,17 +749,17 @@ The top-level perf tests of ``make test-top`` measure the figures below.
        first dependent micro-op
      - 2 cycles
      - at most 2 cycles
-   * - ``perf_sgemm`` (4,096 FMA micro-ops in 4,512 cycles)
-     - 90.8%
+   * - ``perf_sgemm`` (4,096 FMA micro-ops in 4,449 cycles)
+     - 92.1%
      - at least 90%
    * - ``perf_sgemm_wide`` (``vfwmacc.vf``)
      - 96.1%
      - at least 85%
    * - ``perf_sgemm_single`` (one B register)
-     - 56.6%
+     - 58.7%
      - none
    * - ``perf_fmacc_vv`` at e16, e32 and e64
-     - 100% at each SEW
+     - 99.6% at each SEW
      - at least 90%
    * - ``perf_copy``
      - 80.9% of 32 bytes per cycle

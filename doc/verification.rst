@@ -659,7 +659,7 @@ legality rule.
    * - ``fast_slot_reuse``
      - Eight rounds at e32 m8 of ``vfdiv.vv``, a ``vfadd.vv`` on its result, three ``vle32.v`` (two of them unaligned) whose lane writes wait for the divide chain, a ``vse32.v`` of the sum, ``vlse32.v`` and a read back of the stored bytes, with the AXI model answering every read in one cycle. The test counts read slots taken again in the cycle after their release and sent within three cycles of it, and fails if there are none
      - a read slot recycled while the buffer entry of its last group is read, at the shortest memory latency
-     - run, seed 351: 1,174 slots taken again in the cycle after their release, 2 of them sent within three cycles
+     - run, seed 351: 1,174 slots taken again in the cycle after their release, 1 of them sent within three cycles
    * - ``masked_fault_inactive``
      - Masked ``vle32.v`` and ``vse32.v`` of 32 elements across a page boundary, with every element on the faulting page masked off: twice with the masked-off elements first and active ones on the next page, twice with the active elements first and none after the boundary. None may trap (vector extension 1.0, section 7.4), and the test fails on any trap
      - masked-off elements on a faulting page, with and without an active element after them
@@ -1227,7 +1227,7 @@ the log of your own run for the current state.
      - Target
      - Verdict
    * - SGEMM ``vfmacc.vf`` FMA busy
-     - 90.8%
+     - 92.1%
      - at least 90%
      - met
    * - SGEMM ``vfwmacc.vf`` FMA busy
@@ -1239,7 +1239,7 @@ the log of your own run for the current state.
      - at least 85%
      - met
    * - SGEMM single B register FMA busy
-     - 56.6%
+     - 58.7%
      - none
      - reported
    * - LMUL=8 ``vfmul.vv`` to ``vfadd.vv`` chaining (``perf_chain``)
@@ -1259,11 +1259,11 @@ the log of your own run for the current state.
      - at least 80%
      - met
    * - LMUL=8 ``vfmacc.vv`` FMA micro-ops per cycle (DR-12)
-     - 56.6%
+     - 56.5%
      - none
      - reported
    * - LMUL=8 ``vfmacc.vv`` with two accumulators, FMA busy at e16, e32 and e64 (``perf_fmacc_vv``)
-     - 100% at each SEW
+     - 99.6% at each SEW
      - at least 90%
      - met
    * - v0 writer after a masked ``vdiv.vv`` at e32 (``v0_war_turnaround``)

@@ -251,22 +251,22 @@ cycles and the core model keeping up to 32 instructions unreported.
 
 | Figure | Measured | Target | Met |
 |---|---|---|---|
-| SGEMM `vle32` plus eight `vfmacc.vf` (e32, LMUL 1, B alternating between two registers), FMA busy over 256 iterations (`perf_sgemm`) | 90.8% | at least 90% | yes |
+| SGEMM `vle32` plus eight `vfmacc.vf` (e32, LMUL 1, B alternating between two registers), FMA busy over 256 iterations (`perf_sgemm`) | 92.1% | at least 90% | yes |
 | The same loop with `vfwmacc.vf`, FP16 to FP32 (`perf_sgemm_wide`) | 96.1% | at least 85% | yes |
 | The same loop with `vle16` and `vfwmaccbf16.vf`, BF16 to FP32 (`perf_sgemm_bf16`) | 96.1% | at least 85% | yes |
-| Single-register SGEMM form, FMA busy | 56.6% | none | reported |
+| Single-register SGEMM form, FMA busy | 58.7% | none | reported |
 | LMUL=8 `vfadd.vv` after `vfmul.vv`, first EG after the producer's first writeback grant (`perf_chain`) | 2 cycles | at most 2 | yes |
 | Same from each lane write source: FMA, FP add, load and integer (`chain_paths`) | 2 cycles each | at most 2 | yes |
 | Same from a permute unit write, `vslidedown.vi` then `vadd.vv` (`chain_permute`) | 19 cycles | at most 2 | no |
 | LMUL=8 `vle32`/`vse32` copy (`perf_copy`) | 80.9% of 32 bytes per cycle | at least 80% | yes |
 | Same copy in the LSU testbench (`test-lsu`) | 91.6% of 32 bytes per cycle | at least 80% | yes |
-| LMUL=8 `vfmacc.vv` with two accumulators, FMA busy at e16, e32 and e64 (`perf_fmacc_vv`) | 100% at each SEW | at least 90% | yes |
+| LMUL=8 `vfmacc.vv` with two accumulators, FMA busy at e16, e32 and e64 (`perf_fmacc_vv`) | 99.6% at each SEW | at least 90% | yes |
 | Strided and indexed loads at e32, elements per cycle (`perf_strided_load`, `perf_indexed_load`) | 0.918 | about 1 (test threshold 0.85) | yes |
 | Strided and indexed stores at e32, elements per cycle (`perf_strided_store`, `perf_indexed_store`) | 0.463 | about 0.5 (test threshold 0.45) | yes |
 | LMUL=8 `vaesem.vs`, destination EGs per cycle from the first to the last EG write, in the crypto unit testbench (`test-crypto_unit`) | 16 EGs in 16 cycles, 100% | at least 90% | yes |
 | Same at the top level (`perf_crypto_aesem`) | 16 EGs in 16 cycles, 100% | at least 90% | yes |
 | AES-128 counter mode, LMUL 8 (`perf_crypto_aes_ctr`) | 11.1 cycles per block | none | reported |
-| SHA-256 (`perf_crypto_sha256`) | 1,083.6 cycles per 64-byte block | none | reported |
+| SHA-256 (`perf_crypto_sha256`) | 1,076.2 cycles per 64-byte block | none | reported |
 | GHASH (`perf_crypto_ghash`) | 11.7 cycles per block | none | reported |
 
 ### Synthesis and timing
@@ -524,7 +524,7 @@ Conservative rules:
 - A source needed in a second layout is copied into hidden scratch
   registers through the permute unit, and the cross-lane stream sends one
   instruction at a time, so reshuffles run about 16 cycles apart.
-  `dr12_lmul8_banks` reads 56.6% because its window contains the
+  `dr12_lmul8_banks` reads 56.5% because its window contains the
   reshuffles of its operands. Sixteen scratch registers and two accumulator
   registers make each lane's register file 56% larger than the
   architectural one (doc/lane.rst).
@@ -537,11 +537,11 @@ Verification limits:
   AXI reads, or instructions issued in the flush window, and it checks the
   first invariant only, not the interface's stronger rule that a write waits
   for every older report.
-- `fast_slot_reuse` meets its pass condition, but only 2 of its 1,174
+- `fast_slot_reuse` meets its pass condition, but only 1 of its 1,174
   recycled read slots send their read within three cycles of the release,
   so a later timing change could leave the tightest case unreached.
 - The copy target is met with little margin (80.9% against 80%), and so is
-  SGEMM `vfmacc.vf` (90.8% against 90%).
+  SGEMM `vfmacc.vf` (92.1% against 90%).
 - The top-level testbench switches assertions off for the first three
   clock edges, because a simulation that starts with random flop state and
   reset already low sees the async reset only at its first edge.
