@@ -550,9 +550,11 @@ the writes of the three lane streams and of loads.
 Each query's hits are ORed over the entries of each clear port twice, once
 with the write spans as they are held and once with the span that the port's
 clear of the cycle leaves, and the port's clear valid bit picks one. The
-clear's iid, low bound and last bit come from the stream's registered ring,
-and the entry's port from its registered unit (``write_port``), so the lane
-reports drive only that select and the OR of the four ports. The
+clear's iid, low bound and last bit come from registered state, in a lane
+stream from a register that holds a copy of its oldest write record and in
+the memory stream from its grant FIFO, and the entry's port comes from its
+registered unit (``write_port``). The lane reports therefore drive only that
+select and the OR of the four ports. The
 scoreboard also moves the span at the end of the cycle. Read clears act from
 the next cycle, so a younger writer leaves two cycles after the read report
 arrives, and so would a write clear from another stream, which the streams
@@ -573,7 +575,8 @@ The issue path starts at flops on every input:
 
 #. the query words of the stream head, the registered spans, the window's
    ``start``, the drop of each entry (``drop``, from the entry state and
-   the finish flags) and the lanes' report slices,
+   the finish flags), the oldest write record of each stream and the lanes'
+   report slices,
 #. one overlap compare per span and one age compare per entry, and for the
    write span a second compare with the bound that this cycle's clear
    leaves, ORed over the entries of each port with and without that clear,

@@ -173,15 +173,20 @@ module spw_scoreboard
     return word_le(lo_a, hi_b) && word_le(lo_b, hi_a);
   endfunction
 
-  // Hit on an older write span, by a read, the v0 read or a write of the query
-  function automatic logic write_span_hit(input query_t query, input logic valid,
-                                          input logic [WordW-1:0] lo, input logic [WordW-1:0] hi);
-    logic hit;
-    hit = query.read_valid[0] && overlap(query.read_lo[0], query.read_hi[0], lo, hi);
-    hit |= query.read_valid[1] && overlap(query.read_lo[1], query.read_hi[1], lo, hi);
-    hit |= query.v0 && word_le(lo, V0Last);
-    hit |= query.write_valid && overlap(query.write_lo, query.write_hi, lo, hi);
-    return valid && hit;
+  // Compare a write span's low bound with the high end of each kind a query asks for, in the
+  // order read A, read B, v0 and write
+  function automatic logic [3:0] low_reaches(input logic [1:0][WordW-1:0] read_hi,
+                                             input logic [WordW-1:0] write_hi,
+                                             input logic [WordW-1:0] lo);
+    return {word_le(lo, write_hi), word_le(lo, V0Last), word_le(lo, read_hi[1]),
+            word_le(lo, read_hi[0])};
+  endfunction
+
+  // Compare a write span's high bound with the low end of each kind, v0 starting at word 0
+  function automatic logic [3:0] high_reaches(input logic [1:0][WordW-1:0] read_lo,
+                                              input logic [WordW-1:0] write_lo,
+                                              input logic [WordW-1:0] hi);
+    return {word_le(write_lo, hi), 1'b1, word_le(read_lo[1], hi), word_le(read_lo[0], hi)};
   endfunction
 
   // Hits on the older read spans A and B and the v0 read, by a write of the query
@@ -201,23 +206,25 @@ module spw_scoreboard
   logic [Entries-1:0][IdW-1:0] age;
   logic [NumClear-1:0][Entries-1:0] on_port;
   logic [Entries-1:0] no_port;
+  logic [Entries-1:0][PortW-1:0] port;
   logic [Entries-1:0] own_clear;
+  logic [Entries-1:0] clear_moves;
   logic [Entries-1:0] write_valid_next;
-  logic [Entries-1:0][WordW-1:0] write_lo_next;
   query_t [NumQuery-1:0] query;
 
-  // Apply this cycle's drops to the held spans, and work out the write span that a clear from the
-  // entry's own port leaves. Only the clear's valid bit is late, and it selects after the OR over
-  // the entries below.
+  // Apply this cycle's drops to the held spans, and work out what a clear from the entry's own
+  // port leaves of its write span. Only the clear's valid bit is late, and it selects after the OR
+  // over the entries below.
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       age[e] = IdW'(e) - start_i;
       span_held[e] = drop_i[e] ? '0 : span_valid_q[e];
       v0_held[e] = v0_q[e] && !drop_i[e];
+      port[e] = write_port_i[e];
       no_port[e] = 1'b1;
       own_clear[e] = 1'b0;
+      clear_moves[e] = 1'b0;
       write_valid_next[e] = span_held[e][SpanWrite];
-      write_lo_next[e] = span_lo_q[e][SpanWrite];
       for (int c = 0; c < NumClear; c++) begin
         on_port[c][e] = (write_port_i[e] == PortW'(c));
         if (on_port[c][e]) begin
@@ -225,11 +232,9 @@ module spw_scoreboard
         end
         if (on_port[c][e] && (write_clear_id_i[c] == IdW'(e))) begin
           own_clear[e] = 1'b1;
+          clear_moves[e] = write_clear_set_i[c];
           if (write_clear_last_i[c]) begin
             write_valid_next[e] = 1'b0;
-          end
-          if (write_clear_set_i[c]) begin
-            write_lo_next[e] = write_clear_lo_i[c];
           end
         end
       end
@@ -258,6 +263,11 @@ module spw_scoreboard
   // kind with its last access before that can happen, and a stale span only blocks more.
   for (genvar q = 0; q < NumQuery; q++) begin : g_query
     logic [IdW-1:0] query_age;
+    logic [NumClear-1:0][3:0] clear_low;
+    logic [Entries-1:0][3:0] held_low;
+    logic [Entries-1:0][3:0] high;
+    logic [Entries-1:0][3:0] next_low;
+    logic [3:0] kinds;
     logic [Entries-1:0] older;
     logic [Entries-1:0] write_hit_held;
     logic [Entries-1:0] write_hit_next;
@@ -267,21 +277,24 @@ module spw_scoreboard
     logic [NumClear-1:0] port_block;
 
     assign query_age = query_id_i[q] - start_i;
+    assign kinds = {query[q].write_valid, query[q].v0, query[q].read_valid};
 
-    // Compare with the write span as the clear leaves it, apart to stay within the unroll limit
-    // of the synthesis front end
+    // Compare the low bound that each port's clear sets once per port, because it is the same
+    // for every entry of the port
     always_comb begin
-      for (int e = 0; e < Entries; e++) begin
-        write_hit_next[e] = write_span_hit(query[q], write_valid_next[e], write_lo_next[e],
-                                           span_hi_q[e][SpanWrite]);
+      for (int c = 0; c < NumClear; c++) begin
+        clear_low[c] = low_reaches(query[q].read_hi, query[q].write_hi, write_clear_lo_i[c]);
       end
     end
 
     always_comb begin
       for (int e = 0; e < Entries; e++) begin
         older[e] = age_lt(age[e], query_age);
-        write_hit_held[e] = write_span_hit(query[q], span_held[e][SpanWrite],
-                                           span_lo_q[e][SpanWrite], span_hi_q[e][SpanWrite]);
+        held_low[e] = low_reaches(query[q].read_hi, query[q].write_hi, span_lo_q[e][SpanWrite]);
+        high[e] = high_reaches(query[q].read_lo, query[q].write_lo, span_hi_q[e][SpanWrite]);
+        next_low[e] = clear_moves[e] ? clear_low[port[e]] : held_low[e];
+        write_hit_held[e] = span_held[e][SpanWrite] && |(kinds & held_low[e] & high[e]);
+        write_hit_next[e] = write_valid_next[e] && |(kinds & next_low[e] & high[e]);
         read_hit[e] = |read_span_hits(
           query[q].write_valid,
           query[q].write_lo,
