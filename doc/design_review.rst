@@ -240,8 +240,8 @@ the writeback grant.
    * - V-14
      - Counted from the writeback grant, after which a write can neither change nor be stopped, the dependent micro-op still left the sequencer 3 cycles after the producer's first write on every lane and load write path. The fix of V-12 had moved the bank write one cycle later, so the figure counted from the bank write read 2 while no chain got shorter.
      - major
-     - A write clear from the entry's own stream acts on the scoreboard queries in its own cycle, through a select between the compares with the write span before and after the clear, so the dependent micro-op leaves 2 cycles after the grant. The tests count from the writeback grant and read 3 on the tree before the fix. The scoreboard proof and its SVA require a block on every write still pending after the cycle's write clears.
-     - ``test-top`` (``perf_chain``, ``chain_paths``), ``test-sequencer`` (``chaining``, ``dr03_word_offset``), ``make formal`` (``scoreboard``)
+     - A write clear from the entry's own stream acts on the scoreboard queries in its own cycle. Each query's hits are ORed per clear port with the write spans before and after the port's clear, and the clear's valid bit picks one, so the dependent micro-op leaves 2 cycles after the grant. Each lane stream keeps its oldest write record in a register of its own to keep the ring's multiplexer off that path. The tests count from the writeback grant and read 3 on the tree before the fix. The scoreboard proof and its SVA require a block on every write still pending after the cycle's write clears.
+     - ``test-top`` (``perf_chain``, ``chain_paths``, ``chain_hazards``), ``test-sequencer`` (``chaining``, ``dr03_word_offset``), ``make formal`` (``scoreboard``)
 
 Documents against the release RTL
 ---------------------------------
