@@ -323,6 +323,7 @@ The unit figures come from ``make synth-unit-<unit>`` for each unit of
 ``make synth-stitch`` with those netlists. Every unit was synthesized from
 the current tree, with the Zvbb and Zvbc datapath in each lane's integer
 unit, the bank writes one cycle after the writeback grant in each lane, the
+write clears that act on the scoreboard's queries in their own cycle, the
 crypto unit inside the permute unit and the OP-VE decode in dispatch, and
 with the port delays that carry 30 ps of skew between units (Constraints).
 The figures are taken after synthesis, without wire parasitics, and cover
@@ -349,33 +350,33 @@ unit timed alone with the port budgets of the SDC.
      - +504.4
      - +707.8
    * - ``spw_sequencer``
-     - 163,128
-     - 19,301
-     - +358.7
-     - +636.5
+     - 175,415
+     - 20,609
+     - +233.2
+     - +668.5
    * - |ind| ``u_scoreboard`` (``spw_scoreboard``)
-     - 34,962
-     - 4,047
+     - 46,650
+     - 5,291
      -
      -
    * - |ind| three vector streams (``spw_seq_vec_stream``)
-     - 63,088
-     - 7,036
+     - 63,516
+     - 7,083
      -
      -
    * - |ind| ``u_mem`` (``spw_seq_mem_stream``)
-     - 14,094
-     - 1,517
+     - 14,100
+     - 1,512
      -
      -
    * - |ind| ``u_xlane`` (``spw_seq_xlane_stream``)
-     - 16,966
+     - 16,912
      - 1,504
      -
      -
    * - |ind| remainder
-     - 34,018
-     - 5,197
+     - 34,237
+     - 5,219
      -
      -
    * - ``spw_lane`` (each of four)
@@ -479,8 +480,8 @@ unit timed alone with the port budgets of the SDC.
      -
      -
    * - ``spw_vpu`` (four lanes, every unit and 14 cells of its own)
-     - 2,238,483
-     - 278,112
+     - 2,250,770
+     - 279,420
      - +269.2 stitched
      - +878.8 stitched
 
@@ -489,21 +490,27 @@ unit timed alone with the port budgets of the SDC.
 The stitched design has +269.2 ps of WC setup slack and +878.8 ps at BC,
 with no negative slack at either corner. Every setup path is in the one path
 group ``clk``. No endpoint has less than the 250 ps of WC slack that the design
-aims for before placement, so no endpoint is listed under it. The 200 worst
-WC endpoints of the report (+269.2 to +330.4 ps) all start at
+aims for before placement, so no endpoint is listed under it. Of the 200
+worst WC endpoints of the report (+269.2 to +330.3 ps), 199 start at
 ``u_lsu/u_store/rec_send_q``, and they end in the store unit's ``bursts_q``
 (from +269.2 ps, 44 cells deep), ``aw_o`` (from +298.6 ps),
 ``u_elem.open_q``, ``wslot_ppn_q``, ``beat_q`` and ``w_o`` (from +327.2 ps).
+The other is a micro-op query register of a lane stream in the sequencer,
+reached from dispatch's report queue (+324.3 ps).
 The worst BC path is ``drain_req_i`` to ``drain_ack_o`` through the trap
 controller.
 
 Alone, the LSU's worst endpoint is ``ldw_i`` into ``u_load/w1_empty_q`` at
 +250.3 ps, 0.3 ps above the aim, because the port budget stands for the
 sequencer's logic. In the stitched design that endpoint is not among the 200
-worst, which reach +330.4 ps. The sequencer alone is worst from
-``discard_i`` to ``insn_ready_o`` (+358.7 ps) and dispatch from
-``issue_valid_i`` to ``stores_in_dispatch_o`` (+504.4 ps), both paths
-between two port budgets.
+worst, which reach +330.3 ps. The sequencer alone is worst from
+``lane_report_i`` through a write clear of the same cycle into the memory
+stream's issue flags (``read_issue_fin_q``, +233.2 ps), below the aim
+because the input's port budget stands for the lane's report register. In
+the stitched design the sequencer's worst endpoint is a micro-op query
+register of a lane stream at +324.3 ps, and no path from a lane report is
+among the 200 worst. Dispatch alone is worst from ``issue_valid_i`` to
+``stores_in_dispatch_o`` (+504.4 ps), a path between two port budgets.
 
 Reset release
 ~~~~~~~~~~~~~
@@ -1151,9 +1158,9 @@ Sequencer size
 
 The architecture gives ``spw_sequencer`` a budget of 120,000 ASAP7 cells with
 reduction folds and segment expansion. ``make synth-unit-spw_sequencer``
-gives 163,128 cells, so the sequencer misses its budget. The three vector
-streams (63,088 cells) are its largest part, ahead of the scoreboard
-(34,962 cells),
+gives 175,415 cells, so the sequencer misses its budget. The three vector
+streams (63,516 cells) are its largest part, ahead of the scoreboard
+(46,650 cells),
 as the table under Full design shows. You can see where
 the cells go with::
 
@@ -1163,7 +1170,10 @@ The scoreboard keeps a write span, two read spans and a v0 bit per entry,
 46 flops. A report only moves the low bound of one span, and a query
 compares the few words of its micro-op with the spans of the 32 entries.
 Most of the scoreboard is these 7-bit comparisons, each built as a chain of
-one XOR and one multiplexer per bit.
+one XOR and one multiplexer per bit. Each query also compares its words with
+the low bound that each port's write clear sets, once per port, so that the
+clear can act in its own cycle (sequencer document, Chaining and timing).
+The scoreboard grew by 11,688 cells with it.
 
 Gate-level simulation
 ---------------------

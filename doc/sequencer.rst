@@ -797,5 +797,4 @@ Limitations
 * Each entry has two read spans. A cross-lane instruction that reads ``vd``
   relies on its write span for those words.
 * The unit is above its budget of ASAP7 cells. The figures are in the
-  physical design document, sections Sequencer size and Sequencer chaining
-  path.
+  physical design document, section Sequencer size.

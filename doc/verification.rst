@@ -1879,7 +1879,7 @@ netlists from X in Icarus, like the other units of ``make netlist-reset``
      - First operations
      - Result
    * - ``netlist-reset-sequencer``
-     - 1,733 of 1,733 (13,113 flops without reset, all X)
+     - 1,733 of 1,733 (13,113 of the 13,128 flops without reset X)
      - ``vadd.vv`` at e32 with ``vl`` 4, which must send one integer micro-op
        with its iid and complete once every lane reports its read and write
      - Known failure, see below
@@ -1904,8 +1904,8 @@ of its fields, and the fields have no reset. In the netlist the fields reach
 the fields are X. The run counts 427 failures over 217 cycles, one for each
 X output in each cycle and one for each wrong result. The target is listed in
 ``dv/tests/cases/known_failures.txt``, so ``make netlist-reset`` prints it as
-a known failure. Its compile took 27 s and 1.7 GB, and its run 20 s and
-0.6 GB.
+a known failure. Its compile took 22 s and 1.8 GB, and its run 14 s and
+0.7 GB.
 
 To check that the first of these X values is only pessimism of the
 simulation, run::

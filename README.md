@@ -285,12 +285,12 @@ OP-VE decode in dispatch.
 | Block | Cells | WC setup slack | BC setup slack |
 |---|---|---|---|
 | `spw_dispatch` | 52,425 | +504.4 ps | +707.8 ps |
-| `spw_sequencer` | 163,128 | +358.7 ps | +636.5 ps |
+| `spw_sequencer` | 175,415 | +233.2 ps | +668.5 ps |
 | `spw_lane` (each of four, with every lane unit) | 380,840 | +699.3 ps | +1604.0 ps |
 | `spw_lsu` | 284,774 | +250.3 ps | +735.0 ps |
 | `spw_trap_ctrl` | 681 | +866.6 ps | +878.8 ps |
 | `spw_permute_unit` with `spw_reduce_unit` and `spw_crypto_unit` | 214,101 | +571.2 ps | +1342.0 ps |
-| `spw_vpu`, stitched | 2,238,483 | +269.2 ps | +878.8 ps |
+| `spw_vpu`, stitched | 2,250,770 | +269.2 ps | +878.8 ps |
 
 Every setup endpoint of the stitched design has at least the 250 ps of WC
 slack that the design aims for before placement. The worst paths start at
@@ -414,7 +414,7 @@ Missed budgets and targets:
   PDK's register-file macros behind a RAM wrapper, which the architecture
   does not plan, would shrink them (doc/physical.rst, LSU
   size). Two attempts were made, and the miss stands for this release.
-- `spw_sequencer` has 163,128 ASAP7 cells (`make synth-unit-spw_sequencer`)
+- `spw_sequencer` has 175,415 ASAP7 cells (`make synth-unit-spw_sequencer`)
   against its budget of 120,000 (doc/physical.rst, Sequencer size). The
   three lane streams are its largest part. Two attempts were made, and the
   miss stands.
