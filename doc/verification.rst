@@ -1213,7 +1213,7 @@ Results
 -------
 
 The figures below come from ``make test-top`` on the current tree. That run
-passed 187 of its 188 tests and the BFM self-test. ``chain_permute`` failed,
+passed 188 of its 189 tests and the BFM self-test. ``chain_permute`` failed,
 because it misses the chaining target, and it is in the known-failure list
 (Known issues). Every other measurement meets its target. The test lines and
 the closing count are printed by every run of ``make test-top``, so check

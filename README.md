@@ -199,8 +199,9 @@ Every figure below is of the current tree unless its row says otherwise.
 ### Tests
 
 A clean-clone `.ci/run` with an empty HOME passed on the current tree in
-38.2 minutes on the 8-core development machine, with nothing else running.
-It is over the half hour that CI aims at (below).
+44.1 minutes on the 8-core development machine, with a synthesis run at
+lower priority beside it throughout. It is over the half hour that CI aims
+at (below).
 
 | Target | Result |
 |---|---|
@@ -217,24 +218,24 @@ It is over the half hour that CI aims at (below).
 | `test-ref_fp`, `test-ref_mem` | 432 and 3,367 passed, 0 failed |
 | `test-ref_crypto` | 248 passed, 0 failed |
 | `test-sw` | 11 passed, 0 failed (the estimate sweep and five programs on the reference model and on `tb_top` against Spike, among them `zvk_random` with 643 element-group instructions, doc/software_flow.rst) |
-| `test-top` | 188 passed, 0 failed, 1 known failure (187 of the 188 tests and the BFM self-test passed, and `chain_permute` failed as listed in Known issues) |
+| `test-top` | 189 passed, 0 failed, 1 known failure (188 of the 189 tests and the BFM self-test passed, and `chain_permute` failed as listed in Known issues) |
 | `make formal` | passed (`abc pdr`, unbounded) |
 | `make coverage` | 99.7% of lines, 98.0% of branches, 144 of 144 cover points (doc/coverage.rst) |
 | `make mutants` | `98 killed, 8 proved, 2 waived, 0 open, 0 failed, 12 outside this run` (the 12 are the top-level rows of `make mutants-top`, dv/mutants/README.rst) |
 
 | Step of `.ci/run` | Time |
 |---|---|
-| `make -j8 tb-top`, the coverage build of `tb_top` alone | 1,119 s |
-| `make -j8 lint elab test formal` | 1,155 s |
-| of which the longest top-level test, `stress_drain_elem` seed 321 | 198 s |
-| `make coverage`, taking the data of `make test-top` | 9 s |
-| `make mutants`, beside the other steps at the lowest priority | 2,283 s |
-| Whole `.ci/run`, with the package installation | 2,292 s |
+| `make -j8 tb-top`, the coverage build of `tb_top` alone | 1,628 s |
+| `make -j8 lint elab test formal` | 993 s |
+| of which the longest top-level test, `stress_drain_elem` seed 321 | 158 s |
+| `make coverage`, taking the data of `make test-top` | 8 s |
+| `make mutants`, beside the other steps at the lowest priority | 2,629 s |
+| Whole `.ci/run`, with the package installation | 2,645 s |
 
 The `tb_top` build and `make test` set the length of the run, and `make
 mutants` ends with them. The test step took 491 s in a clean-clone run of
-the tree before the crypto top-level tests were added. Why it took 1,155 s
-here was not examined: its unit tests, its 188 top-level tests on eight
+the tree before the crypto top-level tests were added. Why it took 993 s
+here was not examined: its unit tests, its 189 top-level tests on eight
 jobs and `make mutants` at the lowest priority share the eight cores.
 
 Outside CI, `make soak SOAK_BASE=8000 SOAK_COUNT=20 SOAK_STRESS_COUNT=3`
@@ -548,9 +549,11 @@ Verification limits:
 - The reset-from-X run of the reduction unit covers reductions with `vl` of
   zero only, because the testbench does not model the permute unit's
   request and data protocol.
-- The clean-clone `.ci/run` takes 38.2 minutes, over the half hour that CI
-  aims at (Measured results, Tests). The `tb_top` build takes 1,119 s and
-  `make test` 1,155 s, beside `make mutants` (2,283 s).
+- The clean-clone `.ci/run` took 44.1 minutes with a synthesis run beside it,
+  over the half hour that CI aims at (Measured results, Tests). The `tb_top`
+  build took 1,628 s and `make test` 993 s, beside `make mutants` (2,629 s).
+  An earlier run of a tree without `chain_hazards`, with nothing else
+  running, took 38.2 minutes.
 - `make mutants` waits before a run while less than 6 GB of memory are
   available and runs a test again when the out-of-memory killer stops its
   compiler, because a CI rehearsal beside a layout lost three permute
