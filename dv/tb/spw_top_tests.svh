@@ -1092,9 +1092,7 @@
                    v_op("vadd.vv", 0, 8, 16), 3, 16);
   endtask
 
-  // ---------------------------------------------------------------------------
   // Chaining hazards at the write report boundary
-  // ---------------------------------------------------------------------------
 
   localparam longint unsigned HazardStoreBase = DataBase + 8 * 4096;
 
