@@ -1758,22 +1758,22 @@ tests printed the same figures as on the RTL.
    * - ``smoke`` 1
      - ``vsetvli``, unit-stride ``vle32.v`` and ``vse32.v``, ``vadd.vv`` and
        ``vmv.x.s``
-     - 293
+     - 298
      - Passed
    * - ``vsetvl_forms`` 6
      - ``vsetvli``, ``vsetivli`` and ``vsetvl`` over AVL, SEW and LMUL, with
        their scalar results
-     - 1,510
+     - 1,501
      - Passed
    * - ``scalar_moves`` 8
      - Scalar moves at ``vl`` 0, with ``vstart`` past ``vl``, NaN-boxing and
        whole-register moves
-     - 1,291
+     - 1,282
      - Passed
    * - ``mem_traps`` 51
      - Page and access faults at chosen elements and misaligned elements (11
        traps), faulting instructions re-issued from the recorded ``vstart``
-     - 924
+     - 931
      - Passed
    * - ``axi_errors`` 52
      - SLVERR on a load beat and DECERR on a store, the error record, its
@@ -1782,17 +1782,17 @@ tests printed the same figures as on the RTL.
      - Passed
    * - ``drain`` 53
      - A drain request during store traffic and the store count
-     - 951
+     - 969
      - Passed
    * - ``perf_chain`` 94
      - ``vfadd.vv`` chained behind ``vfmul.vv`` at LMUL 8 (2 cycles, as on
        the RTL)
-     - 501
+     - 499
      - Passed
    * - ``perf_fmacc_vv`` 96
      - Dependent ``vfmacc.vv`` at LMUL 8 on two accumulators at e16, e32 and
-       e64 (FMA busy 100% at each, as on the RTL)
-     - 3,021
+       e64 (FMA busy 99.6% at each, as on the RTL)
+     - 3,003
      - Passed
    * - ``perf_strided_load`` 96
      - Strided ``vlse32.v`` loads (91.8% of one element per cycle, as on the
@@ -1802,18 +1802,19 @@ tests printed the same figures as on the RTL.
 
 The same build then ran every other line of the test list except the seven
 ``spike_*`` programs, which need Spike traces, and Spike is not installed on
-the machine that ran them. These 166 runs (141 more tests at their first seed
-and the 25 further seeds of the list) were made with
+the machine that ran them. These 173 runs (147 more tests at their first seed
+and 26 further seeds of the list) were made with
 ``dv/netlist/netlist_top.sh build/netlist/top run-only`` and
-``NETLIST_TOP_TESTS`` set to them, in three parts side by side. All 166
-passed, and no wrapper found a difference. The
-measurement tests among them printed the same figures as in the README's
-Performance table. The longest run was ``random_mem_ext`` seed 232, at 186 s
-with four runs on the machine at once.
+``NETLIST_TOP_TESTS`` set to them, in four parts side by side. 172 passed,
+and ``chain_permute`` failed on its figure of 19 cycles as on the RTL (Known
+issues). No wrapper found a difference. The measurement tests among them
+printed the same figures as in the README's Performance table. The longest
+run was ``stress_drain_elem`` seed 321, at 102 s with four runs on the machine
+at once.
 
-The build took 45 minutes on a shared machine at ``nice 10``. Verilator took
-25 minutes and 5.2 GB at its peak, and the C++ compile 20 minutes at two
-jobs. Each test ran in 3 seconds or less. A build with the dispatch and trap
+The build took 1,450 s with nothing else running. Verilator took 800 s and
+5.5 GB at its peak, and the C++ compile the rest at two jobs. Each of the
+nine tests ran in 1 second or less. A build with the dispatch and trap
 controller netlists alone took 6 minutes and 2.6 GB to verilate.
 
 The LSU netlist was not run in ``tb_top``. Scaled by cells from the two

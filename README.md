@@ -389,9 +389,10 @@ RTL copy whose outputs it must match in every cycle (doc/verification.rst,
 Gate-level simulation). Its nine smoke tests (`vsetvli` forms with scalar
 results, unit-stride and strided loads and stores, translation traps with
 resume from `vstart`, AXI errors, the drain handshake, chained `vfadd.vv`
-and `vfmacc.vv`) passed with no difference, and so did the other 166
-non-Spike lines of the test list on the same build. The build takes 45
-minutes and 5.2 GB. The LSU netlist was not put in `tb_top` (about an hour
+and `vfmacc.vv`) passed with no difference on the current netlists, and so
+did 172 of the other 173 non-Spike lines of the test list on the same build.
+`chain_permute` failed there on its known figure, as on the RTL. The build
+took 24 minutes and 5.5 GB. The LSU netlist was not put in `tb_top` (about an hour
 and 10 GB to verilate, by scaling). `make netlist-top-fault` shows that a
 stuck-at bit in a copy of the dispatch netlist, a deliberate test bug,
 fails the smoke test.
