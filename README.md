@@ -199,9 +199,8 @@ Every figure below is of the current tree unless its row says otherwise.
 ### Tests
 
 A clean-clone `.ci/run` with an empty HOME passed on the current tree in
-44.1 minutes on the 8-core development machine, with a synthesis run at
-lower priority beside it throughout. It is over the half hour that CI aims
-at (below).
+42.2 minutes on the 8-core development machine, with nothing else running.
+It is over the half hour that CI aims at (below).
 
 | Target | Result |
 |---|---|
@@ -225,16 +224,16 @@ at (below).
 
 | Step of `.ci/run` | Time |
 |---|---|
-| `make -j8 tb-top`, the coverage build of `tb_top` alone | 1,628 s |
-| `make -j8 lint elab test formal` | 993 s |
-| of which the longest top-level test, `stress_drain_elem` seed 321 | 158 s |
-| `make coverage`, taking the data of `make test-top` | 8 s |
-| `make mutants`, beside the other steps at the lowest priority | 2,629 s |
-| Whole `.ci/run`, with the package installation | 2,645 s |
+| `make -j8 tb-top`, the coverage build of `tb_top` alone | 1,336 s |
+| `make -j8 lint elab test formal` | 1,175 s |
+| of which the longest top-level test, `stress_drain_elem` seed 321 | 206 s |
+| `make coverage`, taking the data of `make test-top` | 9 s |
+| `make mutants`, beside the other steps at the lowest priority | 2,520 s |
+| Whole `.ci/run`, with the package installation | 2,531 s |
 
 The `tb_top` build and `make test` set the length of the run, and `make
 mutants` ends with them. The test step took 491 s in a clean-clone run of
-the tree before the crypto top-level tests were added. Why it took 993 s
+the tree before the crypto top-level tests were added. Why it took 1,175 s
 here was not examined: its unit tests, its 189 top-level tests on eight
 jobs and `make mutants` at the lowest priority share the eight cores.
 
@@ -550,11 +549,9 @@ Verification limits:
 - The reset-from-X run of the reduction unit covers reductions with `vl` of
   zero only, because the testbench does not model the permute unit's
   request and data protocol.
-- The clean-clone `.ci/run` took 44.1 minutes with a synthesis run beside it,
-  over the half hour that CI aims at (Measured results, Tests). The `tb_top`
-  build took 1,628 s and `make test` 993 s, beside `make mutants` (2,629 s).
-  An earlier run of a tree without `chain_hazards`, with nothing else
-  running, took 38.2 minutes.
+- The clean-clone `.ci/run` takes 42.2 minutes, over the half hour that CI
+  aims at (Measured results, Tests). The `tb_top` build takes 1,336 s and
+  `make test` 1,175 s, beside `make mutants` (2,520 s).
 - `make mutants` waits before a run while less than 6 GB of memory are
   available and runs a test again when the out-of-memory killer stops its
   compiler, because a CI rehearsal beside a layout lost three permute
