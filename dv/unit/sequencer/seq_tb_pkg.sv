@@ -337,7 +337,6 @@ package seq_tb_pkg;
 
     int version[NUM_LANES][TbWords];
     int write_cycle[int];
-    int grant_cycle[int];
     int read_cycle[int];
     lane_item_t read_queue[NUM_LANES][NumPorts][$];
     lane_item_t write_queue[NUM_LANES][NumPorts][$];
@@ -429,7 +428,6 @@ package seq_tb_pkg;
       end
       version[lane][word] = idx;
       write_cycle[idx*TbWords+word] = cyc;
-      grant_cycle[idx*TbWords+word] = cyc - 1;
       if (prog[idx].last_write_cycle < cyc) prog[idx].last_write_cycle = cyc;
     endtask
 
@@ -457,6 +455,11 @@ package seq_tb_pkg;
         read_queue[l][port].push_back(copy);
       end
     endtask
+
+    // Give the cycle of the writeback grant of a word's write, one before its report
+    function int grant_cycle(int key);
+      return write_cycle[key] - 1;
+    endfunction
 
     // Run the lane model for one cycle. A read is reported in the next cycle. A write is reported
     // in the cycle after its writeback grant, which is also the cycle of its bank write.
@@ -972,7 +975,6 @@ package seq_tb_pkg;
       outstanding.delete();
       store_done_queue.delete();
       write_cycle.delete();
-      grant_cycle.delete();
       read_cycle.delete();
       xln_busy = 1'b0;
       xln_active = -1;

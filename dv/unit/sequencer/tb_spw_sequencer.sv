@@ -644,7 +644,7 @@ module tb_spw_sequencer;
     add(lane_op(UNIT_FPU, 2, 3, 0, 8, 8, 128), "vfadd.vv v0,v8,v8 m8");
     $display("RUN  chaining");
     run_program("chaining", ok);
-    latency = model.prog[1].first_issue_cycle - model.grant_cycle[producer*TbWords+16];
+    latency = model.prog[1].first_issue_cycle - model.grant_cycle(producer*TbWords+16);
     $display("  chaining latency: first dependent uop %0d cycles after the producer's writeback grant",
              latency);
     // Fewer than two would issue the consumer before the report of the write reached the sequencer
@@ -785,7 +785,7 @@ module tb_spw_sequencer;
     add(lane_op(UNIT_FPU, 2, 2, 0, 12, 12, 64), "vfadd v0,v12,v12 m4");
     $display("RUN  dr03_word_offset");
     run_program("dr03_word_offset", ok);
-    gap = model.prog[1].first_issue_cycle - model.grant_cycle[24];
+    gap = model.prog[1].first_issue_cycle - model.grant_cycle(24);
     $display("  consumer of word 24 issued %0d cycles after its writeback grant", gap);
     if (gap != 2) begin
       model.fail($sformatf("consumer issued %0d cycles after word 24 was granted", gap));
