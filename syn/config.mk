@@ -64,8 +64,9 @@ ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fcvt_unit spw_fdiv_unit spw_lan
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
-# Repair setup 100 ps above zero, because detailed route took about 100 ps from the estimate
-ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fma_unit spw_fp_add_unit))
+# Repair setup 100 ps above zero, because detailed route took about 100 ps from the estimate. The
+# reduction unit's adder path from its data port ended 7.8 ps short after detailed route with 0 ps.
+ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fma_unit spw_fp_add_unit spw_reduce_unit))
 export SETUP_SLACK_MARGIN = 100
 endif
 
