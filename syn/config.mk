@@ -136,3 +136,9 @@ endif
 ifeq ($(DESIGN_NICKNAME),spw_lane_glue)
 export CORE_UTILIZATION = 15
 endif
+# Give the reset synchronizer a fixed die, because its five cells leave no room for the power straps
+ifeq ($(DESIGN_NICKNAME),spw_reset_sync)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 16.2 16.2
+export CORE_AREA = 2.16 2.16 14.04 14.04
+endif
