@@ -56,6 +56,15 @@ if [ "$stage" = 6_final ]; then
     echo "report: $design has unrouted nets or no count of them" >&2
     exit 1
   fi
+  for check in setup hold; do
+    for corner in WC BC; do
+      slack=$(awk -v check=$check -v corner=$corner '$1 == "worst" && $2 == check && $4 == corner { print $5 }' "$timing")
+      if ! [[ "$slack" =~ ^-?[0-9.]+$ ]]; then
+        echo "report: $design has no worst $check slack at $corner" >&2
+        exit 1
+      fi
+    done
+  done
   if awk '$1 == "worst" && $NF + 0 < 0 { bad = 1 } END { exit !bad }' "$timing"; then
     echo "report: $design has negative slack" >&2
     exit 1

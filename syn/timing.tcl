@@ -11,7 +11,11 @@ load_design $stage.odb $stage.sdc
 if { $placed } {
   estimate_parasitics -placement
 }
-if { $stage eq "6_final" && [file exists $::env(RESULTS_DIR)/6_final.spef] } {
+if { $stage eq "6_final" } {
+  if { ![file exists $::env(RESULTS_DIR)/6_final.spef] } {
+    puts "timing: no extracted parasitics in 6_final.spef"
+    exit 1
+  }
   read_spef $::env(RESULTS_DIR)/6_final.spef
 }
 
