@@ -85,7 +85,6 @@ module spw_scoreboard_formal
   ) u_scoreboard (
     .clk_i (clk_i),
     .rst_ni (rst_ni),
-    .start_i (start),
     .alloc_valid_i (alloc_valid_i),
     .alloc_id_i (alloc_id_i),
     .alloc_span_valid_i (alloc_span_valid_i),

@@ -207,7 +207,7 @@ bind spw_scoreboard spw_scoreboard_sva #(
 ) u_scoreboard_sva (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .start_i(start_i),
+    .start_i(start_q),
     .alloc_valid_i(alloc_valid_i),
     .alloc_id_i(alloc_id_i),
     .alloc_span_valid_i(alloc_span_valid_i),

@@ -19,9 +19,6 @@ module spw_scoreboard
     input logic clk_i,
     input logic rst_ni,
 
-    // Oldest position of the window, from which the entries are allocated in order
-    input logic [IdW-1:0] start_i,
-
     // New entry: its write span, two read spans and the v0 read
     input logic alloc_valid_i,
     input logic [IdW-1:0] alloc_id_i,
@@ -65,6 +62,7 @@ module spw_scoreboard
   localparam int unsigned SpanReadB = 2;
   localparam logic [WordW-1:0] V0Last = WordW'(Cfg.vlen / (Cfg.num_lanes * Cfg.elen) - 1);
 
+  logic [IdW-1:0] start_q;
   logic [Entries-1:0][NumSpans-1:0] span_valid_q;
   logic [Entries-1:0][NumSpans-1:0][WordW-1:0] span_lo_q;
   logic [Entries-1:0][NumSpans-1:0][WordW-1:0] span_hi_q;
@@ -73,30 +71,25 @@ module spw_scoreboard
   logic [Entries-1:0][NumSpans-1:0][WordW-1:0] span_lo_d;
   logic [Entries-1:0] v0_d;
 
-  localparam int unsigned CompareW = (WordW > IdW) ? WordW : IdW;
-
   // Compare from the lowest bit up, so each bit costs one XOR and one multiplexer
-  // Equal values give tie, so one chain serves as less-or-equal and as less-than.
-  function automatic logic chain_below(input logic [CompareW-1:0] a,
-                                       input logic [CompareW-1:0] b, input logic tie);
+  function automatic logic word_le(input logic [WordW-1:0] a, input logic [WordW-1:0] b);
     logic below;
-    below = tie;
-    for (int i = 0; i < CompareW; i++) begin
+    below = 1'b1;
+    for (int i = 0; i < WordW; i++) begin
       below = (a[i] ^ b[i]) ? b[i] : below;
     end
     return below;
   endfunction
 
-  // Zero-extend words and ages to the chain
-  // The extended bits are equal constants, so synthesis drops their stages and the age compare
-  // on the query path stays IdW stages long.
-  function automatic logic word_le(input logic [WordW-1:0] a, input logic [WordW-1:0] b);
-    return chain_below(CompareW'(a), CompareW'(b), 1'b1);
-  endfunction
-
-  function automatic logic age_lt(input logic [IdW-1:0] a, input logic [IdW-1:0] b);
-    return chain_below(CompareW'(a), CompareW'(b), 1'b0);
-  endfunction
+  // Copy the window's oldest position from the allocations. The age compare lies on the path from
+  // the query ports to the block bits, so its start must come from a flop of this block.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= '0;
+    end else if (alloc_valid_i) begin
+      start_q <= alloc_id_i + 1'b1;
+    end
+  end
 
   // Apply this cycle's progress
   always_comb begin
@@ -203,35 +196,28 @@ module spw_scoreboard
 
   logic [Entries-1:0][NumSpans-1:0] span_held;
   logic [Entries-1:0] v0_held;
-  logic [Entries-1:0][IdW-1:0] age;
-  logic [NumClear-1:0][Entries-1:0] on_port;
-  logic [Entries-1:0] no_port;
+  logic [Entries-1:0] from_start;
   logic [Entries-1:0][PortW-1:0] port;
-  logic [Entries-1:0] own_clear;
+  logic [Entries-1:0] clear_acts;
   logic [Entries-1:0] clear_moves;
   logic [Entries-1:0] write_valid_next;
   query_t [NumQuery-1:0] query;
 
   // Apply this cycle's drops to the held spans, and work out what a clear from the entry's own
-  // port leaves of its write span. Only the clear's valid bit is late, and it selects after the OR
-  // over the entries below.
+  // port leaves of its write span. Only the clear's valid bit is late, and it picks one of the two
+  // write hits of the entry just before the OR over the entries below.
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      age[e] = IdW'(e) - start_i;
+      from_start[e] = (IdW'(e) >= start_q);
       span_held[e] = drop_i[e] ? '0 : span_valid_q[e];
       v0_held[e] = v0_q[e] && !drop_i[e];
       port[e] = write_port_i[e];
-      no_port[e] = 1'b1;
-      own_clear[e] = 1'b0;
+      clear_acts[e] = 1'b0;
       clear_moves[e] = 1'b0;
       write_valid_next[e] = span_held[e][SpanWrite];
       for (int c = 0; c < NumClear; c++) begin
-        on_port[c][e] = (write_port_i[e] == PortW'(c));
-        if (on_port[c][e]) begin
-          no_port[e] = 1'b0;
-        end
-        if (on_port[c][e] && (write_clear_id_i[c] == IdW'(e))) begin
-          own_clear[e] = 1'b1;
+        if ((port[e] == PortW'(c)) && (write_clear_id_i[c] == IdW'(e))) begin
+          clear_acts[e] = write_clear_valid_i[c];
           clear_moves[e] = write_clear_set_i[c];
           if (write_clear_last_i[c]) begin
             write_valid_next[e] = 1'b0;
@@ -255,14 +241,14 @@ module spw_scoreboard
   end
 
   // Compare the queries with the registered spans, except that a write clear from the entry's own
-  // port acts on the queries in its own cycle. The entries are ORed per port twice, with the write
-  // span before and after the port's clear, and the port's valid bit picks one, so that a lane's
-  // write report reaches the issue through a multiplexer and an OR of the ports. Write clears from
-  // another port and every read clear act from the next cycle, which only blocks more.
+  // port acts on the queries in its own cycle. Each entry's write span is compared before and after
+  // the port's clear, and the clear's valid bit picks one, so that a lane's write report reaches
+  // the issue through a multiplexer and the OR over the entries. Write clears from another port and
+  // every read clear act from the next cycle, which only blocks more.
   // A span whose low bound passed its high bound is not treated as empty. The streams clear a
   // kind with its last access before that can happen, and a stale span only blocks more.
   for (genvar q = 0; q < NumQuery; q++) begin : g_query
-    logic [IdW-1:0] query_age;
+    logic wrap;
     logic [NumClear-1:0][3:0] clear_low;
     logic [Entries-1:0][3:0] held_low;
     logic [Entries-1:0][3:0] high;
@@ -272,11 +258,10 @@ module spw_scoreboard
     logic [Entries-1:0] write_hit_held;
     logic [Entries-1:0] write_hit_next;
     logic [Entries-1:0] read_hit;
-    logic [Entries-1:0] hit_held;
-    logic [Entries-1:0] hit_next;
-    logic [NumClear-1:0] port_block;
+    logic [Entries-1:0] hit;
 
-    assign query_age = query_id_i[q] - start_i;
+    // Find the older entries from start_q up to the query, going round the window past its end
+    assign wrap = (query_id_i[q] < start_q);
     assign kinds = {query[q].write_valid, query[q].v0, query[q].read_valid};
 
     // Compare the low bound that each port's clear sets once per port, because it is the same
@@ -289,7 +274,8 @@ module spw_scoreboard
 
     always_comb begin
       for (int e = 0; e < Entries; e++) begin
-        older[e] = age_lt(age[e], query_age);
+        older[e] = wrap ? (from_start[e] || (IdW'(e) < query_id_i[q]))
+                        : (from_start[e] && (IdW'(e) < query_id_i[q]));
         held_low[e] = low_reaches(query[q].read_hi, query[q].write_hi, span_lo_q[e][SpanWrite]);
         high[e] = high_reaches(query[q].read_lo, query[q].write_lo, span_hi_q[e][SpanWrite]);
         next_low[e] = clear_moves[e] ? clear_low[port[e]] : held_low[e];
@@ -304,21 +290,12 @@ module spw_scoreboard
           span_hi_q[e][SpanReadB:SpanReadA],
           v0_held[e]
         );
-        hit_held[e] = older[e] && (write_hit_held[e] || read_hit[e]);
-        hit_next[e] = older[e] && ((own_clear[e] ? write_hit_next[e] : write_hit_held[e])
-                                   || read_hit[e]);
+        hit[e] = older[e] && ((clear_acts[e] ? write_hit_next[e] : write_hit_held[e])
+                              || read_hit[e]);
       end
     end
 
-    // Select per port with this cycle's write clears
-    always_comb begin
-      for (int c = 0; c < NumClear; c++) begin
-        port_block[c] = write_clear_valid_i[c] ? |(on_port[c] & hit_next)
-                                               : |(on_port[c] & hit_held);
-      end
-    end
-
-    assign query_block_o[q] = query_valid_i[q] && (|port_block || |(no_port & hit_held));
+    assign query_block_o[q] = query_valid_i[q] && |hit;
   end
 
 `ifndef SYNTHESIS

@@ -15,7 +15,8 @@ module spw_seq_mem_stream
     input iid_mask_t load_read_cand_i,
     input iid_mask_t store_read_cand_i,
     input iid_mask_t load_write_cand_i,
-    input iid_t start_i,
+    input logic alloc_valid_i,
+    input iid_t alloc_iid_i,
     input entry_t [WINDOW_DEPTH-1:0] entry_i,
     input iid_mask_t permit_i,
     input iid_mask_t discard_i,
@@ -63,6 +64,8 @@ module spw_seq_mem_stream
   localparam int unsigned NumHeads = 2;
   localparam int unsigned PendW = 4;
 
+  iid_t start_q;
+
   typedef struct packed {
     iid_t iid;
     logic last;
@@ -96,11 +99,21 @@ module spw_seq_mem_stream
   record_t read_record;
   logic read_retire;
 
+  // Copy the window's oldest position from the allocations. The age compares of the read arbiter
+  // reach the window update ports, so they must start at a flop of this block.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= '0;
+    end else if (alloc_valid_i) begin
+      start_q <= alloc_iid_i + 1'b1;
+    end
+  end
+
   spw_seq_mem_read u_load_read (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .cand_i           (load_read_cand_i),
-      .start_i          (start_i),
+      .start_i          (start_q),
       .entry_i          (entry_i),
       .stop_i           (discard_i),
       .query_o          (query_o[0]),
@@ -119,7 +132,7 @@ module spw_seq_mem_stream
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .cand_i           (store_read_cand_i),
-      .start_i          (start_i),
+      .start_i          (start_q),
       .entry_i          (entry_i),
       .stop_i           (discard_i | store_stop_i),
       .query_o          (query_o[1]),
@@ -146,14 +159,14 @@ module spw_seq_mem_stream
 
   // Hold store reads while an older load still has reads to send. The LSU may keep store data
   // waiting for an older load's indices, and a store read in the port would then block them.
-  assign store_behind_load = older_candidate(load_read_cand_i, store_req.iid, start_i);
+  assign store_behind_load = older_candidate(load_read_cand_i, store_req.iid, start_q);
 
   // Hold a load's index reads while an older store still has reads to send. A refused index
   // read stays in the port, and the LSU gives index buffer room in program order.
-  assign load_behind_store = older_candidate(store_read_cand_i, load_req.iid, start_i);
+  assign load_behind_store = older_candidate(store_read_cand_i, load_req.iid, start_q);
 
   // Give the read port to the older request, keeping a FIFO place for the one in the port
-  assign load_older = (load_req.iid - start_i) < (store_req.iid - start_i);
+  assign load_older = (load_req.iid - start_q) < (store_req.iid - start_q);
   assign read_accept = lsu_rd_valid_o && lsu_rd_ready_i;
   assign read_slot_free = (!lsu_rd_valid_o || lsu_rd_ready_i) && !read_fifo_full
       && (read_fifo_count < ReadCountW'(ReadDepth - 1));
@@ -270,7 +283,7 @@ module spw_seq_mem_stream
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .cand_i      (load_write_cand_i),
-      .start_i     (start_i),
+      .start_i     (start_q),
       .stop_i      (discard_i),
       .busy_valid_i(grant_valid_q),
       .busy_iid_i  (grant_iid_q),

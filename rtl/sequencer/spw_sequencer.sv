@@ -406,7 +406,8 @@ module spw_sequencer
       .load_read_cand_i   (live & unit_load & ~read_issue_fin_q),
       .store_read_cand_i  (live & unit_store & ~read_issue_fin_q),
       .load_write_cand_i  (live & unit_load & ~issue_fin_q),
-      .start_i            (start),
+      .alloc_valid_i      (alloc),
+      .alloc_iid_i        (in_iid),
       .entry_i            (entry_q),
       .permit_i           (permit_i),
       .discard_i          (discard_i),
@@ -524,7 +525,6 @@ module spw_sequencer
   ) u_scoreboard (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .start_i            (start),
       .alloc_valid_i      (alloc),
       .alloc_id_i         (in_iid),
       .alloc_span_valid_i (alloc_span_valid),
