@@ -272,9 +272,9 @@ Each stream head queries the scoreboard with its iid, the words its next
 micro-op reads (up to two spans and v0) and the word it writes. The answer is
 a single block bit. It is set when an entry older than the querying one has a
 write span that overlaps a word read or written, or a read span or v0 bit
-that overlaps the word written. The scoreboard finds the older entries by age,
-counted from the window's oldest position (``start``), because the iids are
-taken in circular order. A report moves the spans at the end of the cycle in
+that overlaps the word written. An entry is older when it lies between the
+window's oldest position (``start``) and the querying entry, going round the
+window, because the iids are taken in circular order. A report moves the spans at the end of the cycle in
 which it arrives, so the queries see it one cycle later (section Chaining and
 timing). The queries are listed below.
 
@@ -547,15 +547,16 @@ is the most that the chaining target allows, and one cycle after the bank
 write, so the lane never reads the word before it is written. This holds for
 the writes of the three lane streams and of loads.
 
-Each query's hits are ORed over the entries of each clear port twice, once
-with the write spans as they are held and once with the span that the port's
-clear of the cycle leaves, and the port's clear valid bit picks one. The
-clear's iid, low bound and last bit come from registered state, in a lane
-stream from a register that holds a copy of its oldest write record and in
-the memory stream from its grant FIFO, and the entry's port comes from its
-registered unit (``write_port``). The lane reports therefore drive only that
-select and the OR of the four ports. The
-scoreboard also moves the span at the end of the cycle. Read clears act from
+Each query compares the write span of every entry twice, once as it is held
+and once as the clear of the entry's own port leaves it. The clear's valid
+bit picks one of the two hits of the entry that the clear names, and the hits
+of all entries are then ORed into the block bit. The clear's iid, low bound
+and last bit come from registered state, in a lane stream from a register
+that holds a copy of its oldest write record and in the memory stream from
+its grant FIFO, and the entry's port comes from its registered unit
+(``write_port``). The lane reports therefore drive only that select and the
+OR over the entries. The scoreboard also moves the span at the end of the
+cycle. Read clears act from
 the next cycle, so a younger writer leaves two cycles after the read report
 arrives, and so would a write clear from another stream, which the streams
 never send. A read block that a report has already lifted lasts one cycle
@@ -573,26 +574,27 @@ three cycles after the grant.
 
 The issue path starts at flops on every input:
 
-#. the query words of the stream head, the registered spans, the window's
-   ``start``, the drop of each entry (``drop``, from the entry state and
+#. the query words of the stream head, the registered spans, the
+   scoreboard's own copy of ``start``, the drop of each entry (``drop``, from the entry state and
    the finish flags), the oldest write record of each stream and the lanes'
    report slices,
-#. one overlap compare per span and one age compare per entry, and for the
+#. one overlap compare per span and one age decode per entry, and for the
    write span a second compare with the bound that this cycle's clear
-   leaves, ORed over the entries of each port with and without that clear,
-#. the AND over the four lanes that retires a write record, which picks one
-   of the two ORs of its port, and the OR of the ports into the block bit,
+   leaves,
+#. the AND over the four lanes that retires a write record, which picks the
+   write hit of the entry that the clear names, and the OR over the entries
+   into the block bit,
 #. the AND of the block bit with permission, credit and the mask accumulator
    into the issue,
 #. the issue's own endpoints: ``uop_valid_o``, the ring tail, the entry's
    issue flag (``issue_fin_q`` or ``read_issue_fin_q``) and the valid bit of
    the mask owner.
 
-Word bounds and ages go through one compare chain (``chain_below``), which
-starts at the lowest bit and costs one XOR and one multiplexer per bit. Ages
-are zero-extended to the seven bits of a word index. Synthesis drops the
-stages of the equal constant bits, so the age compare stays five stages long.
-The hazard compare stays in one stage.
+Word bounds go through a compare chain (``word_le``), which starts at the
+lowest bit and costs one XOR and one multiplexer per bit. The age of an entry
+needs no subtraction. An entry is older than the query when its iid is at or
+above ``start`` and below the query's iid, and when the query's iid is below
+``start`` either of the two is enough. The hazard compare stays in one stage.
 
 Everything else that an issue changes is loaded without it. The output
 micro-op (``uop_o``) is loaded whenever a micro-op waits, because the lanes
@@ -608,6 +610,50 @@ A memory read that issues is added to its entry's count of reads in flight
 (``reads_out_q``) one cycle later, so the count is not at the end of this
 path. Until then the read counts as outstanding, so the entry can neither
 finish nor leave ``ENTRY_DRAIN`` in that cycle.
+
+The sequencer is laid out in blocks (physical design document, section Place
+and route), and every block boundary carries the port budgets of the SDC, so a
+path from an input port to an output port of one block has only about 890 ps.
+The age compares of the scoreboard query and of the memory stream's read
+arbiter end at such an output in the cycle of the issue. Both blocks
+therefore keep their own copy of ``start``, loaded from every allocation as
+the window's own is, and the compares start at a flop of the block. The
+table gives the synthesis figures of the blocks (``make flow-finish
+FLOW_DESIGN=<block> FLOW_STEPS=synth FLOW_STAGE=1_synth``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - WC setup slack (ps)
+     - BC setup slack (ps)
+     - Worst WC path
+   * - ``spw_scoreboard``
+     - 40,747
+     - +206.4
+     - +561.4
+     - ``write_clear_id_i`` to ``query_block_o``
+   * - ``spw_seq_vec_stream``
+     - 21,013
+     - +272.6
+     - 
+     - ``start_i`` to ``u_heads.head_id_q``
+   * - ``spw_seq_mem_stream``
+     - 14,235
+     - +213.6
+     - +572.8
+     - ``discard_i`` to ``read_issue_valid_o``
+   * - ``spw_seq_xlane_stream``
+     - 17,054
+     - +311.2
+     - +616.7
+     - ``entry_i`` to ``query_o``
+   * - ``spw_sequencer_glue``
+     - 64,812
+     - +447.9
+     - +674.3
+     - ``discard_i`` to ``insn_ready_o``
 
 Verification
 ------------
@@ -721,10 +767,10 @@ write pending after this cycle's write clears on a word the query reads, or
 such a write, or a read pending at the start of the cycle, on a word it
 writes, whatever the read clears of that cycle say. The harness leaves the
 port of each entry free, so a write clear may or may not act in its own
-cycle. Four deliberate test bugs, each applied by hand to a copy of the
+cycle. Five deliberate test bugs, each applied by hand to a copy of the
 scoreboard, made the proof fail: the same-cycle clear without its iid check,
-with its last bit or its set bit taken as set, and the ports' select taken
-as cleared. This is the scoreboard's share of the rule that a chained read
+with its last bit, its set bit or its valid bit taken as set, and the older
+entries counted from the entry after ``start``. This is the scoreboard's share of the rule that a chained read
 never sees an element group before its producer writes it, and that no group
 is overwritten before every older reader has it. The proof does not show that
 a query is never blocked without cause. The tests show progress instead,

@@ -1961,13 +1961,13 @@ the proof harness and the bind module both instantiate.
      - Run by
    * - A query is blocked by every older live entry whose write, still pending
        after this cycle's write clears, covers a word that the query reads
-     - ``spw_scoreboard_formal.sv`` 244
+     - ``spw_scoreboard_formal.sv`` 243
      - ``spw_scoreboard_sva``: ``older_write_blocks``
      - ``test-sequencer``, ``test-top``
    * - A query is blocked by every older live entry whose write, still pending
        after this cycle's write clears, or whose read, pending at the start of
        the cycle, covers a word that the query writes
-     - ``spw_scoreboard_formal.sv`` 245
+     - ``spw_scoreboard_formal.sv`` 244
      - ``spw_scoreboard_sva``: ``older_access_blocks``
      - ``test-sequencer``, ``test-top``
    * - No ID has more than one request outstanding
