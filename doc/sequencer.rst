@@ -637,7 +637,7 @@ FLOW_DESIGN=<block> FLOW_STEPS=synth FLOW_STAGE=1_synth``).
    * - ``spw_seq_vec_stream``
      - 21,013
      - +272.6
-     - 
+     - +722.2
      - ``start_i`` to ``u_heads.head_id_q``
    * - ``spw_seq_mem_stream``
      - 14,235
