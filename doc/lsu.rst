@@ -158,6 +158,19 @@ the last TLB response. The walker stalls when the item queue is full or when
 no page record is free for the lookup, which bounds how far translation runs
 ahead of data.
 
+An item is resolved in two register stages after it leaves the item queue.
+The mask of its range is searched for the first active element in the cycle
+it leaves the queue. In the next cycle the outcome stage finds the fault,
+pushes the page or element record and updates the translation state, and one
+cycle later the report stage registers the report. The item carries the
+entry's direction, mask flag and mask slot from the walker, and the report
+stage copies the entry when the outcome stage passes the item on, so neither
+stage reads the entry multiplexer. The copies cannot go stale, because an
+entry is written only when it is allocated, and it stays busy in translation
+until its last item has left the outcome stage. The search result is used
+only for a misaligned or faulting masked item, which leaves the queue only
+once both mask words are in or its instruction is discarded.
+
 Element walker
 --------------
 
@@ -914,6 +927,17 @@ The walker takes its fields from registers of its own, with a separate
 multiplexer. Synthesis builds the fanout tree of the queue index
 (``walk_qidx_q``) as a chain of buffers, which would otherwise dominate every
 path that starts there. The walker's 64-bit address add fits in one stage.
+
+``spw_lsu_xlate`` synthesized alone with::
+
+   make flow-finish FLOW_DESIGN=spw_lsu_xlate FLOW_STEPS=synth FLOW_STAGE=1_synth
+
+gives 36,638 cells and +373.4 ps of setup slack at the slow corner (+642.4 ps
+at the fast corner). The worst path runs from ``ent_discarded_i`` through the
+element walker to ``index_pop_o``. The outcome and report stages take their
+entry fields from flops, as described in Translation and reports. While the
+mask search sat behind the entry multiplexer in the outcome stage, the path
+to the record push outputs missed its port budget by 659.3 ps.
 
 Known limitations
 -----------------

@@ -69,8 +69,13 @@ module spw_lsu_xlate
   } item_kind_e;
 
   // One lookup, one element, or one instruction that needs no lookup
+  // The entry fields that the outcome needs travel with the item, so that the outcome starts from
+  // flops rather than from the queue multiplexer.
   typedef struct packed {
     qidx_t qidx;
+    logic is_store;
+    logic masked;
+    mslot_t mask_slot;
     item_kind_e kind;
     logic last;
     rblk_t first_rblk;
@@ -243,6 +248,9 @@ module spw_lsu_xlate
   always_comb begin
     item_in = '0;
     item_in.qidx = walk_qidx_q;
+    item_in.is_store = walk_ent.is_store;
+    item_in.masked = walk_ent.masked;
+    item_in.mask_slot = walk_ent.mask_slot;
     if (elem_issue) begin
       item_in.kind = ITEM_ELEM;
       item_in.last = elem_item.last;
@@ -391,12 +399,13 @@ module spw_lsu_xlate
   logic head_needs_mask;
   logic head_faulty;
   logic r2_valid_q;
-  item_t r2_item_q;
-  tlb_resp_t r2_resp_q;
   // verilator lint_off UNUSEDSIGNAL
-  // Only some fields of the queue entry are used here
-  lsu_entry_t r2_ent;
+  // The mask slot is read at the head only
+  item_t r2_item_q;
   // verilator lint_on UNUSEDSIGNAL
+  tlb_resp_t r2_resp_q;
+  logic r2_found_q;
+  logic [ElemW-1:0] r2_found_elem_q;
   logic r2_drop;
   fault_e r2_fault;
   logic [ElemW-1:0] r2_elem;
@@ -415,7 +424,7 @@ module spw_lsu_xlate
       || ((item_head.kind == ITEM_ELEM) && item_head.elem.lookup);
   assign head_faulty = (item_head.kind == ITEM_MISALIGNED)
       || ((item_head.kind == ITEM_PAGE) && resp_avail && (resp_head.fault != TLB_OK));
-  assign head_needs_mask = ent_i[item_head.qidx].masked && head_faulty
+  assign head_needs_mask = item_head.masked && head_faulty
       && !mask_ready_i[item_head.qidx] && !ent_discarded_i[item_head.qidx];
   // A page record waits until every older element record has left, so that each pipeline sees
   // its records in program order.
@@ -432,18 +441,77 @@ module spw_lsu_xlate
     end
   end
 
+  // First active element of the faulting range, since masked-off elements never fault
+  // The search looks for the first active element at or above first_elem in two levels, one
+  // 32-bit chunk of the mask at a time, and compares the result with end_elem in the next stage.
+  // This avoids two shifters and a priority encoder across all 512 mask bits. It runs on the head
+  // item, because a mask that the outcome needs is complete before the item is popped.
+  localparam int unsigned ChunkW = 32;
+  localparam int unsigned Chunks = MASK_BITS / ChunkW;
+  localparam int unsigned ChunkIdxW = $clog2(Chunks);
+  localparam int unsigned ChunkOffW = $clog2(ChunkW);
+
+  vmask_t head_mask;
+  logic head_found;
+  logic [ElemW-1:0] head_found_elem;
+  assign head_mask = mask_i[item_head.mask_slot];
+
+  always_comb begin
+    logic [ChunkIdxW-1:0] first_chunk;
+    logic [ChunkW-1:0] first_bits;
+    logic [Chunks-1:0] chunk_any;
+    logic [ChunkIdxW-1:0] found_chunk;
+    logic [ChunkW-1:0] found_bits;
+
+    first_chunk = item_head.first_elem[ChunkOffW+:ChunkIdxW];
+    first_bits  = '0;
+    for (int c = 0; c < Chunks; c++) begin
+      chunk_any[c] = |head_mask[c*ChunkW+:ChunkW];
+      if (first_chunk == ChunkIdxW'(c)) begin
+        first_bits = head_mask[c*ChunkW+:ChunkW];
+      end
+    end
+    first_bits  = first_bits & ({ChunkW{1'b1}} << item_head.first_elem[ChunkOffW-1:0]);
+
+    // Take the chunk of first_elem if it has an active element, else the next chunk with one
+    head_found  = (first_bits != '0) && (item_head.first_elem < ElemW'(MASK_BITS));
+    found_chunk = first_chunk;
+    for (int c = Chunks - 1; c >= 0; c--) begin
+      if (!(first_bits != '0) && chunk_any[c] && (ChunkIdxW'(c) > first_chunk)
+          && (item_head.first_elem < ElemW'(MASK_BITS))) begin
+        head_found  = 1'b1;
+        found_chunk = ChunkIdxW'(c);
+      end
+    end
+    found_bits = first_bits;
+    if (found_chunk != first_chunk) begin
+      for (int c = 0; c < Chunks; c++) begin
+        if (found_chunk == ChunkIdxW'(c)) begin
+          found_bits = head_mask[c*ChunkW+:ChunkW];
+        end
+      end
+    end
+
+    head_found_elem = '0;
+    for (int i = ChunkW - 1; i >= 0; i--) begin
+      if (found_bits[i]) begin
+        head_found_elem = ElemW'({found_chunk, ChunkOffW'(i)});
+      end
+    end
+  end
+
   // Elements on the page of the previous lookup reuse its response
   always_ff @(posedge clk_i) begin
     if (item_pop) begin
       r2_item_q <= item_head;
       r2_resp_q <= head_needs_resp ? resp_head : last_resp_q;
+      r2_found_q <= head_found;
+      r2_found_elem_q <= head_found_elem;
     end
     if (resp_pop) begin
       last_resp_q <= resp_head;
     end
   end
-
-  assign r2_ent = ent_i[r2_item_q.qidx];
 
   always_comb begin
     r2_fault = FAULT_NONE;
@@ -471,69 +539,14 @@ module spw_lsu_xlate
     endcase
   end
 
-  // First active element of the faulting range, since masked-off elements never fault
-  // The search looks for the first active element at or above first_elem in two levels, one
-  // 32-bit chunk of the mask at a time, and compares the result with end_elem afterwards. This
-  // avoids two shifters and a priority encoder across all 512 mask bits.
-  localparam int unsigned ChunkW = 32;
-  localparam int unsigned Chunks = MASK_BITS / ChunkW;
-  localparam int unsigned ChunkIdxW = $clog2(Chunks);
-  localparam int unsigned ChunkOffW = $clog2(ChunkW);
-
-  vmask_t r2_mask;
-  assign r2_mask = mask_i[r2_ent.mask_slot];
-
+  // Active element of the item
   always_comb begin
-    logic [ChunkIdxW-1:0] first_chunk;
-    logic [ChunkW-1:0] first_bits;
-    logic [Chunks-1:0] chunk_any;
-    logic [ChunkIdxW-1:0] found_chunk;
-    logic [ChunkW-1:0] found_bits;
-    logic found;
-    logic [ElemW-1:0] found_elem;
-
-    first_chunk = r2_item_q.first_elem[ChunkOffW+:ChunkIdxW];
-    first_bits  = '0;
-    for (int c = 0; c < Chunks; c++) begin
-      chunk_any[c] = |r2_mask[c*ChunkW+:ChunkW];
-      if (first_chunk == ChunkIdxW'(c)) begin
-        first_bits = r2_mask[c*ChunkW+:ChunkW];
-      end
-    end
-    first_bits = first_bits & ({ChunkW{1'b1}} << r2_item_q.first_elem[ChunkOffW-1:0]);
-
-    // Take the chunk of first_elem if it has an active element, else the next chunk with one
-    found = (first_bits != '0) && (r2_item_q.first_elem < ElemW'(MASK_BITS));
-    found_chunk = first_chunk;
-    for (int c = Chunks - 1; c >= 0; c--) begin
-      if (!(first_bits != '0) && chunk_any[c] && (ChunkIdxW'(c) > first_chunk)
-          && (r2_item_q.first_elem < ElemW'(MASK_BITS))) begin
-        found = 1'b1;
-        found_chunk = ChunkIdxW'(c);
-      end
-    end
-    found_bits = first_bits;
-    if (found_chunk != first_chunk) begin
-      for (int c = 0; c < Chunks; c++) begin
-        if (found_chunk == ChunkIdxW'(c)) begin
-          found_bits = r2_mask[c*ChunkW+:ChunkW];
-        end
-      end
-    end
-
-    found_elem = '0;
-    for (int i = ChunkW - 1; i >= 0; i--) begin
-      if (found_bits[i]) begin
-        found_elem = ElemW'({found_chunk, ChunkOffW'(i)});
-      end
-    end
-
     if (r2_item_q.kind == ITEM_ELEM) begin
       r2_any_active = !r2_item_q.elem.skip;
       r2_elem = ElemW'(r2_item_q.elem.elem);
-    end else if (r2_ent.masked) begin
-      r2_any_active = found && (found_elem < r2_item_q.end_elem);
-      r2_elem = found_elem;
+    end else if (r2_item_q.masked) begin
+      r2_any_active = r2_found_q && (r2_found_elem_q < r2_item_q.end_elem);
+      r2_elem = r2_found_elem_q;
     end else begin
       r2_any_active = r2_item_q.first_elem < r2_item_q.end_elem;
       r2_elem = r2_item_q.first_elem;
@@ -576,7 +589,7 @@ module spw_lsu_xlate
       .rst_ni(rst_ni),
       .push_i(hold_push),
       .rec_i(hold_rec),
-      .is_store_i(r2_ent.is_store),
+      .is_store_i(r2_item_q.is_store),
       .commit_i(hold_commit),
       .rollback_i(hold_rollback),
       .discarded_i(ent_discarded_i),
@@ -618,14 +631,16 @@ module spw_lsu_xlate
     rec_o.first_rblk = r2_item_q.first_rblk;
     rec_o.end_rblk = r2_item_q.end_rblk;
   end
-  assign load_rec_push_o  = r2_push && !r2_ent.is_store;
-  assign store_rec_push_o = r2_push && r2_ent.is_store;
+  assign load_rec_push_o  = r2_push && !r2_item_q.is_store;
+  assign store_rec_push_o = r2_push && r2_item_q.is_store;
 
   // Record reservations cover every lookup in flight and every stored record
   logic load_release;
   logic store_release;
-  assign load_release = r2_valid_q && (r2_item_q.kind == ITEM_PAGE) && !r2_push && !r2_ent.is_store;
-  assign store_release = r2_valid_q && (r2_item_q.kind == ITEM_PAGE) && !r2_push && r2_ent.is_store;
+  assign load_release = r2_valid_q && (r2_item_q.kind == ITEM_PAGE) && !r2_push
+      && !r2_item_q.is_store;
+  assign store_release = r2_valid_q && (r2_item_q.kind == ITEM_PAGE) && !r2_push
+      && r2_item_q.is_store;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -712,7 +727,7 @@ module spw_lsu_xlate
   xlen_t r3_vaddr_q;
   // verilator lint_off UNUSEDSIGNAL
   // Only some fields of the queue entry are used here
-  lsu_entry_t r3_ent;
+  lsu_entry_t r3_ent_q;
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -737,7 +752,12 @@ module spw_lsu_xlate
     end
   end
 
-  assign r3_ent = ent_i[r3_qidx_q];
+  // Copy the entry of a reported item, so that the report starts from flops
+  always_ff @(posedge clk_i) begin
+    if (r2_report) begin
+      r3_ent_q <= ent_i[r2_item_q.qidx];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -746,23 +766,23 @@ module spw_lsu_xlate
     end else begin
       report_valid_o <= r3_valid_q;
       if (r3_valid_q) begin
-        report_o.iid <= r3_ent.iid;
+        report_o.iid <= r3_ent_q.iid;
         report_o.trap <= r3_trap_q;
         report_o.cause <= '0;
         report_o.tval <= '0;
         report_o.vstart <= '0;
-        report_o.trim <= r3_ent.fof;
+        report_o.trim <= r3_ent_q.fof;
         report_o.new_vl <= '0;
         if (r3_trap_q) begin
           report_o.tval   <= r3_elem_kind_q ? r3_vaddr_q
-                                            : r3_ent.base + (XLEN'(r3_elem_q) << r3_ent.eew);
+                                            : r3_ent_q.base + (XLEN'(r3_elem_q) << r3_ent_q.eew);
           report_o.vstart <= vl_t'(r3_elem_q);
           unique case (r3_fault_q)
             FAULT_MISALIGNED:
-            report_o.cause <= r3_ent.is_store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+            report_o.cause <= r3_ent_q.is_store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
             FAULT_PAGE:
-            report_o.cause <= r3_ent.is_store ? CAUSE_STORE_PAGE_FAULT : CAUSE_LOAD_PAGE_FAULT;
-            default: report_o.cause <= r3_ent.is_store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+            report_o.cause <= r3_ent_q.is_store ? CAUSE_STORE_PAGE_FAULT : CAUSE_LOAD_PAGE_FAULT;
+            default: report_o.cause <= r3_ent_q.is_store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
           endcase
         end
       end
