@@ -65,8 +65,10 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
 # Repair setup 100 ps above zero, because detailed route took about 100 ps from the estimate. The
-# reduction unit's adder path from its data port ended 7.8 ps short after detailed route with 0 ps.
-ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),spw_fma_unit spw_fp_add_unit spw_reduce_unit))
+# reduction unit's adder path from its data port ended 7.8 ps short after detailed route with 0 ps,
+# and the sequencer and translation blocks have port paths of 20 to 30 cells.
+ifneq ($(filter $(DESIGN_NICKNAME),spw_fma_unit spw_fp_add_unit spw_reduce_unit spw_scoreboard \
+	spw_seq_mem_stream spw_lsu_xlate),)
 export SETUP_SLACK_MARGIN = 100
 endif
 
