@@ -729,7 +729,7 @@ worst setup slack is +571.2 ps at WC and +1,372.0 ps at BC. The worst WC path
 runs from a read pointer of the read data queues into the FP adder of the
 reduction unit, as without the crypto unit.
 
-``make synth-full`` of the current tree puts the permute unit with the
+``make synth`` of the current tree puts the permute unit with the
 crypto unit at 214,101 cells, +571.2 ps at WC and +1,342.0 ps at BC, with
 the port delays that carry the skew between units, and the stitched design
 keeps every WC endpoint above +250 ps (physical design document, Full

@@ -141,7 +141,7 @@ the writeback grant.
      - The plan left the lanes unchanged while the integer unit gains a carry-less multiplier and the Zvbb datapath, which would skip the lane's synthesis and layout.
      - minor
      - The lanes' ports do not change. Each lane grows by the carry-less multiplier and the Zvbb datapath, and the lane is synthesized again.
-     - ``make synth-full`` (the lane 379,843 cells against 372,417 before, +699.3 ps WC, its integer unit 71,470 cells, and the stitched design +269.2 ps WC), ``make flow-finish FLOW_DESIGN=spw_int_unit FLOW_STEPS=synth FLOW_STAGE=1_synth`` (70,991 cells). ``make pnr`` of the integer unit was not run (README, Known issues)
+     - ``make synth`` (the lane 379,843 cells against 372,417 before, +699.3 ps WC, its integer unit 71,470 cells, and the stitched design +269.2 ps WC), ``make flow-finish FLOW_DESIGN=spw_int_unit FLOW_STEPS=synth FLOW_STAGE=1_synth`` (70,991 cells). ``make pnr`` of the integer unit was not run (README, Known issues)
    * - R2-1
      - ``vwadd.vv v8,v9,v10`` at e16, vl 24, with v9 tagged 16. The source must be read in the 16-bit layout while the partly written destination needs the 32-bit layout, so one tag cannot serve both.
      - major
@@ -236,7 +236,7 @@ the writeback grant.
      - ``syn/timing.tcl`` left every ``RESETN`` and ``SETN`` pin out before placement, so the release of the one reset synchronizer, which drives 9,288 set and reset pins across every unit, was timed in no run, although the units rely on leaving reset at the same edge.
      - major
      - The stitched run builds a balanced ``BUFx4`` tree at a fanout of 16 into the netlist, adds a wire allowance of 920 ps at WC and 540 ps at BC to the late side, and times recovery and removal on every pin at both corners. ``syn/full_report.sh`` fails on a missing check or a pin count that differs from the netlists. Recovery has +1260.6 ps at WC and +1780.6 ps at BC, and removal +157.8 ps at WC and +54.5 ps at BC (doc/physical.rst, Reset timing).
-     - ``make synth-full`` (``synth-stitch``)
+     - ``make synth`` (``synth-stitch``)
    * - V-14
      - Counted from the writeback grant, after which a write can neither change nor be stopped, the dependent micro-op still left the sequencer 3 cycles after the producer's first write on every lane and load write path. The fix of V-12 had moved the bank write one cycle later, so the figure counted from the bank write read 2 while no chain got shorter.
      - major

@@ -396,6 +396,6 @@ Larger sweeps use the same target, for example
 ``make test-fdiv FDIV_COUNT=10000 FDIV_SEED=3`` (90,000 micro-ops), which
 passed with seeds 2 and 3.
 
-In ``make synth-full`` on the release RTL the unit has 29,942 ASAP7 cells
+In ``make synth`` on the release RTL the unit has 29,942 ASAP7 cells
 inside the lane, and the lane has +699.3 ps of setup slack at WC. The
 physical design document gives these figures and the unit's layout (Full design, Place and route).

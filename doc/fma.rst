@@ -322,6 +322,6 @@ widening flag and path), and pass it with ``+manifest=``. A file of format
 Timing and area
 ---------------
 
-In ``make synth-full`` on the release RTL the unit has 43,446 ASAP7 cells
+In ``make synth`` on the release RTL the unit has 43,446 ASAP7 cells
 inside the lane, and the lane has +699.3 ps of setup slack at WC. The
 physical design document gives these figures and the unit's layout (Full design, Place and route).

@@ -319,7 +319,7 @@ formats, subnormal f16 operands and results need no extra logic.
 Timing and area
 ---------------
 
-In ``make synth-full`` on the release RTL the unit has 20,877 ASAP7 cells
+In ``make synth`` on the release RTL the unit has 20,877 ASAP7 cells
 inside the lane, and the lane has +699.3 ps of setup slack at WC. The
 physical design document gives these figures and the unit's layout attempts
 (Full design, Place and route). The input stage holds

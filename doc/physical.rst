@@ -1349,10 +1349,10 @@ also run in the top-level testbench as netlists (``make netlist-top``). Both
 are described, with their results, in the top-level verification document
 (Gate-level simulation).
 
-``spw_vpu`` was not run from X. The LSU netlist of ``make synth-full``
+``spw_vpu`` was not run from X. The LSU netlist of ``make synth``
 (284,774 cells) compiles in ``iverilog -g2012`` in 76 s and 3.0 GB, and
 scaled by cells the 2.2 million cells of the design need about 23 GB to
 compile. This estimate was not tried with a compile of the whole design. A
-run would also need a netlist of each lane, because ``make synth-full``
+run would also need a netlist of each lane, because ``make synth``
 synthesizes one lane with ``LaneId`` 0 for the stitched timing, and the other
 three lanes would compute with the wrong lane number.

@@ -1642,7 +1642,7 @@ Gate-level simulation
 
 The central units can be checked at gate level in two ways, both outside CI
 and both on the ASAP7 synthesis netlists (``1_2_yosys.v``) that ``make
-synth-full`` writes for each unit. Each target runs the flow's synthesis step
+synth`` writes for each unit. Each target runs the flow's synthesis step
 of its units first, which does nothing when a netlist is up to date, so you
 need ``FLOW_HOME`` set. The unit-level targets ``make netlist-test`` and
 ``make netlist-reset`` are described in the physical design document
@@ -1744,7 +1744,7 @@ Results
 ^^^^^^^
 
 The results below are from ``make netlist-top NETLIST_JOBS=2`` with the
-netlists of ``make synth-full`` of the current tree. Every test passed, and no
+netlists of ``make synth`` of the current tree. Every test passed, and no
 wrapper found a difference between a netlist and its shadow. The measurement
 tests printed the same figures as on the RTL.
 

@@ -157,9 +157,9 @@ job slots with every unit target.
 | `make mutants-top` | The mutant rows whose test is `test-top`, each applied to a copy, built as `tb_top` and run against the top-level test list until the first kill (outside CI) |
 | `make soak` | The random and stress top-level tests over fresh seeds (`SOAK_BASE`, `SOAK_COUNT`, `SOAK_STRESS_COUNT`) on a `tb_top` built without coverage at `-O1`, printing `test:seed` for each failure (outside CI) |
 | `make model` | The Murphi ordering models of the LSU (outside CI) |
-| `make synth`, `make synth-full`, `make synth-stitch` | ASAP7 synthesis and timing of the central units, of every unit and of the stitched full design (outside CI, doc/physical.rst) |
+| `make synth`, `make synth-stitch` | ASAP7 synthesis of every unit and of the top, and timing of the stitched full design, failing on negative stitched slack (outside CI, doc/physical.rst) |
 | `make size` | Generic Yosys synthesis with the cell count of every module instance (outside CI) |
-| `make pnr` | Place and route of the units that fit this flow's machine (outside CI) |
+| `make pnr` | Place and route of every layout block of `syn/blocks.mk` through detailed route, failing on negative slack, router violations or unrouted nets (outside CI, doc/physical.rst) |
 | `make netlist-test` | The FP and integer units' testbenches on their ASAP7 synthesis netlists in Verilator, from random flop state (outside CI) |
 | `make netlist-reset` | Icarus runs of eight unit netlists from X through reset and their first operations (outside CI) |
 
@@ -271,7 +271,7 @@ cycles and the core model keeping up to 32 instructions unreported.
 
 ### Synthesis and timing
 
-ASAP7 cells and setup slack after synthesis, from `make synth-full`, which
+ASAP7 cells and setup slack after synthesis, from `make synth`, which
 runs `make synth-unit-<unit>` for each unit, `make synth-top` and `make
 synth-stitch` (doc/physical.rst, Full design). Each unit is synthesized on
 its own and timed alone with the SDC's port budgets, which carry 30 ps of
@@ -450,7 +450,7 @@ Missed budgets and targets:
   (`spw_crypto_ghash`, 137.8 to 177.3 ps; `spw_crypto_aes` and
   `spw_crypto_sm3` about 33 ps), so the skew between units may be larger
   than the 30 ps the SDC carries. The SDC was not changed, and `make
-  synth-full` of the current tree and the layouts of this tree used the
+  synth` of the current tree and the layouts of this tree used the
   30 ps (doc/physical.rst, Constraints).
 - `spw_vpu`'s own netlist was not simulated from X. By an estimate from the
   LSU netlist, Icarus needs about 23 GB to compile it (doc/physical.rst,
