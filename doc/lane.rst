@@ -139,7 +139,10 @@ An entry leaves the collector only from the head, once all its operands are
 in. Reads therefore complete in micro-op order on each port, even though the
 bank reads themselves may be out of order. A raw read entry leaves as soon as
 it is complete, and its word goes out through the output slice. An FU entry
-leaves when its unit has room, as described below.
+also holds the latency of its micro-op, which the lane writes with the entry,
+and it leaves once it is complete and its port offers that latency, as
+described below. The collector makes this decision itself and drives the pop
+to its port.
 
 Functional unit ports
 ---------------------
@@ -203,6 +206,14 @@ second counter for its divider, loaded with ``L - 1`` when a divide issues,
 because the divider accepts the next divide in the cycle its result leaves.
 Non-divide micro-ops enter the integer unit while its divider is busy.
 
+The port checks these rules for every latency of the port rather than for
+the head, and offers one ready bit per latency to its collector
+(``latency_ready_o``). The collector pops a complete head when the bit of the
+head's latency is set. The bits depend only on the port's counters, so the
+pop needs no decode of the head in the port, and the head leaves in the same
+cycle as if the port had decoded it. A divide is known by its latency alone,
+because no other micro-op of a port shares a latency with a divide.
+
 The destination word, the enables, the active slots and the mask controls
 wait in a side FIFO in issue order. A shift register of one bit per cycle of
 the longest latency marks the cycle in which each result leaves, and that
@@ -242,6 +253,8 @@ These assertions run in every simulation:
      - A divide enters only while the unit's ``ready_o`` is high
    * - ``latency_fits``
      - Every latency lies between 2 and the port's longest
+   * - ``issue_when_ready``
+     - A micro-op issues only while its latency is ready, and its latency marks a divide exactly when it is one
    * - ``result_space``
      - A result is pushed into the result buffer only when it has room
    * - ``reserved_covers_buffer``

@@ -59,6 +59,20 @@ module spw_lane
   localparam int unsigned FpuRbDepth = FCVT_LATENCY + 3;
   localparam int unsigned IntRbDepth = INT_MUL_LATENCY + 3;
 
+  // Longest latency of any functional unit port
+  function automatic int unsigned lane_max_latency();
+    int unsigned longest;
+    longest = 0;
+    for (int port = int'(PORT_FMA); port <= int'(PORT_INT); port++) begin
+      if (port_max_latency(lane_port_e'(port)) > longest) begin
+        longest = port_max_latency(lane_port_e'(port));
+      end
+    end
+    return longest;
+  endfunction
+
+  localparam int unsigned MaxLatency = lane_max_latency();
+
   // ---------------------------------------------------------------------------
   // Input register slice
   // ---------------------------------------------------------------------------
@@ -102,12 +116,15 @@ module spw_lane
   lane_word_t [NUM_BANKS-1:0] bank_rd_data;
   mask_share_t v0_share;
 
-  logic [NumFu-1:0] fu_head_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Ports with shorter latencies leave the upper ready bits unused.
+  logic [NumFu-1:0][MaxLatency:0] fu_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NumFu-1:0] fu_pop;
   fu_entry_t [NumFu-1:0] fu_head;
   lane_word_t [NumFu-1:0][NUM_OPERANDS-1:0] fu_head_data;
-  logic [NumFu-1:0] fu_pop;
 
-  logic [NumRaw-1:0] raw_head_valid;
+  logic [NumRaw-1:0] raw_pop;
   lane_word_t [NumRaw-1:0] raw_head_data;
   // verilator lint_off UNUSEDSIGNAL
   // Raw read entries carry their request only for waveform debug.
@@ -117,8 +134,12 @@ module spw_lane
   for (genvar fu = 0; fu < NumFu; fu++) begin : g_fu_collector
     // The FMA never narrows, so its entries have no upper vs2 slot
     localparam int unsigned Operands = (fu == FuFma) ? NUM_OPERANDS - 1 : NUM_OPERANDS;
+    localparam lane_port_e Port = (fu == FuFma) ? PORT_FMA : (fu == FuFpu) ? PORT_FPU : PORT_INT;
+    localparam int unsigned Latencies = port_max_latency(Port) + 1;
+    localparam int unsigned LatencyW = $clog2(Latencies);
 
     fu_entry_t entry;
+    logic [LatencyW-1:0] latency;
     lane_word_t [Operands-1:0] head_data;
     // verilator lint_off UNUSEDSIGNAL
     // The FMA collector leaves the upper vs2 slot of these unused.
@@ -182,24 +203,29 @@ module spw_lane
       if (uop.scalar_op) begin
         preset[OPND_VS1] = replicate(uop.scalar, uop.sew);
       end
+
+      // Tag the entry with its latency, by which the port lets it leave
+      latency = LatencyW'(port_latency(Port, uop.op, uop.sew));
     end
 
     spw_operand_collector #(
         .payload_t(fu_entry_t),
         .NumOperands(Operands),
+        .NumClasses(Latencies),
         .Depth(LANE_QUEUE_DEPTH)
     ) u_collector (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .push_i(uop_valid_q[fu]),
         .push_payload_i(entry),
+        .push_class_i(latency),
         .push_need_i(need[Operands-1:0]),
         .push_word_i(words[Operands-1:0]),
         .push_data_i(preset[Operands-1:0]),
-        .head_valid_o(fu_head_valid[fu]),
+        .class_ready_i(fu_ready[fu][Latencies-1:0]),
+        .pop_o(fu_pop[fu]),
         .head_payload_o(fu_head[fu]),
         .head_data_o(head_data),
-        .pop_i(fu_pop[fu]),
         .req_valid_o(read_req[fu]),
         .req_row_o(read_row[fu]),
         .grant_i(read_grant[fu]),
@@ -219,13 +245,14 @@ module spw_lane
         .rst_ni(rst_ni),
         .push_i(raw_rd_valid_q[raw]),
         .push_payload_i(raw_rd_q[raw]),
+        .push_class_i(1'b0),
         .push_need_i(1'b1),
         .push_word_i(raw_rd_q[raw].word),
         .push_data_i('0),
-        .head_valid_o(raw_head_valid[raw]),
+        .class_ready_i(1'b1),
+        .pop_o(raw_pop[raw]),
         .head_payload_o(raw_head[raw]),
         .head_data_o(raw_head_data[raw]),
-        .pop_i(raw_head_valid[raw]),
         .req_valid_o(read_req[NumFu+raw]),
         .req_row_o(read_row[NumFu+raw]),
         .grant_i(read_grant[NumFu+raw]),
@@ -310,6 +337,7 @@ module spw_lane
 
   for (genvar fu = 0; fu < NumFu; fu++) begin : g_fu_port
     localparam lane_port_e Port = (fu == FuFma) ? PORT_FMA : (fu == FuFpu) ? PORT_FPU : PORT_INT;
+    localparam int unsigned Latencies = port_max_latency(Port) + 1;
     localparam int unsigned RbDepth = (fu == FuFma) ? FmaRbDepth
                                     : (fu == FuFpu) ? FpuRbDepth : IntRbDepth;
 
@@ -321,10 +349,10 @@ module spw_lane
     ) u_port (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .head_valid_i(fu_head_valid[fu]),
+        .latency_ready_o(fu_ready[fu][Latencies-1:0]),
+        .pop_i(fu_pop[fu]),
         .head_i(fu_head[fu]),
         .head_data_i(fu_head_data[fu]),
-        .pop_o(fu_pop[fu]),
         .v0_i(v0_share),
         .unit_valid_o(unit_valid[fu]),
         .unit_ctrl_o(unit_ctrl[fu]),
@@ -342,6 +370,11 @@ module spw_lane
         .wb_o(rb_head[fu]),
         .wb_done_i(wb_done[fu])
     );
+
+    // Tie off the ready bits above the port's longest latency
+    if (Latencies <= MaxLatency) begin : g_tie_ready
+      assign fu_ready[fu][MaxLatency:Latencies] = '0;
+    end
 
     // Tie off the unit slots of the single-unit ports
     if (fu != FuFpu) begin : g_tie
@@ -547,10 +580,10 @@ module spw_lane
     report.write_done[PORT_INT] = wb_done[FuInt];
 
     // Raw ports pulse both bits for every request
-    report.read_done[PORT_LSU_RD] = raw_head_valid[RawLsu];
-    report.write_done[PORT_LSU_RD] = raw_head_valid[RawLsu];
-    report.read_done[PORT_XLN_RD] = raw_head_valid[RawXln];
-    report.write_done[PORT_XLN_RD] = raw_head_valid[RawXln];
+    report.read_done[PORT_LSU_RD] = raw_pop[RawLsu];
+    report.write_done[PORT_LSU_RD] = raw_pop[RawLsu];
+    report.read_done[PORT_XLN_RD] = raw_pop[RawXln];
+    report.write_done[PORT_XLN_RD] = raw_pop[RawXln];
     report.read_done[PORT_LSU_WR] = wb_done[NumFu+RawLsu];
     report.write_done[PORT_LSU_WR] = wb_done[NumFu+RawLsu];
     report.read_done[PORT_XLN_WR] = wb_done[NumFu+RawXln];
@@ -574,8 +607,8 @@ module spw_lane
       xln_rd_data_valid_o <= 1'b0;
     end else begin
       report_o <= report;
-      lsu_rd_data_valid_o <= raw_head_valid[RawLsu];
-      xln_rd_data_valid_o <= raw_head_valid[RawXln];
+      lsu_rd_data_valid_o <= raw_pop[RawLsu];
+      xln_rd_data_valid_o <= raw_pop[RawXln];
     end
   end
 

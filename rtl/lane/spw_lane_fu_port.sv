@@ -10,16 +10,17 @@ module spw_lane_fu_port
     parameter int unsigned RbDepth = 8,
     parameter bit MaskResults = 1'b0,
     parameter bit LaneMerge = 1'b0,
-    localparam int unsigned NumUnits = NUM_FPU_UNITS
+    localparam int unsigned NumUnits = NUM_FPU_UNITS,
+    localparam int unsigned MaxLatency = port_max_latency(Port)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Collector head
-    input logic head_valid_i,
+    output logic [MaxLatency:0] latency_ready_o,
+    input logic pop_i,
     input fu_entry_t head_i,
     input lane_word_t [NUM_OPERANDS-1:0] head_data_i,
-    output logic pop_o,
     input mask_share_t v0_i,
 
     // Functional units, sharing the issue register
@@ -44,15 +45,7 @@ module spw_lane_fu_port
 
   localparam int unsigned ReservedW = $clog2(RbDepth + 1);
   localparam int unsigned HalfW = LANE_WORD_W / 2;
-
-  // Latency and unit of one micro-op on this port
-  function automatic int unsigned op_latency(input uop_code_t op, input ew_e sew);
-    unique case (Port)
-      PORT_FPU: return fpu_latency(op, sew);
-      PORT_INT: return int_latency(op, sew);
-      default:  return FMA_LATENCY;
-    endcase
-  endfunction
+  localparam int unsigned DueW = $clog2(MaxLatency + 1);
 
   function automatic unit_sel_t op_unit(input uop_code_t op);
     if (Port == PORT_FPU) begin
@@ -62,30 +55,21 @@ module spw_lane_fu_port
     return unit_sel_t'(FPU_UNIT_ADD);
   endfunction
 
-  function automatic logic op_divide(input uop_code_t op);
-    unique case (Port)
-      PORT_FPU: return op >= uop_code_t'(FPU_DIV);
-      PORT_INT: return (op >= uop_code_t'(INT_DIVU)) && (op <= uop_code_t'(INT_REM));
-      default:  return 1'b0;
-    endcase
-  endfunction
-
-  // Longest latency of any micro-op on this port
-  function automatic int unsigned port_max_latency();
-    int unsigned longest;
-    longest = 0;
+  // Mark the latencies of divides, which no other micro-op of the port shares
+  function automatic logic [MaxLatency:0] divide_latencies();
+    logic [MaxLatency:0] result;
+    result = '0;
     for (int op = 0; op < 128; op++) begin
       for (int sew = 0; sew < 4; sew++) begin
-        if (op_latency(uop_code_t'(op), ew_e'(sew)) > longest) begin
-          longest = op_latency(uop_code_t'(op), ew_e'(sew));
+        if (port_divide(Port, uop_code_t'(op))) begin
+          result[port_latency(Port, uop_code_t'(op), ew_e'(sew))] = 1'b1;
         end
       end
     end
-    return longest;
+    return result;
   endfunction
 
-  localparam int unsigned MaxLatency = port_max_latency();
-  localparam int unsigned DueW = $clog2(MaxLatency + 1);
+  localparam logic [MaxLatency:0] DivideLatencies = divide_latencies();
 
   logic [ReservedW-1:0] reserved_q;
   logic [DueW-1:0] last_due_q;
@@ -129,12 +113,20 @@ module spw_lane_fu_port
   wb_entry_t rb_head;
   logic [$clog2(RbDepth+1)-1:0] rb_count;
 
-  // Issue when the result leaves after every older one and buffer space is free
-  assign latency = DueW'(op_latency(head_i.op, head_i.sew));
-  assign divide = op_divide(head_i.op);
-  assign issue = head_valid_i && (reserved_q < ReservedW'(RbDepth)) && (latency >= last_due_q)
-                 && !(divide && (divider_wait_q != '0));
-  assign pop_o = issue;
+  // Offer the latencies that may issue
+  // A latency is ready when its result leaves after every older one and the buffer has room. The
+  // collector pops its head by the bit of the head's latency, which keeps the decode of the head
+  // out of the pop path.
+  always_comb begin
+    for (int unsigned l = 0; l <= MaxLatency; l++) begin
+      latency_ready_o[l] = (reserved_q < ReservedW'(RbDepth)) && (DueW'(l) >= last_due_q)
+          && !(DivideLatencies[l] && (divider_wait_q != '0));
+    end
+  end
+
+  assign issue   = pop_i;
+  assign latency = DueW'(port_latency(Port, head_i.op, head_i.sew));
+  assign divide  = port_divide(Port, head_i.op);
 
   // Active slots and operand packing
   always_comb begin
@@ -345,7 +337,10 @@ module spw_lane_fu_port
     unit_valid_q && divide_q |-> unit_ready_i);
   latency_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    head_valid_i |-> latency >= DueW'(2) && latency <= DueW'(MaxLatency));
+    issue |-> latency >= DueW'(2) && latency <= DueW'(MaxLatency));
+  issue_when_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue |-> latency_ready_o[latency] && (divide == DivideLatencies[latency]));
   result_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rb_push |-> !rb_full || rb_pop);
   reserved_covers_buffer :

@@ -102,6 +102,38 @@ package spw_lane_pkg;
     logic vxsat;
   } wb_entry_t;
 
+  // Latency of a micro-op on one functional unit port
+  function automatic int unsigned port_latency(input lane_port_e port, input uop_code_t op,
+                                               input ew_e sew);
+    unique case (port)
+      PORT_FPU: return fpu_latency(op, sew);
+      PORT_INT: return int_latency(op, sew);
+      default:  return FMA_LATENCY;
+    endcase
+  endfunction
+
+  function automatic logic port_divide(input lane_port_e port, input uop_code_t op);
+    unique case (port)
+      PORT_FPU: return op >= uop_code_t'(FPU_DIV);
+      PORT_INT: return (op >= uop_code_t'(INT_DIVU)) && (op <= uop_code_t'(INT_REM));
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  // Longest latency of any micro-op on one port
+  function automatic int unsigned port_max_latency(input lane_port_e port);
+    int unsigned longest;
+    longest = 0;
+    for (int op = 0; op < 128; op++) begin
+      for (int sew = 0; sew < 4; sew++) begin
+        if (port_latency(port, uop_code_t'(op), ew_e'(sew)) > longest) begin
+          longest = port_latency(port, uop_code_t'(op), ew_e'(sew));
+        end
+      end
+    end
+    return longest;
+  endfunction
+
   // Element width code of the destination slots
   function automatic ew_e elem_width(input ew_e sew, input logic wide_dst);
     return wide_dst ? ew_e'(sew + 2'd1) : sew;

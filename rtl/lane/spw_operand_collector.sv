@@ -6,7 +6,9 @@ module spw_operand_collector
 #(
     parameter type payload_t = logic,
     parameter int unsigned NumOperands = NUM_OPERANDS,
-    parameter int unsigned Depth = LANE_QUEUE_DEPTH
+    parameter int unsigned NumClasses = 1,
+    parameter int unsigned Depth = LANE_QUEUE_DEPTH,
+    localparam int unsigned ClassW = (NumClasses > 1) ? $clog2(NumClasses) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -14,15 +16,16 @@ module spw_operand_collector
     // Enqueue
     input logic push_i,
     input payload_t push_payload_i,
+    input logic [ClassW-1:0] push_class_i,
     input logic [NumOperands-1:0] push_need_i,
     input word_idx_t [NumOperands-1:0] push_word_i,
     input lane_word_t [NumOperands-1:0] push_data_i,
 
-    // Oldest entry, valid once every operand is in
-    output logic head_valid_o,
+    // Oldest entry, which leaves once every operand is in and its class is ready
+    input logic [NumClasses-1:0] class_ready_i,
+    output logic pop_o,
     output payload_t head_payload_o,
     output lane_word_t [NumOperands-1:0] head_data_o,
-    input logic pop_i,
 
     // Bank read requests
     output logic [NUM_BANKS-1:0] req_valid_o,
@@ -45,6 +48,7 @@ module spw_operand_collector
   bank_t [Depth-1:0][NumOperands-1:0] bank_q;
   row_t [Depth-1:0][NumOperands-1:0] row_q;
   payload_t payload_q[Depth];
+  logic [ClassW-1:0] class_q[Depth];
   lane_word_t [NumOperands-1:0] data_q[Depth];
   entry_idx_t head_q;
   entry_idx_t tail_q;
@@ -161,7 +165,7 @@ module spw_operand_collector
       end
 
       // Pop at the head, then push at the tail, which may be the same entry
-      if (pop_i) begin
+      if (pop_o) begin
         valid_q[head_q] <= 1'b0;
         head_q <= next_entry(head_q);
       end
@@ -172,7 +176,7 @@ module spw_operand_collector
         tail_q <= next_entry(tail_q);
       end
 
-      count_q <= count_q + CountW'(push_i) - CountW'(pop_i);
+      count_q <= count_q + CountW'(push_i) - CountW'(pop_o);
     end
   end
 
@@ -213,6 +217,7 @@ module spw_operand_collector
   always_ff @(posedge clk_i) begin
     if (push_i) begin
       payload_q[tail_q] <= push_payload_i;
+      class_q[tail_q]   <= push_class_i;
       for (int unsigned o = 0; o < NumOperands; o++) begin
         bank_q[tail_q][o] <= word_bank(push_word_i[o]);
         row_q[tail_q][o]  <= word_row(push_word_i[o]);
@@ -226,7 +231,7 @@ module spw_operand_collector
     end
   end
 
-  assign head_valid_o = valid_q[head_q] && (&done_q[head_q]);
+  assign pop_o = valid_q[head_q] && (&done_q[head_q]) && class_ready_i[class_q[head_q]];
   assign head_payload_o = payload_q[head_q];
   assign head_data_o = data_q[head_q];
   assign req_valid_o = req_valid_q;
@@ -236,9 +241,9 @@ module spw_operand_collector
   // Flow control
   no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push_i |-> (count_q < CountW'(Depth)) || pop_i);
-  pop_when_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o);
+    push_i |-> (count_q < CountW'(Depth)) || pop_o);
+  pop_live_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_o |-> count_q != '0);
 
   // A returned read lands in a live entry that still waits for it
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_check
