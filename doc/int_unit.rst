@@ -177,6 +177,14 @@ Kogge-Stone adder adds them. Every carry that would cross a field boundary is
 dropped, in the tree as well as in the adder, so each field is exact modulo
 ``2^(2 * SEW)``.
 
+The unit decodes the op code for the multiplier (``mul_ctrl_t`` in
+``spw_int_pkg``) in the cycle the micro-op enters: the product element width,
+the factor swap of ``vmadd`` and ``vnmsub``, the signedness of each factor,
+accumulate, negate and the product half. Stage 1 of ``spw_int_mul`` starts
+from these controls, because the decode and the fanout of its selects left
+too little of the cycle for the byte products when the multiplier is laid out
+as a block of its own.
+
 .. list-table::
    :header-rows: 1
 

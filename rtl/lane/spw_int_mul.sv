@@ -2,14 +2,13 @@
 
 module spw_int_mul
   import spw_pkg::*;
-  import spw_if_pkg::*;
   import spw_int_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
     input logic valid_i,
-    input int_op_e op_i,
+    input mul_ctrl_t ctrl_i,
     input ew_e sew_i,
     input logic wide_dst_i,
     input lane_word_t a_i,
@@ -37,12 +36,6 @@ module spw_int_mul
 
   typedef logic [ProductW-1:0] product_t;
   typedef logic [Slots-1:0] slot_mask_t;
-
-  typedef enum logic [1:0] {
-    PICK_LOW,
-    PICK_HIGH,
-    PICK_ROUNDED
-  } pick_e;
 
   // Widen each element of source from ew to the next width
   function automatic lane_word_t widen(input lane_word_t source, input ew_e ew,
@@ -108,13 +101,6 @@ module spw_int_mul
   // Stage 1, operands, partial products and two compression levels
   // ---------------------------------------------------------------------------
 
-  ew_e compute_ew;
-  logic swap_operands;
-  logic accumulate;
-  logic negate;
-  logic x_signed;
-  logic y_signed;
-  pick_e pick;
   lane_word_t x;
   lane_word_t y;
   lane_word_t addend;
@@ -131,53 +117,33 @@ module spw_int_mul
   logic [Level2Rows-1:0][ProductW-1:0] level_2;
 
   always_comb begin
-    compute_ew = wide_dst_i ? ew_e'(sew_i + 2'd1) : sew_i;
-    swap_operands = (op_i == INT_MADD) || (op_i == INT_NMSUB);
-    negate = (op_i == INT_NMSAC) || (op_i == INT_NMSUB);
-    accumulate = (op_i inside {INT_MACC, INT_NMSAC, INT_MADD, INT_NMSUB, INT_WMACC, INT_WMACCU,
-                               INT_WMACCSU, INT_WMACCUS});
-
-    // Signedness of vs2 (x) and of vs1 or the scalar (y)
-    unique case (op_i)
-      INT_MULH, INT_SMUL, INT_WMUL, INT_WMACC: {x_signed, y_signed} = 2'b11;
-      INT_MULHSU, INT_WMULSU, INT_WMACCUS: {x_signed, y_signed} = 2'b10;
-      INT_WMACCSU: {x_signed, y_signed} = 2'b01;
-      default: {x_signed, y_signed} = 2'b00;
-    endcase
-
-    unique case (op_i)
-      INT_MULH, INT_MULHU, INT_MULHSU: pick = PICK_HIGH;
-      INT_SMUL: pick = PICK_ROUNDED;
-      default: pick = PICK_LOW;
-    endcase
-
     // Select and widen the factors, vmadd and vnmsub multiply the old destination
-    x = swap_operands ? c_i : a_i;
+    x = ctrl_i.swap ? c_i : a_i;
     y = b_i;
-    addend = swap_operands ? a_i : c_i;
+    addend = ctrl_i.swap ? a_i : c_i;
     if (wide_dst_i) begin
-      x = widen(x, sew_i, x_signed);
-      y = widen(y, sew_i, y_signed);
+      x = widen(x, sew_i, ctrl_i.x_signed);
+      y = widen(y, sew_i, ctrl_i.y_signed);
     end
-    if (!accumulate) begin
+    if (!ctrl_i.accumulate) begin
       addend = '0;
     end
 
     // Subtract the addend's complement and invert the sum, since c - p = ~(p + ~c)
-    if (negate) begin
+    if (ctrl_i.negate) begin
       addend = ~addend;
     end
 
     // Signed high halves subtract the other factor once per negative factor
-    x_negative = element_signs(x, compute_ew) & {Slots{x_signed && !wide_dst_i}};
-    y_negative = element_signs(y, compute_ew) & {Slots{y_signed && !wide_dst_i}};
+    x_negative = element_signs(x, ctrl_i.ew) & {Slots{ctrl_i.x_signed && !wide_dst_i}};
+    y_negative = element_signs(y, ctrl_i.ew) & {Slots{ctrl_i.y_signed && !wide_dst_i}};
     x_correction = '0;
     y_correction = '0;
     correction_count = '0;
     round_half = '0;
     smul_overflow = '0;
     for (int unsigned w = 0; w < 4; w++) begin
-      if (compute_ew == ew_e'(w)) begin
+      if (ctrl_i.ew == ew_e'(w)) begin
         for (int unsigned k = 0; k < (Slots >> w); k++) begin
           for (int unsigned i = 0; i < (8 << w); i++) begin
             x_correction[(k<<(3+w))+i] = x_negative[k] && !y[(k<<(3+w))+i];
@@ -185,10 +151,10 @@ module spw_int_mul
           end
           correction_count[k<<(3+w)] = x_negative[k] != y_negative[k];
           correction_count[(k<<(3+w))+1] = x_negative[k] && y_negative[k];
-          round_half[(k<<(3+w))+(8<<w)-2] = (pick == PICK_ROUNDED) && !vxrm_i[1];
+          round_half[(k<<(3+w))+(8<<w)-2] = (ctrl_i.pick == PICK_ROUNDED) && !vxrm_i[1];
 
           // Only the most negative value squared leaves the vsmul range
-          smul_overflow[k] = (pick == PICK_ROUNDED);
+          smul_overflow[k] = (ctrl_i.pick == PICK_ROUNDED);
           for (int unsigned i = 0; i < (8 << w); i++) begin
             if ((x[(k<<(3+w))+i] != (i == (8 << w) - 1))
                 || (y[(k<<(3+w))+i] != (i == (8 << w) - 1))) begin
@@ -204,18 +170,18 @@ module spw_int_mul
       for (int unsigned parity = 0; parity < 2; parity++) begin
         tree_rows[2*j+parity] = '0;
         for (int unsigned i = parity; i < Bytes; i += 2) begin
-          if ((i >> compute_ew) == (j >> compute_ew)) begin
+          if ((i >> ctrl_i.ew) == (j >> ctrl_i.ew)) begin
             tree_rows[2*j+parity][8*(i+j)+:16] = x[8*i+:8] * y[8*j+:8];
           end
         end
       end
     end
-    tree_rows[PartialRows] = spread(addend, compute_ew, 1'b0) |
-        spread(x_correction, compute_ew, 1'b1);
-    tree_rows[PartialRows+1] = spread(y_correction, compute_ew, 1'b1);
-    tree_rows[PartialRows+2] = spread(round_half, compute_ew, 1'b0) |
-        spread(correction_count, compute_ew, 1'b1);
-    kill_1 = field_starts(compute_ew);
+    tree_rows[PartialRows] = spread(addend, ctrl_i.ew, 1'b0) |
+        spread(x_correction, ctrl_i.ew, 1'b1);
+    tree_rows[PartialRows+1] = spread(y_correction, ctrl_i.ew, 1'b1);
+    tree_rows[PartialRows+2] = spread(round_half, ctrl_i.ew, 1'b0) |
+        spread(correction_count, ctrl_i.ew, 1'b1);
+    kill_1 = field_starts(ctrl_i.ew);
   end
 
   spw_int_csa_level #(
@@ -238,7 +204,7 @@ module spw_int_mul
 
   logic s1_valid_q;
   ew_e s1_ew_q;
-  pick_e s1_pick_q;
+  mul_pick_e s1_pick_q;
   logic s1_negate_q;
   logic [1:0] s1_vxrm_q;
   slot_mask_t s1_overflow_q;
@@ -254,9 +220,9 @@ module spw_int_mul
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      s1_ew_q <= compute_ew;
-      s1_pick_q <= pick;
-      s1_negate_q <= negate;
+      s1_ew_q <= ctrl_i.ew;
+      s1_pick_q <= ctrl_i.pick;
+      s1_negate_q <= ctrl_i.negate;
       s1_vxrm_q <= vxrm_i;
       s1_overflow_q <= smul_overflow;
       s1_rows_q <= level_2;
@@ -338,7 +304,7 @@ module spw_int_mul
 
   logic s2_valid_q;
   ew_e s2_ew_q;
-  pick_e s2_pick_q;
+  mul_pick_e s2_pick_q;
   logic s2_negate_q;
   logic [1:0] s2_vxrm_q;
   slot_mask_t s2_overflow_q;

@@ -9,6 +9,24 @@ package spw_int_pkg;
   typedef logic [INT_SLOTS-1:0] int_slots_t;
   typedef logic [LANE_WORD_BYTES-1:0] int_bytes_t;
 
+  // Half of the double-width product that a multiply returns
+  typedef enum logic [1:0] {
+    PICK_LOW,
+    PICK_HIGH,
+    PICK_ROUNDED
+  } mul_pick_e;
+
+  // Multiplier controls, decoded from the op code by the unit
+  typedef struct packed {
+    ew_e ew;
+    logic swap;
+    logic accumulate;
+    logic negate;
+    logic x_signed;
+    logic y_signed;
+    mul_pick_e pick;
+  } mul_ctrl_t;
+
   // Bytes that start an element
   function automatic int_bytes_t element_starts(input ew_e ew);
     int_bytes_t result;

@@ -587,6 +587,7 @@ module spw_int_unit
   // Multiplier, divider and fixed point
   // ---------------------------------------------------------------------------
 
+  mul_ctrl_t mul_ctrl;
   logic mul_valid_q;
   lane_word_t mul_result_q;
   slot_mask_t mul_sat_q;
@@ -598,11 +599,34 @@ module spw_int_unit
   logic clmul_valid_q;
   lane_word_t clmul_result_q;
 
+  // Decode the multiply ahead of the multiplier, whose first stage is full
+  always_comb begin
+    mul_ctrl.ew = wide_dst_i ? ew_e'(sew_i + 2'd1) : sew_i;
+    mul_ctrl.swap = (op_i == INT_MADD) || (op_i == INT_NMSUB);
+    mul_ctrl.negate = (op_i == INT_NMSAC) || (op_i == INT_NMSUB);
+    mul_ctrl.accumulate = op_i inside {INT_MACC, INT_NMSAC, INT_MADD, INT_NMSUB, INT_WMACC,
+                                       INT_WMACCU, INT_WMACCSU, INT_WMACCUS};
+
+    // Signedness of vs2 (x) and of vs1 or the scalar (y)
+    unique case (op_i)
+      INT_MULH, INT_SMUL, INT_WMUL, INT_WMACC: {mul_ctrl.x_signed, mul_ctrl.y_signed} = 2'b11;
+      INT_MULHSU, INT_WMULSU, INT_WMACCUS: {mul_ctrl.x_signed, mul_ctrl.y_signed} = 2'b10;
+      INT_WMACCSU: {mul_ctrl.x_signed, mul_ctrl.y_signed} = 2'b01;
+      default: {mul_ctrl.x_signed, mul_ctrl.y_signed} = 2'b00;
+    endcase
+
+    unique case (op_i)
+      INT_MULH, INT_MULHU, INT_MULHSU: mul_ctrl.pick = PICK_HIGH;
+      INT_SMUL: mul_ctrl.pick = PICK_ROUNDED;
+      default: mul_ctrl.pick = PICK_LOW;
+    endcase
+  end
+
   spw_int_mul u_mul (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .valid_i   (mul_valid),
-      .op_i      (op_i),
+      .ctrl_i    (mul_ctrl),
       .sew_i     (sew_i),
       .wide_dst_i(wide_dst_i),
       .a_i       (a_i),
