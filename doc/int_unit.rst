@@ -306,6 +306,36 @@ register and has no input delay.
 vectors per case, and all 2,220 results pass, those of every Zvbb and Zvbc
 operation included.
 
+The lane is laid out with the multiplier and the divider as blocks of their
+own, apart from the rest of the unit, so there the controls of
+``mul_ctrl_t`` cross a block boundary with the full input delay. With the
+decode in the unit, synthesis of these blocks (``make flow-finish
+FLOW_DESIGN=<block> FLOW_STEPS=synth FLOW_STAGE=1_synth``) gives these
+figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - WC setup slack (ps)
+     - BC setup slack (ps)
+     - Worst path
+   * - ``spw_int_mul``
+     - 34,870
+     - +371.7
+     - +1,045.2
+     - ``ctrl_i`` (swap) to ``s1_rows_q``
+   * - ``spw_int_unit_glue``
+     - 30,392
+     - +291.8
+     - +603.1
+     - ``sew_i`` to the element width in ``u_mul_ctrl_i``
+
+The worst path of ``spw_int_unit_glue`` is a chain of ten buffers that
+synthesis places on ``sew_i``, which has about a hundred loads, followed by
+the two gates of the element width.
+
 Divider
 -------
 
