@@ -320,6 +320,7 @@ module spw_perm_engine
   eg_idx_t asm_eg_q;
   logic asm_valid_q;
   logic asm_flush;
+  logic out_free;
   ew_e index_ew;
 
   assign gather = insn_q.op inside {XLN_RGATHER, XLN_RGATHEREI16};
@@ -468,42 +469,36 @@ module spw_perm_engine
   );
 
   assign mask_go = (state_q == STATE_RUN) && (kind_q == KIND_MASK)
-      && (src_loaded_q == count_t'(MaskEgs)) && (!mask_writes || wr_ready_i);
+      && (src_loaded_q == count_t'(MaskEgs)) && (!mask_writes || out_free);
 
-  // Choose the write of the cycle
+  // Build slide and mask groups into the assembly register
+  // A slide or mask group is written from the assembly register in the cycle after it is built,
+  // because the buffer selects and the stripe network do not fit in one port path.
   logic slide_go;
-  logic [EG_W-1:0] out_data;
-  logic [EG_BYTES-1:0] out_be;
-  eg_idx_t out_eg;
+  logic group_load;
+  logic [EG_W-1:0] group_data;
+  logic [EG_BYTES-1:0] group_be;
+
+  assign out_free = !asm_valid_q || wr_ready_i;
+  assign slide_go = (state_q == STATE_RUN) && (kind_q == KIND_SLIDE) && slide_ready && out_free;
+  assign group_load = slide_go || (mask_go && mask_writes);
+  assign group_data = (kind_q == KIND_MASK) ? mask_result : slide_eg;
+  assign group_be = (kind_q == KIND_MASK) ? '1 : slide_be;
+
+  // Write the assembled group
   logic [EG_W-1:0] out_be_bits;
   layout_e out_layout;
   lane_word_t [NUM_LANES-1:0] out_lanes;
   lane_word_t [NUM_LANES-1:0] be_lanes;
 
-  assign slide_go = (state_q == STATE_RUN) && (kind_q == KIND_SLIDE) && slide_ready && wr_ready_i;
-
   always_comb begin
-    wr_valid_o = 1'b0;
-    out_data = slide_eg;
-    out_be = slide_be;
-    out_eg = eg_q;
-    unique case (kind_q)
-      KIND_SLIDE: wr_valid_o = slide_go;
-      KIND_MASK: begin
-        wr_valid_o = mask_go && mask_writes;
-        out_data = mask_result;
-        out_be = '1;
-      end
-      default: begin
-        wr_valid_o = (element_go && asm_flush)
-            || (state_q == STATE_FLUSH && asm_valid_q && wr_ready_i);
-        out_data = asm_data_q;
-        out_be = asm_be_q;
-        out_eg = asm_eg_q;
-      end
-    endcase
+    if (kind_q == KIND_ELEMENT && state_q == STATE_RUN) begin
+      wr_valid_o = element_go && asm_flush;
+    end else begin
+      wr_valid_o = asm_valid_q && wr_ready_i;
+    end
     for (int b = 0; b < EG_BYTES; b++) begin
-      out_be_bits[b*8+:8] = {8{out_be[b]}};
+      out_be_bits[b*8+:8] = {8{asm_be_q[b]}};
     end
   end
 
@@ -511,7 +506,7 @@ module spw_perm_engine
 
   spw_unstripe u_unstripe_data (
       .layout_i(out_layout),
-      .eg_i(out_data),
+      .eg_i(asm_data_q),
       .lanes_o(out_lanes)
   );
 
@@ -524,10 +519,10 @@ module spw_perm_engine
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       wr_o[lane].iid  = insn_q.iid;
-      wr_o[lane].word = word_idx_t'({insn_q.vd.base, 1'b0}) + word_idx_t'(out_eg);
+      wr_o[lane].word = word_idx_t'({insn_q.vd.base, 1'b0}) + word_idx_t'(asm_eg_q);
       wr_o[lane].data = out_lanes[lane];
       for (int b = 0; b < LANE_WORD_BYTES; b++) begin
-        wr_o[lane].be[b] = (out_layout == LAYOUT_MASK) ? out_be[0] : be_lanes[lane][b*8];
+        wr_o[lane].be[b] = (out_layout == LAYOUT_MASK) ? asm_be_q[0] : be_lanes[lane][b*8];
       end
     end
   end
@@ -572,6 +567,9 @@ module spw_perm_engine
           if (slide_go || mask_go) begin
             eg_q <= eg_q + 1'b1;
           end
+          if (kind_q != KIND_ELEMENT) begin
+            asm_valid_q <= group_load || (asm_valid_q && !wr_ready_i);
+          end
           if (mask_go) begin
             count_q <= count_q + vl_t'(mask_count);
             found_q <= mask_found;
@@ -593,7 +591,7 @@ module spw_perm_engine
             end
           end
           if (run_last) begin
-            state_q <= (kind_q == KIND_ELEMENT) ? STATE_FLUSH : STATE_DRAIN;
+            state_q <= STATE_FLUSH;
           end
         end
         STATE_FLUSH: begin
@@ -618,6 +616,10 @@ module spw_perm_engine
       asm_eg_q   <= '0;
       asm_data_q <= '0;
       asm_be_q   <= '0;
+    end else if (group_load) begin
+      asm_eg_q   <= eg_q;
+      asm_data_q <= group_data;
+      asm_be_q   <= group_be;
     end else if (element_go) begin
       if (asm_flush || !asm_valid_q) begin
         asm_eg_q   <= position_eg;
