@@ -134,8 +134,9 @@ whose source lies at or past VLMAX (``vslidedown``) is written as zero.
 ``vslide1up`` and ``vfslide1up`` place the scalar in element 0, and the
 down forms place it in element ``vl`` - 1. The floating-point forms take the
 scalar that dispatch has already checked for NaN-boxing. A destination EG is
-written as soon as the highest source EG its window can touch has arrived,
-so reading and writing overlap and a slide moves one EG per cycle.
+built as soon as the highest source EG its window can touch has arrived, and
+it is written from the assembly register in the next cycle, so reading and
+writing overlap and a slide moves one EG per cycle.
 
 A gather takes one destination element per cycle. The index is the scalar
 operand or the next element of the index EG at the head of the read queue,
@@ -151,6 +152,8 @@ undisturbed, so the EGs above it are not written at all.
 element. ``vmsbf.m``, ``vmsif.m`` and ``vmsof.m`` compute a log-depth prefix
 OR over each mask EG and carry the found flag to EG 1. The old destination is
 read and merged bit by bit, so inactive and tail mask bits stay undisturbed.
+Each result EG goes through the assembly register like a slide EG and is
+written in the cycle after it is computed.
 
 ``done_words`` counts the raw writes the instruction sent.
 
@@ -210,10 +213,10 @@ delay. The times include reading every operand.
      - Cycles
    * - ``vslidedown`` e8, LMUL 8, offset 5
      - 16 EGs
-     - 23
+     - 24
    * - ``vslideup`` e64, LMUL 8, offset 3
      - 16 EGs
-     - 24
+     - 26
    * - ``vrgather.vx`` e8, LMUL 8
      - 512 elements
      - 534
@@ -228,7 +231,7 @@ delay. The times include reading every operand.
      - 520
    * - ``vmsbf.m``, ``vl`` = 512
      - 2 mask EGs
-     - 11
+     - 12
    * - ``vredsum`` combine, 8-bit accumulators
      - 64 values
      - 42

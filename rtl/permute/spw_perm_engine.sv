@@ -320,7 +320,6 @@ module spw_perm_engine
   eg_idx_t asm_eg_q;
   logic asm_valid_q;
   logic asm_flush;
-  logic out_free;
   ew_e index_ew;
 
   assign gather = insn_q.op inside {XLN_RGATHER, XLN_RGATHEREI16};
@@ -443,6 +442,7 @@ module spw_perm_engine
   logic first_valid_q;
   vl_t first_q;
   logic mask_writes;
+  logic out_free;
 
   assign mask_writes = insn_q.op inside {XLN_MSBF, XLN_MSIF, XLN_MSOF};
 
