@@ -479,11 +479,11 @@ module spw_perm_engine
   logic [EG_W-1:0] group_data;
   logic [EG_BYTES-1:0] group_be;
 
-  assign out_free = !asm_valid_q || wr_ready_i;
-  assign slide_go = (state_q == STATE_RUN) && (kind_q == KIND_SLIDE) && slide_ready && out_free;
+  assign out_free   = !asm_valid_q || wr_ready_i;
+  assign slide_go   = (state_q == STATE_RUN) && (kind_q == KIND_SLIDE) && slide_ready && out_free;
   assign group_load = slide_go || (mask_go && mask_writes);
   assign group_data = (kind_q == KIND_MASK) ? mask_result : slide_eg;
-  assign group_be = (kind_q == KIND_MASK) ? '1 : slide_be;
+  assign group_be   = (kind_q == KIND_MASK) ? '1 : slide_be;
 
   // Write the assembled group
   logic [EG_W-1:0] out_be_bits;
