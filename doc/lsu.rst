@@ -423,12 +423,16 @@ The data is assembled in ``spw_lsu_assembly``, a ring of eight element groups
 allocated in the grant order of the sequencer. The first record of a new
 element group of a load opens ``nf + 1`` entries, one per field, and waits
 until that many are free. Field ``f`` of element ``i`` then goes to the
-entry of field ``f``, at byte ``(i * eb) mod 32``. When the beat returns, it
-is rotated by the element's block offset minus that byte position, and only
-the element's bytes are merged, so no per-slot data is kept. An SLVERR or
-DECERR beat merges nothing and leaves the element undisturbed, and it reaches
-the error record like any read error. Element slots are released once their
-beat is back.
+entry of field ``f``, at byte ``(i * eb) mod 32``. The assembly buffer keeps
+the entry, the element width, the byte position and the rotation of every
+element read by its read slot. The rotation is the element's block offset
+minus the byte position. Every ``R`` beat reaches the buffer unchanged, and
+the buffer takes the beats of its open slots, rotates each one and merges
+only the element's bytes, so no per-slot data is kept. A slot is open from
+the record to its beat, or to the cycle its unsent read is dropped. An SLVERR
+or DECERR beat merges nothing and leaves the element undisturbed, and it
+reaches the error record like any read error. Element slots are released once
+their beat is back.
 
 An entry is complete when no read is pending for it and its group is closed.
 A group closes when a record of another group waits in the input register, or
@@ -445,6 +449,12 @@ translation is done and it holds no record and no entry. Any later grant, for
 the groups past a fault, finds the all-ones count and writes nothing. The
 assertion ``elem_grant_finds_entry`` checks that every grant of a load that is
 not done takes an entry.
+
+The head entry is released when the ``iid`` of its load equals the ``iid`` of
+the grant. A load that holds an entry is never done, and only one live queue
+entry has a given ``iid``, so this gives the same answer as the search for the
+granted load, without the translation state on the release path. The
+assertion ``elem_grant_matches_search`` checks this.
 
 The ordered indexed loads (``vloxei``) send an element's read only when no
 read of the pipeline is outstanding or waiting on ``AR``, which puts one
@@ -496,7 +506,11 @@ offered.
 Bursts are cut at every 256-byte boundary, so they hold at most eight beats
 and never cross a 4 KiB page. A burst is sent when the store holds permission,
 all its data and its mask are in the buffer, a write slot is free and no
-ordering rule below holds it back. ``W`` beats follow the ``AW`` order, and
+ordering rule below holds it back. The data check clips the burst at the last
+element group of the whole access (``eg_end`` of the queue entry), not at a
+fault, because a page record never reaches past the faulting block. The
+assertion ``send_clip_ignores_fault`` checks that the fault would never have
+changed the check. ``W`` beats follow the ``AW`` order, and
 each beat is assembled from two buffered groups when the base is not aligned.
 ``BREADY`` is always high.
 
@@ -552,7 +566,11 @@ The record at the head of the queue is sent when all of the following hold:
 * no outstanding write overlaps the element's bytes;
 * for an ordered store (``vsoxei`` and its segment forms), no write of the
   same store is outstanding;
-* a write slot is free, and no burst is sent in the same cycle.
+* a write slot is free.
+
+An element write goes ahead of a burst. The order holds never let an
+element-wise and a page-wise store write at the same time, which the assertion
+``writes_never_compete`` checks, so the priority never decides anything.
 
 Skip records and records of discarded stores leave the queue without a write.
 Element writes take their ``AWID`` from the same 16 write slots as bursts.

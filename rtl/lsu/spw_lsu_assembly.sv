@@ -5,7 +5,9 @@ module spw_lsu_assembly
   import spw_lsu_pkg::*;
 #(
     parameter  int unsigned Depth = 8,
-    localparam int unsigned IdxW  = $clog2(Depth)
+    parameter  int unsigned Slots = 32,
+    localparam int unsigned IdxW  = $clog2(Depth),
+    localparam int unsigned SlotW = $clog2(Slots)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -14,24 +16,27 @@ module spw_lsu_assembly
     input qmask_t done_i,
     input qmask_t discarded_i,
 
-    // Record waiting to be placed
-    input  logic               record_valid_i,
-    input  qidx_t              record_qidx_i,
-    input  eg_idx_t            record_eg_i,
-    input  logic    [     2:0] record_field_i,
-    input  logic    [     2:0] record_nf_i,
-    input  logic               record_take_i,
-    input  logic               record_read_i,
-    output logic               record_room_o,
-    output logic    [IdxW-1:0] record_entry_o,
+    // Record waiting to be placed, with the read slot and byte place of its element
+    input  logic                      record_valid_i,
+    input  qidx_t                     record_qidx_i,
+    input  eg_idx_t                   record_eg_i,
+    input  logic    [            2:0] record_field_i,
+    input  logic    [            2:0] record_nf_i,
+    input  logic                      record_take_i,
+    input  logic                      record_read_i,
+    input  logic    [      SlotW-1:0] record_slot_i,
+    input  ew_e                       record_eew_i,
+    input  logic    [BLOCK_OFF_W-1:0] record_pos_i,
+    input  logic    [BLOCK_OFF_W-1:0] record_rotate_i,
+    output logic                      record_room_o,
 
-    // Returned and cancelled element reads
-    input logic fill_i,
-    input logic [IdxW-1:0] fill_entry_i,
-    input eg_be_t fill_be_i,
-    input logic [EG_W-1:0] fill_data_i,
+    // Every returned read beat, and element reads dropped before they were sent
+    input logic beat_valid_i,
+    input logic [SlotW-1:0] beat_slot_i,
+    input logic beat_error_i,
+    input logic [EG_W-1:0] beat_data_i,
     input logic cancel_i,
-    input logic [IdxW-1:0] cancel_entry_i,
+    input logic [SlotW-1:0] cancel_slot_i,
 
     // Completed entries, one per cycle in grant order
     output logic  count_valid_o,
@@ -79,12 +84,40 @@ module spw_lsu_assembly
   logic new_row;
   logic open_close;
   logic [PtrW:0] free;
+  entry_t record_entry;
 
   assign same_row = open_valid_q && (record_qidx_i == open_qidx_q) && (record_eg_i == open_eg_q);
   assign free = (PtrW + 1)'(Depth) - (PtrW + 1)'(ptr_t'(tail_q - head_q));
   assign record_room_o = same_row || (free >= (PtrW + 1)'(record_nf_i) + 1'b1);
-  assign record_entry_o = (same_row ? open_base_q : entry_t'(tail_q)) + entry_t'(record_field_i);
+  assign record_entry = (same_row ? open_base_q : entry_t'(tail_q)) + entry_t'(record_field_i);
   assign new_row = record_take_i && !same_row;
+
+  // Element reads in flight, by read slot
+  // The returned beat is matched to its entry here rather than in the load pipeline, so the
+  // slot lookup on the R channel's ID ends in this buffer's registers.
+  logic [Slots-1:0] slot_open_q;
+  entry_t [Slots-1:0] slot_entry_q;
+  ew_e [Slots-1:0] slot_eew_q;
+  logic [Slots-1:0][BLOCK_OFF_W-1:0] slot_pos_q;
+  logic [Slots-1:0][BLOCK_OFF_W-1:0] slot_rotate_q;
+  logic slot_take;
+  logic fill;
+  entry_t fill_entry;
+  entry_t cancel_entry;
+
+  assign slot_take = record_take_i && record_read_i;
+  assign fill = beat_valid_i && slot_open_q[beat_slot_i];
+  assign fill_entry = slot_entry_q[beat_slot_i];
+  assign cancel_entry = slot_entry_q[cancel_slot_i];
+
+  always_ff @(posedge clk_i) begin
+    if (slot_take) begin
+      slot_entry_q[record_slot_i]  <= record_entry;
+      slot_eew_q[record_slot_i]    <= record_eew_i;
+      slot_pos_q[record_slot_i]    <= record_pos_i;
+      slot_rotate_q[record_slot_i] <= record_rotate_i;
+    end
+  end
 
   // Close the row once a record of another row waits, or once no more records will come
   assign open_close = open_valid_q && !(record_valid_i && same_row)
@@ -135,6 +168,7 @@ module spw_lsu_assembly
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      slot_open_q <= '0;
       qidx_q <= '0;
       pending_q <= '0;
       head_q <= '0;
@@ -158,14 +192,22 @@ module spw_lsu_assembly
         open_valid_q <= 1'b0;
       end
 
-      // Track reads in flight per entry
+      // Track reads in flight per slot and per entry
+      if (slot_take) begin
+        slot_open_q[record_slot_i] <= 1'b1;
+      end
+      if (fill) begin
+        slot_open_q[beat_slot_i] <= 1'b0;
+      end
+      if (cancel_i) begin
+        slot_open_q[cancel_slot_i] <= 1'b0;
+      end
       for (int e = 0; e < Depth; e++) begin
         logic [PendingW-1:0] pending;
         pending = opening[e] ? '0 : pending_q[e];
-        pending = pending + PendingW'(record_take_i && record_read_i
-                                      && (record_entry_o == entry_t'(e)));
-        pending = pending - PendingW'(fill_i && (fill_entry_i == entry_t'(e)));
-        pending = pending - PendingW'(cancel_i && (cancel_entry_i == entry_t'(e)));
+        pending = pending + PendingW'(slot_take && (record_entry == entry_t'(e)));
+        pending = pending - PendingW'(fill && (fill_entry == entry_t'(e)));
+        pending = pending - PendingW'(cancel_i && (cancel_entry == entry_t'(e)));
         pending_q[e] <= pending;
         if (opening[e]) begin
           valid_q[e] <= 1'b1;
@@ -183,17 +225,41 @@ module spw_lsu_assembly
     end
   end
 
+  // Place a returned element
+  // The beat is rotated from the element's block position to its position in the field's group,
+  // in one stage per bit of the amount, which is half the size of a wide shift. An error beat
+  // merges no bytes, so the element stays undisturbed.
+  logic [EG_W-1:0] fill_data;
+  eg_be_t fill_be;
+
+  always_comb begin
+    eg_be_t bytes;
+    fill_data = beat_data_i;
+    for (int k = 0; k < BLOCK_OFF_W; k++) begin
+      if (slot_rotate_q[beat_slot_i][k]) begin
+        fill_data = EG_W'({fill_data, fill_data} >> (8 << k));
+      end
+    end
+    unique case (slot_eew_q[beat_slot_i])
+      EW8: bytes = eg_be_t'(8'h01);
+      EW16: bytes = eg_be_t'(8'h03);
+      EW32: bytes = eg_be_t'(8'h0f);
+      default: bytes = eg_be_t'(8'hff);
+    endcase
+    fill_be = beat_error_i ? '0 : (bytes << slot_pos_q[beat_slot_i]);
+  end
+
   // Merge returned element bytes
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < Depth; e++) begin
       if (opening[e]) begin
         be_q[e] <= '0;
-      end else if (fill_i && (fill_entry_i == entry_t'(e))) begin
-        be_q[e] <= be_q[e] | fill_be_i;
+      end else if (fill && (fill_entry == entry_t'(e))) begin
+        be_q[e] <= be_q[e] | fill_be;
       end
       for (int b = 0; b < EG_BYTES; b++) begin
-        if (fill_i && (fill_entry_i == entry_t'(e)) && fill_be_i[b]) begin
-          data_q[e][b*8+:8] <= fill_data_i[b*8+:8];
+        if (fill && (fill_entry == entry_t'(e)) && fill_be[b]) begin
+          data_q[e][b*8+:8] <= fill_data[b*8+:8];
         end
       end
     end
@@ -222,13 +288,17 @@ module spw_lsu_assembly
     record_take_i |-> record_valid_i && record_room_o);
   fill_has_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_i |-> valid_q[fill_entry_i] && (pending_q[fill_entry_i] != '0));
+    fill |-> valid_q[fill_entry] && (pending_q[fill_entry] != '0));
   cancel_has_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cancel_i |-> valid_q[cancel_entry_i] && (pending_q[cancel_entry_i] != '0));
+    cancel_i |-> slot_open_q[cancel_slot_i] && valid_q[cancel_entry]
+                 && (pending_q[cancel_entry] != '0));
   fill_cancel_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_i && cancel_i |-> fill_entry_i != cancel_entry_i || pending_q[fill_entry_i] > 1);
+    fill && cancel_i |-> fill_entry != cancel_entry || pending_q[fill_entry] > 1);
+  slot_taken_when_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slot_take |-> !slot_open_q[record_slot_i]);
   pop_counted_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o && complete[head]);
   pointers_ordered :

@@ -100,10 +100,6 @@ module spw_lsu_load
   pblock_t [Slots-1:0] slot_block_q;
   rec_idx_t [Slots-1:0] slot_rec_q;
   logic [Slots-1:0] slot_elem_q;
-  entry_idx_t [Slots-1:0] slot_entry_q;
-  ew_e [Slots-1:0] slot_eew_q;
-  logic [Slots-1:0][BLOCK_OFF_W-1:0] slot_pos_q;
-  logic [Slots-1:0][BLOCK_OFF_W-1:0] slot_rotate_q;
   slot_t slot_tail_q;
   slot_t slot_send_q;
   slot_t slot_head_q;
@@ -148,13 +144,13 @@ module spw_lsu_load
   rel_byte_t elem_byte;
   eg_idx_t elem_eg;
   logic [BLOCK_OFF_W-1:0] elem_pos;
+  logic [BLOCK_OFF_W-1:0] elem_rotate;
   logic elem_drop;
   logic elem_turn;
   logic elem_room;
   logic elem_take;
   logic elem_read;
   logic elem_fire;
-  entry_idx_t elem_entry;
   logic slot_alloc;
   qidx_t slot_alloc_qidx;
 
@@ -163,6 +159,7 @@ module spw_lsu_load
   assign elem_byte = rel_byte_t'(elem_q.elem) << elem_eew;
   assign elem_eg = eg_idx_t'(elem_byte >> BLOCK_OFF_W);
   assign elem_pos = elem_byte[BLOCK_OFF_W-1:0];
+  assign elem_rotate = elem_q.paddr[BLOCK_OFF_W-1:0] - elem_pos;
   assign elem_drop = elem_valid_q && ent_discarded_i[elem_q.qidx];
   assign elem_turn = elem_valid_q && !(alloc_active && older(arec.qidx, elem_q.qidx, head_i));
   assign elem_take = elem_turn && !elem_drop && elem_room && (elem_q.skip || slot_free);
@@ -423,10 +420,6 @@ module spw_lsu_load
       slot_qidx_q[alloc_slot] <= slot_alloc_qidx;
       slot_rblk_q[alloc_slot] <= alloc_rblk_q;
       slot_rec_q[alloc_slot] <= rec_alloc_q;
-      slot_entry_q[alloc_slot] <= elem_entry;
-      slot_eew_q[alloc_slot] <= elem_eew;
-      slot_pos_q[alloc_slot] <= elem_pos;
-      slot_rotate_q[alloc_slot] <= elem_q.paddr[BLOCK_OFF_W-1:0] - elem_pos;
       slot_block_q[alloc_slot] <= alloc_fire ? {arec.ppn, alloc_pblk}
                                              : elem_q.paddr[PADDR_W-1:BLOCK_OFF_W];
     end
@@ -451,11 +444,6 @@ module spw_lsu_load
   );
 
   // Element assembly
-  // Each returning element is rotated from its block position to its position in the field's
-  // element group. An error beat merges no bytes, so the element stays undisturbed.
-  logic r_elem;
-  eg_be_t r_elem_be;
-  logic [EG_W-1:0] r_elem_data;
   logic elem_cancel;
   qmask_t xlate_done;
   logic asm_count_valid;
@@ -470,34 +458,17 @@ module spw_lsu_load
   qmask_t asm_held;
   logic asm_idle;
 
-  assign r_elem = r_valid_i && slot_elem_q[r_slot];
-  // Rotate in one stage per bit of the amount, which is half the size of a wide shift
-  always_comb begin
-    r_elem_data = r_i.data;
-    for (int k = 0; k < BLOCK_OFF_W; k++) begin
-      if (slot_rotate_q[r_slot][k]) begin
-        r_elem_data = EG_W'({r_elem_data, r_elem_data} >> (8 << k));
-      end
-    end
-  end
   assign elem_cancel = send_drop && !slot_back_q[slot_send_q] && slot_elem_q[slot_send_q];
 
   always_comb begin
-    eg_be_t bytes;
-    unique case (slot_eew_q[r_slot])
-      EW8: bytes = eg_be_t'(8'h01);
-      EW16: bytes = eg_be_t'(8'h03);
-      EW32: bytes = eg_be_t'(8'h0f);
-      default: bytes = eg_be_t'(8'hff);
-    endcase
-    r_elem_be = r_error ? '0 : (bytes << slot_pos_q[r_slot]);
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       xlate_done[q] = xstate_i[q].done;
     end
   end
 
   spw_lsu_assembly #(
-      .Depth(Entries)
+      .Depth(Entries),
+      .Slots(Slots)
   ) u_assembly (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -510,14 +481,17 @@ module spw_lsu_load
       .record_nf_i(elem_nf),
       .record_take_i(elem_take),
       .record_read_i(!elem_q.skip),
+      .record_slot_i(alloc_slot),
+      .record_eew_i(elem_eew),
+      .record_pos_i(elem_pos),
+      .record_rotate_i(elem_rotate),
       .record_room_o(elem_room),
-      .record_entry_o(elem_entry),
-      .fill_i(r_elem),
-      .fill_entry_i(slot_entry_q[r_slot]),
-      .fill_be_i(r_elem_be),
-      .fill_data_i(r_elem_data),
+      .beat_valid_i(r_valid_i),
+      .beat_slot_i(r_slot),
+      .beat_error_i(r_error),
+      .beat_data_i(r_i.data),
       .cancel_i(elem_cancel),
-      .cancel_entry_i(slot_entry_q[slot_send_q]),
+      .cancel_slot_i(slot_send_q),
       .count_valid_o(asm_count_valid),
       .count_qidx_o(asm_count_qidx),
       .head_valid_o(asm_head_valid),
@@ -809,10 +783,13 @@ module spw_lsu_load
   // Take the oldest complete assembly entry for a grant of an element-wise load
   // Grants of such a load arrive in the order its entries were opened, so the entry at the head
   // is the granted one. Grants past its last entry find none and are written with no bytes.
+  // The head is matched on its load's iid rather than on the queue search, which keeps the
+  // translation state off the pop. The load of a counted entry is never done, and only one live
+  // entry has a given iid, so both give the same answer (elem_grant_matches_search).
   logic grant_elem;
   logic grant_match;
   assign grant_elem = grant_hit && gent.elem;
-  assign grant_match = grant_elem && asm_head_valid && (asm_head_qidx == grant_qidx);
+  assign grant_match = asm_head_valid && (ent_i[asm_head_qidx].iid == ldw_i.iid);
   assign asm_pop = grant_fire && grant_match;
 
   // Accept any grant while a lane write credit is free
@@ -1079,6 +1056,9 @@ module spw_lsu_load
   ));
   elem_grant_finds_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_fire && grant_elem |-> grant_match);
+  elem_grant_matches_search :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_fire && grant_match |-> grant_elem && (grant_qidx == asm_head_qidx));
   ordered_single_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     send_fire && slot_elem_q[slot_send_q] && ent_i[send_qidx].ordered |-> outstanding_q == '0);

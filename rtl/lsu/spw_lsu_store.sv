@@ -138,7 +138,6 @@ module spw_lsu_store
 
   page_rec_t srec;
   lsu_entry_t sent;
-  xlate_state_t sxs;
   qidx_t sq;
   logic send_active;
   logic send_skip;
@@ -149,6 +148,7 @@ module spw_lsu_store
   logic send_data_ready;
   logic send_load_wait;
   logic send_write_wait;
+  logic send_ready;
   logic send_fire;
   logic elem_want;
   logic elem_fire;
@@ -183,7 +183,6 @@ module spw_lsu_store
   assign srec = rec_q[rec_send_q];
   assign sq = srec.qidx;
   assign sent = ent_i[sq];
-  assign sxs = xstate_i[sq];
   assign send_active = rec_valid_q[rec_send_q] && !rec_sent_q[rec_send_q];
 
   // A skipped page counts its blocks as written, which frees store data groups, so it waits
@@ -204,16 +203,17 @@ module spw_lsu_store
   end
 
   // Every element group the burst touches must be in the buffer
+  // The groups are clipped at the end of the whole access, not at a fault, which keeps the
+  // translation state off the send path. A page record never reaches past the fault block, so the
+  // fault never clips a burst (send_clip_ignores_fault).
   always_comb begin
     rblk_t need_lo;
     rblk_t need_hi;
     rblk_t eg_end;
     rblk_t have_lo;
     rblk_t have_hi;
-    rel_byte_t byte_end;
-    byte_end = end_byte(sent, sxs);
-    eg_end   = rblk_t'(({1'b0, byte_end} + (REL_BYTE_W + 1)'(EG_BYTES - 1)) >> BLOCK_OFF_W);
-    need_lo  = send_rblk_q;
+    eg_end  = rblk_t'(sent.eg_end);
+    need_lo = send_rblk_q;
     if ((sent.base[BLOCK_OFF_W-1:0] != '0) && (need_lo != '0)) begin
       need_lo = need_lo - 1'b1;
     end
@@ -268,9 +268,10 @@ module spw_lsu_store
   end
 
   assign aw_free = !aw_valid_o || aw_ready_i;
-  assign send_fire = send_active && !srec.skip && !ent_discarded_i[sq] && permit_i[sent.iid]
+  assign send_ready = send_active && !srec.skip && !ent_discarded_i[sq] && permit_i[sent.iid]
       && !order_hold_i[sq] && send_data_ready && !send_load_wait && !send_write_wait
       && free_valid && aw_free && !burst_full;
+  assign send_fire = send_ready && !elem_want;
 
   // ---------------------------------------------------------------------------
   // Element writes
@@ -332,8 +333,9 @@ module spw_lsu_store
       .idle_o(elem_idle)
   );
 
-  // Bursts go first, since the order holds keep the two kinds apart anyway
-  assign elem_fire = elem_want && !send_fire && free_valid && aw_free && !burst_full;
+  // Let element writes go first, so the deep burst checks stay off the element path. The order
+  // holds never let a burst and an element write compete (writes_never_compete).
+  assign elem_fire = elem_want && free_valid && aw_free && !burst_full;
   assign any_fire  = send_fire || elem_fire;
   assign fire_qidx = elem_fire ? elem_qidx : sq;
 
@@ -408,6 +410,7 @@ module spw_lsu_store
 
   logic [BeatIdxW:0] beat_q;
   rblk_t beat_rblk;
+  qidx_t page_qidx;
   lsu_entry_t bent;
   logic beat_fire;
   logic beat_last;
@@ -438,20 +441,25 @@ module spw_lsu_store
   assign elem_direct = elem_fire && burst_empty && w_free;
   assign burst_head = burst_empty ? burst_direct : burst_queued;
   assign bq = burst_head.qidx;
-  assign bent = ent_i[bq];
-  assign boff = burst_head.elem ? burst_head.rotate : bent.base[BLOCK_OFF_W-1:0];
-  assign beat_rblk = burst_head.rblk + rblk_t'(beat_q);
-  assign bbyte_end = end_byte(bent, xstate_i[bq]);
   assign beat_fire = w_free && (!burst_empty || elem_direct);
   assign beat_last = (beat_q + 1'b1) == burst_head.beats;
   assign burst_pop = beat_fire && !burst_empty && beat_last;
   assign elem_beat = beat_fire && burst_head.elem;
 
+  // Look up page beats through the burst queue alone
+  // Only element beats bypass the queue, so the element queue's outputs reach the buffer read
+  // through the final multiplexer only.
+  assign page_qidx = burst_queued.qidx;
+  assign bent = ent_i[page_qidx];
+  assign boff = burst_head.elem ? burst_head.rotate : bent.base[BLOCK_OFF_W-1:0];
+  assign beat_rblk = burst_head.rblk + rblk_t'(beat_q);
+  assign bbyte_end = end_byte(bent, xstate_i[page_qidx]);
+
   // Block j holds the top of element group j - 1 and the bottom of group j
   always_comb begin
     rblk_t low_eg;
     low_eg = beat_rblk - 1'b1;
-    ring_read_idx = first_seg_q[bq] + seg_idx_t'(low_eg - rblk_t'(first_eg_q[bq]));
+    ring_read_idx = first_seg_q[page_qidx] + seg_idx_t'(low_eg - rblk_t'(first_eg_q[page_qidx]));
     if (burst_head.elem) begin
       ring_read_idx = burst_head.seg;
     end
@@ -619,7 +627,8 @@ module spw_lsu_store
   assign page_skip = send_skip && srec.skip;
   assign skip_blocks = srec.end_rblk - srec.first_rblk;
   assign beats_after_skip = beats_done_q[sq] + skip_blocks;
-  assign beats_after_beat = beats_done_q[bq] + 1'b1 + ((page_skip && (sq == bq)) ? skip_blocks : '0);
+  assign beats_after_beat = beats_done_q[page_qidx] + 1'b1
+      + ((page_skip && (sq == page_qidx)) ? skip_blocks : '0);
 
   logic  rec_retire;
   logic  seg_free;
@@ -719,7 +728,7 @@ module spw_lsu_store
         if (elem_beat && (bq == qidx_t'(q))) begin
           elem_used_q[q] <= burst_head.eg_base;
         end
-        if (page_beat && (bq == qidx_t'(q))) begin
+        if (page_beat && (page_qidx == qidx_t'(q))) begin
           beats_done_q[q] <= beats_after_beat;
         end else if (page_skip && (sq == qidx_t'(q))) begin
           beats_done_q[q] <= beats_after_skip;
@@ -851,12 +860,23 @@ module spw_lsu_store
   writes_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wslot_count) <= WriteSlots);
   beat_has_permission :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_fire |-> permit_i[bent.iid]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_fire |-> permit_i[ent_i[bq].iid]);
   burst_has_permission :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     send_fire |-> permit_i[sent.iid] && !ent_discarded_i[sq] && !order_hold_i[sq]);
-  one_write_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(send_fire && elem_fire));
+  writes_never_compete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(send_ready && elem_want));
+
+  // Check that the group end after a fault would have clipped no burst
+  rel_byte_t fault_byte_end;
+  rblk_t fault_eg_end;
+  assign fault_byte_end = end_byte(sent, xstate_i[sq]);
+  assign fault_eg_end = rblk_t'(({1'b0, fault_byte_end} + (REL_BYTE_W + 1)'(EG_BYTES - 1))
+                                >> BLOCK_OFF_W);
+  send_clip_ignores_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    send_active && !srec.skip
+        |-> (fault_eg_end >= send_end) || (fault_eg_end == rblk_t'(sent.eg_end)));
   ring_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) seg_alloc_i |-> !seg_valid_q[seg_tail_q]);
   records_not_empty :
