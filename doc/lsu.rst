@@ -428,11 +428,11 @@ the entry, the element width, the byte position and the rotation of every
 element read by its read slot. The rotation is the element's block offset
 minus the byte position. Every ``R`` beat reaches the buffer unchanged, and
 the buffer takes the beats of its open slots, rotates each one and merges
-only the element's bytes, so no per-slot data is kept. A slot is open from
-the record to its beat, or to the cycle its unsent read is dropped. An SLVERR
-or DECERR beat merges nothing and leaves the element undisturbed, and it
-reaches the error record like any read error. Element slots are released once
-their beat is back.
+only the element's bytes, so no beat data is kept per slot. A slot is open
+from the record to its beat, or to the cycle its unsent read is dropped. An
+SLVERR or DECERR beat merges nothing and leaves the element undisturbed, and
+it reaches the error record like any read error. Element slots are released
+once their beat is back.
 
 An entry is complete when no read is pending for it and its group is closed.
 A group closes when a record of another group waits in the input register, or
@@ -506,13 +506,14 @@ offered.
 Bursts are cut at every 256-byte boundary, so they hold at most eight beats
 and never cross a 4 KiB page. A burst is sent when the store holds permission,
 all its data and its mask are in the buffer, a write slot is free and no
-ordering rule below holds it back. The data check clips the burst at the last
-element group of the whole access (``eg_end`` of the queue entry), not at a
-fault, because a page record never reaches past the faulting block. The
-assertion ``send_clip_ignores_fault`` checks that the fault would never have
-changed the check. ``W`` beats follow the ``AW`` order, and
+ordering rule below holds it back. ``W`` beats follow the ``AW`` order, and
 each beat is assembled from two buffered groups when the base is not aligned.
 ``BREADY`` is always high.
+
+The data check clips the burst at the last element group of the whole access
+(``eg_end`` of the queue entry), not at a fault, because a page record never
+reaches past the faulting block. The assertion ``send_clip_ignores_fault``
+checks that the fault would never have changed the check.
 
 A buffered group is freed once every beat that uses it has left, which the
 store tracks as a count of blocks done per access, counted from its first
