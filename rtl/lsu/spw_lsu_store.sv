@@ -558,7 +558,8 @@ module spw_lsu_store
 
   qmask_t done_ready;
   logic   done_fire;
-  qidx_t  done_qidx;
+  qmask_t done_pick;
+  iid_t   done_iid;
 
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
@@ -576,16 +577,28 @@ module spw_lsu_store
   end
 
   // Oldest finished store first
+  // The pick is one-hot and compares every pair at once, which keeps a priority chain of queue
+  // indices off the path from the translation state. Entry p is older than q when both sit on the
+  // same side of the head and p < q, or when only p is at or past the head.
   always_comb begin
-    done_fire = 1'b0;
-    done_qidx = '0;
-    for (int i = QUEUE_DEPTH - 1; i >= 0; i--) begin
-      if (done_ready[head_i+qidx_t'(i)]) begin
-        done_fire = 1'b1;
-        done_qidx = head_i + qidx_t'(i);
+    qmask_t past_head;
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      past_head[q] = (qidx_t'(q) >= head_i);
+    end
+    done_iid = '0;
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      done_pick[q] = done_ready[q];
+      for (int p = 0; p < QUEUE_DEPTH; p++) begin
+        if (((p < q) && (past_head[p] || !past_head[q]))
+            || ((p > q) && past_head[p] && !past_head[q])) begin
+          done_pick[q] = done_pick[q] && !done_ready[p];
+        end
       end
+      done_iid = done_iid | (done_pick[q] ? ent_i[q].iid : '0);
     end
   end
+
+  assign done_fire = (done_ready != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -594,7 +607,7 @@ module spw_lsu_store
     end else begin
       store_done_valid_o <= done_fire;
       if (done_fire) begin
-        store_done_iid_o <= ent_i[done_qidx].iid;
+        store_done_iid_o <= done_iid;
       end
     end
   end
@@ -760,9 +773,7 @@ module spw_lsu_store
       end
       seg_count_q <= seg_count_q + (SEG_IDX_W + 1)'(seg_alloc_i) - (SEG_IDX_W + 1)'(seg_free);
 
-      if (done_fire) begin
-        done_q[done_qidx] <= 1'b1;
-      end
+      done_q <= done_q | done_pick;
 
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
         if (alloc_i[q]) begin
@@ -864,6 +875,8 @@ module spw_lsu_store
   burst_has_permission :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     send_fire |-> permit_i[sent.iid] && !ent_discarded_i[sq] && !order_hold_i[sq]);
+  one_store_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_fire |-> $onehot(done_pick));
   writes_never_compete :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(send_ready && elem_want));
 
