@@ -138,6 +138,20 @@ endif
 ifeq ($(DESIGN_NICKNAME),spw_lane_glue)
 export CORE_UTILIZATION = 15
 endif
+# Spread the blocks whose port bits need more edge than the default die gives. The translation
+# block's 6,782 port bits need 651 um, where 45% utilization gives 397 um.
+ifeq ($(DESIGN_NICKNAME),spw_lsu_xlate)
+export CORE_UTILIZATION = 15
+endif
+ifneq ($(filter $(DESIGN_NICKNAME),spw_lsu_lane_rd spw_crypto_unit_glue),)
+export CORE_UTILIZATION = 12
+endif
+ifeq ($(DESIGN_NICKNAME),spw_lsu_load_glue)
+export CORE_UTILIZATION = 10
+endif
+ifeq ($(DESIGN_NICKNAME),spw_permute_unit_glue)
+export CORE_UTILIZATION = 35
+endif
 # Give the reset synchronizer a fixed die, because its five cells leave no room for the power straps
 ifeq ($(DESIGN_NICKNAME),spw_reset_sync)
 export CORE_UTILIZATION =
